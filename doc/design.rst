@@ -1,0 +1,161 @@
+dgn design
+==========
+
+Samples enter in the fe_clk domain and cross into the core through an
+asynchronous FIFO. The sample front pops one sample per frame of ten core
+clocks and broadcasts it on the frame bus to the two tracking lanes and
+the acquisition engine. Each lane correlates eight channels. At every code
+epoch a lane hands a dump to the channel sequencer, which forms the
+coherent sums, runs the channel states and issues loop jobs. The loop
+processor writes new rates back into the lanes as pending rates. Every
+record the host sees leaves through the output FIFO in the host port.
+
+::
+
+   fe_clk                core_clk (409.2 MHz)
+  +-----------+   +-----------------------------------------------------+
+  | input reg |   | sample  |--> lane 0 (ch 0-7)  --+--dumps--> channel  |
+  | tic sync  |-->| front   |--> lane 1 (ch 8-15) --+           sequencer|
+  | fifo write|   |         |--> acquisition engine   jobs |  ^ results  |
+  +-----------+   |         |          ^ rates            v  |           |
+                  |         |          +------------ loop processor      |
+                  | host port: apb, configuration bus, measurement latch, |
+                  |            record arbiter, output fifo, interrupt     |
+                  +-----------------------------------------------------+
+
+Units
+-----
+
+================  ====================  ==================================================
+Unit              Module                Contents
+================  ====================  ==================================================
+Sample front      dgn_sample_front      sample FIFO, reset hold, TIC tag, frame timing,
+                                        global counters, blanker, histogram
+Code generator    dgn_code_gen          LFSR next-state and chip logic, secondary chips
+Tracking lane     dgn_lane              context register file, ten-clock pipeline, NCOs,
+                                        correlators, dump bank, TIC fields, command port
+Channel sequencer dgn_chan_seq          channel states, staging registers, coherent sums,
+                                        loop jobs, correlation and status records
+Loop processor    dgn_loop_proc         CORDIC, multiplier, discriminators, filters, rates
+Host port         dgn_host_port         APB slave, global registers, configuration bus,
+                                        measurement latch, record arbiter, output FIFO,
+                                        interrupt
+Wrappers          dgn_ram_1p,           memories (over 4,096 bits in ASAP7 macros,
+                  dgn_ram_1r1w,         smaller in flops) and synchronizers
+                  dgn_sync,
+                  dgn_reset_sync
+================  ====================  ==================================================
+
+Shared widths, field positions and codes are in rtl/dgn_defs.vh.
+
+Internal interfaces
+-------------------
+
+All interfaces below are in the core_clk domain. A valid/ready pair
+transfers on a cycle where both are high, and a source holds its payload
+stable while valid is high and ready is low.
+
+Configuration bus
+~~~~~~~~~~~~~~~~~
+
+The host port decodes the APB address and raises one unit's valid with
+write, address (the full 12-bit APB address) and write data. It holds them
+until the unit pulses ack for one cycle, with error and read data valid in
+that cycle. A unit must answer within 48 clocks whether or not frames are
+running. The sequencer owns channel offsets 0x00 to 0x3F, the loop
+processor offsets 0x40 to 0x7F, the sample front the 0x100 window and the
+engine the 0x200 window. The host port itself answers the global window
+and unmapped addresses.
+
+Frame bus
+~~~~~~~~~
+
+m_frame_valid is high for one clock at the start of each frame, never
+closer than ten clocks to the previous one. Sample, TIC tag, position and
+period are valid in that clock and held until the next frame. Position and
+period are those of the sample carried.
+
+Lane control port
+~~~~~~~~~~~~~~~~~
+
+The sequencer drives one payload to all lanes with a valid per lane.
+s_ctl_ready is high in the clock the lane finishes the operation, so the
+sequencer knows the row is written. ARM makes the lane clear the
+channel's enable, wait at least ten clocks so that any pipeline write-back
+of the row has landed, then write the start values of the interface
+specification with the new generation and the arm time. If the arm time
+has passed, the lane emits a MISSED event and leaves the channel stopped,
+otherwise a START event when the channel processes its first sample. STOP
+clears enable and cancels a pending dump. RATE writes the pending rates
+when the generation matches and is otherwise dropped. HALF_DUMP sets or
+clears the half-period dump of a running channel.
+
+Loop rate port
+~~~~~~~~~~~~~~
+
+The loop processor's rate write goes to the lane selected by the channel's
+upper bit. A write with a stale generation is dropped. s_rate_period is the
+period of the epoch that ended the job's interval. When the channel's
+latest epoch is not that one, the write is still applied and the lane
+emits a LATE event and pulses late_event.
+
+Dumps and events
+~~~~~~~~~~~~~~~~
+
+A lane presents one dump at a time. The twelve sums are packed in the
+order of DGN_SUM_* in rtl/dgn_defs.vh, 22 bits each. An epoch that finds
+the channel's previous dump still pending loses the new dump and pulses
+overrun_event. Events (START, MISSED, LATE) carry the channel and
+generation.
+
+TIC readout
+~~~~~~~~~~~
+
+After a frame with the TIC tag, each lane presents all its channels in
+order on the tic port, each with an active flag and the TIC fields, and
+marks the last one. The host port turns the active ones into observables
+records in channel order and keeps tic_block high from the TIC frame until
+the last record is written or dropped. The sample front removes a TIC tag
+that arrives while tic_block is high and pulses tic_overrun_event.
+
+Loop jobs and results
+~~~~~~~~~~~~~~~~~~~~~
+
+TRACK jobs carry the twelve coherent sums (32 bits each, DGN_SUM_* order),
+the flags from CONFIG and the period of the interval's last epoch. INIT
+jobs carry the start rates and flags, reset the channel's loop state and
+set its generation. STOP jobs set the generation only. A TRACK job whose
+generation is not the channel's current one is discarded. Each TRACK job
+ends with one rate write and then one result carrying the new rates.
+
+Records
+~~~~~~~
+
+A source streams a whole record, header first, with last on the final
+word, and leaves the sequence field zero. The arbiter fills it in. The
+arbiter checks the record's length against the free space when it takes
+the header, then either writes every word or drops every word.
+
+Sample frame and slots
+----------------------
+
+In each lane, slots 0 to 7 of a frame read channels 0 to 7 from the
+context register file, and slots 8 and 9 are spare read slots. A channel's
+write-back lands W clocks after its read, before the channel's slot in the
+next frame, so the pipeline needs no forwarding. The write port's free
+slots are the two that its write-back does not use. A spare access to a
+row is issued only in a slot where the other port does not address that
+row. Of the two spare slots one always qualifies, and dgn_ram_1r1w asserts
+that its two ports never address one row in the same clock. When no frame
+has started for ten clocks and the pipeline has drained, every clock is a
+spare slot, so configuration and readout complete while the front end is
+silent or in reset.
+
+Memories
+--------
+
+dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH. An array of more than
+4,096 bits is built from ASAP7 fake macros (fakeram7 for one port,
+fakeregfile for one read and one write port with a write mask), tiled in
+depth and width. A smaller one is built from flops. Both have one clock of
+read latency. Simulation models of the macros are in rtl/macros/.

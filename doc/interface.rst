@@ -1,0 +1,655 @@
+dgn interface specification
+===========================
+
+dgn is a 16-channel GPS L5 baseband. It takes complex baseband samples at
+40.92 Msps, correlates the data and pilot components of up to sixteen
+channels with early, prompt and late replicas, closes the carrier and code
+loops, searches code and Doppler cells, and reports everything through one
+output FIFO that the host reads over APB.
+
+This document is the contract at the block's ports and registers. A
+reference model and a testbench can be written from it alone. Where two
+requests can meet on one address or resource, the outcome is given, or the
+order is stated to be free.
+
+Parameters used below:
+
+=========  ==============================================  ========
+Symbol     Meaning                                         Value
+=========  ==============================================  ========
+L          code truncation length in chips (CODE_LENGTH)   16 to 10,230
+N          samples per code period, N = 4L                 64 to 40,920
+C          channels                                        16
+=========  ==============================================  ========
+
+Ports
+-----
+
+================  =====  =====  =========  ==========================================
+Port              Dir    Width  Clock      Description
+================  =====  =====  =========  ==========================================
+fe_clk            in     1      .          front-end clock, 40.92 MHz
+fe_rst_n          in     1      async      front-end reset, active low
+core_clk          in     1      .          core clock, 409.2 MHz, also APB PCLK
+core_rst_n        in     1      async      core reset, active low, also APB PRESETn
+s_sample_valid    in     1      fe_clk     a sample is present
+s_sample_i        in     4      fe_clk     in-phase sample, two's complement
+s_sample_q        in     4      fe_clk     quadrature sample, two's complement
+tic_in            in     1      async      measurement epoch from the timebase
+s_apb_psel        in     1      core_clk   APB4 select
+s_apb_penable     in     1      core_clk   APB4 enable
+s_apb_pwrite      in     1      core_clk   APB4 write
+s_apb_paddr       in     12     core_clk   byte address, bits 1:0 ignored
+s_apb_pwdata      in     32     core_clk   write data
+s_apb_pstrb       in     4      core_clk   write strobes
+s_apb_pprot       in     3      core_clk   protection, ignored
+s_apb_prdata      out    32     core_clk   read data
+s_apb_pready      out    1      core_clk   transfer done
+s_apb_pslverr     out    1      core_clk   transfer error
+irq               out    1      core_clk   interrupt, active high level
+================  =====  =====  =========  ==========================================
+
+Both clocks come from one 10.23 MHz reference, so their ratio is exactly
+ten, but their phase is unknown and the block treats them as asynchronous.
+
+Sample port
+~~~~~~~~~~~
+
+A sample is taken on every rising edge of fe_clk at which s_sample_valid is
+high. There is no ready signal. One sample per fe_clk is the nominal rate,
+and the port keeps that rate indefinitely. Gaps (s_sample_valid low) are
+allowed and simply delay the processing of the next sample. Every processed
+sample advances every active channel by exactly one sample.
+
+tic_in is sampled by fe_clk through a two-stage synchronizer. When tic_in
+is low at fe_clk edge n-1 and high at edge n, the TIC is attached to the
+first sample taken at edge n+3 or later. At most one TIC is attached to a
+sample, and a TIC pulse must stay high for at least one fe_clk period and
+low for at least two before the next one.
+
+Samples are counted from the core reset. The sample position is the count
+modulo N, and the period count is the number of completed periods modulo
+2^32. Records carry the low 16 bits of the period count.
+
+Resets
+~~~~~~
+
+Each domain has its own reset. Both are asserted asynchronously at the pin
+and released through a synchronizer, so a domain leaves reset on the third
+rising edge of its clock after the pin is released. A port accepts no
+transfer while the logic behind it is in reset.
+
+==============  ============================================================
+Reset           Outcome
+==============  ============================================================
+core_rst_n      Every register, record and counter is cleared. The APB port
+                holds s_apb_pready low while the core is in reset. Samples
+                arriving during a core reset are dropped and are not counted.
+                The first APB access after the reset ends completes normally.
+fe_rst_n        Samples presented during the reset are dropped. Samples that
+                were in flight in the crossing are flushed and never
+                processed. The core keeps every channel, count and register,
+                no channel is advanced, and the SAMPLE_GAP status bit is set.
+                Processing resumes with the first sample after the reset ends.
+Both            As a core reset.
+==============  ============================================================
+
+A sample is never processed twice and never processed out of order.
+
+APB port
+~~~~~~~~
+
+The port is an APB4 slave. Accesses take at least two cycles and can be
+extended by wait states. s_apb_pslverr is valid with s_apb_pready and marks
+an access that had no effect. An access returns an error when:
+
+- the address is not mapped;
+- a write has s_apb_pstrb other than 4'b1111;
+- a register is written that is read-only, or read that is write-only;
+- a written value is illegal for its field (given with the register);
+- FIFO_DATA is read while the output FIFO is empty (the read returns zero).
+
+A read of an error-free address returns the register's value. Reserved bits
+read as zero and ignore writes.
+
+The longest access completes within 64 core clocks, whether or not samples
+are arriving. Accesses to global registers complete in two cycles.
+
+Register map
+------------
+
+Addresses are byte offsets. All registers are 32 bits wide.
+
+======================  ======  ====  =====================================
+Window                  Offset  Size  Contents
+======================  ======  ====  =====================================
+Global                  0x000   0x100 identification, code, counters, FIFO,
+                                      interrupt
+Front end               0x100   0x100 blanking and histogram
+Search                  0x200   0x100 acquisition job staging and status
+Channel c               0x800   0x80  channel c = 0 to 15, at 0x800 + 0x80 c
+======================  ======  ====  =====================================
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+==============  ======  ====  ========================================================
+Register        Offset  Type  Fields
+==============  ======  ====  ========================================================
+ID              0x000   RO    0x4447_4E01
+CAPABILITY      0x004   RO    [7:0] channels (16), [11:8] lanes (2), [16] engine built
+DATA_TAPS       0x010   RW    [12:0] first LFSR taps, [28:16] second LFSR taps
+PILOT_TAPS      0x014   RW    as DATA_TAPS, pilot component
+CODE_LENGTH     0x018   RW    [13:0] truncation length L, [29:16] short cycle S
+SEC_DATA        0x01C   RW    [19:0] data secondary code, [28:24] length (1 to 20)
+SEC_PILOT       0x020   RW    [19:0] pilot secondary code, [28:24] length (1 to 20)
+CODE_NOMINAL    0x024   RW    [31:0] nominal code rate, reset 0x4000_0000
+SAMPLE_POS      0x030   RO    [15:0] position of the latest processed sample
+PERIOD_COUNT    0x034   RO    [31:0] period count of the latest processed sample
+IRQ_STATUS      0x040   W1C   status bits, see Interrupt
+IRQ_ENABLE      0x044   RW    enable mask, same layout as IRQ_STATUS
+FIFO_THRESHOLD  0x048   RW    [11:0] output FIFO level threshold, reset 512
+FIFO_DATA       0x050   RO    next output FIFO word, popped by the read
+FIFO_LEVEL      0x054   RO    [11:0] words in the output FIFO
+RECORD_DROPS    0x058   RW    [31:0] records dropped, saturating, any write clears
+SAMPLE_DROPS    0x05C   RW    [31:0] samples lost to a full sample FIFO, saturating,
+                              any write clears
+DUMP_LOSSES     0x060   RW    [31:0] epoch dumps lost to overrun, saturating,
+                              any write clears
+==============  ======  ====  ========================================================
+
+CODE_LENGTH is legal for 16 <= L <= 10,230 and S >= 1, and other values
+return an error. The code registers, CODE_LENGTH and CODE_NOMINAL must only
+be written while every channel is stopped and no search job runs. A write
+at another time takes effect at once, and the records of a running channel
+are undefined until its next handoff. The sample position counter wraps at
+the first sample whose position would reach N under the new length.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Offsets are within the channel's window.
+
+=================  ======  ====  =====================================================
+Register           Offset  Type  Fields
+=================  ======  ====  =====================================================
+COMMAND            0x00    WO    [1:0] 1 handoff, 2 stop; 0 and 3 are illegal
+CONFIG             0x04    RW    see below
+STATUS_INTERVAL    0x08    RW    [15:0] intervals between status records, 0 off
+ARM_TIME           0x0C    RW    [15:0] sample position, [31:16] period (low bits)
+INIT_CARRIER_RATE  0x10    RW    [31:0] carrier rate at the start, signed
+INIT_CODE_RATE     0x14    RW    [31:0] code rate at the start, unsigned
+INIT_CODE_PHASE    0x18    RW    [31:0] chip fraction at the start
+INIT_DATA_STATES   0x1C    RW    [12:0] first LFSR, [28:16] second LFSR initial state
+INIT_PILOT_STATES  0x20    RW    as INIT_DATA_STATES, pilot component
+INIT_SECONDARY     0x24    RW    [4:0] data index, [12:8] pilot index at the start
+RATE_CARRIER       0x28    RW    [31:0] carrier rate to apply, staged
+RATE_CODE          0x2C    WO    [31:0] code rate; the write applies both rates
+CHANNEL_STATUS     0x30    RO    [2:0] state, [7:4] generation, [8] lock,
+                                 [9] missed arm, [10] loop late
+CARRIER_COEF0      0x40    RW    [31:0] carrier filter coefficient c0, signed
+CARRIER_COEF1      0x44    RW    c1
+CARRIER_COEF2      0x48    RW    c2
+CODE_COEF0         0x4C    RW    [31:0] code filter coefficient k0, signed
+CODE_COEF1         0x50    RW    k1
+CODE_COEF2         0x54    RW    k2 (reserved for a third-order code loop, unused)
+CARRIER_AIDING     0x58    RW    [31:0] carrier rate aiding, signed, staged
+CODE_AIDING        0x5C    RW    [31:0] code rate aiding, signed, staged
+AIDING_COMMIT      0x60    WO    write any value: staged aiding becomes active
+CUSUM_DRIFT        0x64    RW    [23:0] CUSUM drift, unsigned angle
+CUSUM_THRESHOLD    0x68    RW    [23:0] CUSUM threshold, unsigned angle
+LOCK_CONFIG        0x6C    RW    [15:0] lock threshold, [23:16] hits, [31:24] misses
+=================  ======  ====  =====================================================
+
+CONFIG fields:
+
+=======  ===============  ============================================================
+Bits     Field            Meaning
+=======  ===============  ============================================================
+[4:0]    SPACING          early-late spacing in 1/16 chip, 4 to 16 (0.25 to 1 chip)
+[14:8]   TP               predetection interval in periods: 1, 2, 5, 10, 20, 30 ... 100
+[17:16]  TRACK_MODE       0 pilot PLL with dual DLL, 1 dual carrier with CUSUM,
+                          2 code only on the aided carrier, 3 illegal
+[19]     START_PULLIN     1 starts in pull-in, 0 starts in track
+[20]     RECORDS          1 emits a correlation record every interval
+[21]     LOOP             1 closes the loops, 0 leaves the rates to RATE_CODE writes
+[22]     CARRIER_AIDED    1 adds the carrier rate over 115 to the code rate
+[23]     CARRIER_ORDER3   1 third-order carrier filter, 0 second-order
+[24]     CODE_ORDER2      1 second-order code filter, 0 first-order
+=======  ===============  ============================================================
+
+A CONFIG value with an illegal SPACING, TP or TRACK_MODE returns an error
+and is not written. CONFIG, the INIT registers, ARM_TIME and the LFSR
+states are read when a handoff is carried out. Changing them later has no
+effect on a running channel until its next handoff. The filter
+coefficients are read by every loop job and can change at any time.
+
+Channel states, as reported in CHANNEL_STATUS and status records:
+
+=====  ===========  ==============================================
+Code   State        Activity
+=====  ===========  ==============================================
+0      Idle         stopped
+1      Armed        waiting for the arm time
+2      Pull-in      FLL, then Costas PLL, on half-period dumps
+3      NH sync      searching the secondary code phases
+4      Track        tracking in TRACK_MODE
+5      Reacquire    coasting on aiding while an engine job runs
+=====  ===========  ==============================================
+
+Search and front-end registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  ======  ====  ==================================================
+Register            Offset  Type  Fields
+==================  ======  ====  ==================================================
+BLANK_CONFIG        0x100   RW    [3:0] magnitude threshold (0 off), [23:8] hold samples
+BLANK_COUNT         0x104   RW    [31:0] samples blanked, saturating, any write clears
+HIST_WINDOW         0x108   RW    [31:0] samples per histogram window, 0 off
+HIST_I0 to HIST_I8  0x140     RO  [31:0] samples with abs(I) = 0 to 8 in the last
+                                  complete window, 4-byte stride
+HIST_Q0 to HIST_Q8  0x170     RO  as HIST_I, for Q
+JOB_BINS            0x200   RW    [15:0] first bin, signed, [23:16] bin count
+JOB_BIN_STEP        0x204   RW    [15:0] bin step in Hz
+JOB_BLOCKS          0x208   RW    [9:0] first block, [25:16] block count
+JOB_COUNTS          0x20C   RW    [4:0] R, [15:8] M, [22:16] K
+JOB_THRESHOLD       0x210   RW    [31:0] detection threshold
+JOB_CONTROL         0x214   RW    [1:0] mode, [4] stop on detection, [5] auto handoff,
+                                  [11:8] channel, [20:16] NH phase, [27:24] scale shift
+JOB_DATA_STATES     0x218   RW    as INIT_DATA_STATES
+JOB_PILOT_STATES    0x21C   RW    as INIT_PILOT_STATES
+JOB_REFERENCE       0x220   RW    [31:0] period count at which the NH phase and the
+                                  first block hold
+JOB_PUSH            0x230   WO    write any value: push the staged job
+JOB_CANCEL          0x234   WO    write any value: cancel the running and queued jobs
+JOB_STATUS          0x238   RO    [3:0] queue level, [8] busy, [9] skip seen,
+                                  [10] refused seen
+==================  ======  ====  ==================================================
+
+These windows belong to the acquisition engine, the blanker and the
+histogram. Their behaviour is given in Acquisition and Front end below.
+
+Interrupt
+~~~~~~~~~
+
+Every bit of IRQ_STATUS is set by an event and cleared by writing a one to
+it. irq is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+When an event and a clearing write meet in one cycle, the bit stays set.
+
+====  ===============  ===========================================================
+Bit   Name             Set when
+====  ===============  ===========================================================
+0     FIFO_LEVEL       the output FIFO level is at or above FIFO_THRESHOLD
+                       (set again on every cycle while it stays there)
+1     FIFO_OVERFLOW    a record is dropped for lack of room
+2     SEARCH_DONE      a search job ends
+3     TIC_LATCHED      every observables record of a TIC has been written or dropped
+4     LOCK_CHANGE      a channel gains or loses lock
+5     STATE_CHANGE     a channel changes state
+6     SAMPLE_OVERFLOW  a sample is lost to a full sample FIFO
+7     SAMPLE_GAP       a front-end reset is seen by the core
+8     DUMP_OVERRUN     an epoch finds the previous dump still pending
+9     LOOP_LATE        a loop result reaches its lane after the epoch it was meant for
+10    TIC_OVERRUN      a TIC arrives before the previous one is read out
+11    MISSED_ARM       a handoff's arm time had passed when it was carried out
+12    SEARCH_SKIP      the engine skipped a replay that could not finish in time
+13    JOB_REFUSED      a search job was refused at its start
+====  ===============  ===========================================================
+
+Code generation
+---------------
+
+Each component (data and pilot) has two 13-bit Fibonacci LFSRs, A and B.
+A state is a 13-bit value x[12:0]. The output bit is x[12]. One step is
+
+  feedback = XOR over k of (x[k] AND taps[k]),  x' = {x[11:0], feedback}
+
+The chip bit of chip index j is out(A_j) XOR out(B_j), and the chip value
+is +1 for bit 0 and -1 for bit 1. At chip 0 both registers hold their
+initial states. For 0 < j < L, A_j is the initial state of A when j = S,
+and step(A_(j-1)) otherwise, and B_j is step(B_(j-1)). After chip L-1 the
+code restarts at chip 0. A restarts only at j = S, so S >= L means no
+short cycle within a period. For the L5 codes, the first LFSR has taps at
+stages 9, 10, 12 and 13 (taps = 0x1B00), the second at stages 1, 3, 4, 6,
+7, 8, 12 and 13 (taps = 0x18ED), L = 10,230 and S = 8,190.
+
+The secondary code of a component is a sequence of its length, chip k
+being bit k of its register. Chip k's value is +1 for bit 0 and -1 for
+bit 1. For L5 the registers hold 0x2B0 (NH10, length 10) and 0x72B20 (NH20,
+length 20). Tests use other codes too.
+
+Tracking channel
+----------------
+
+A running channel keeps this state, advanced once per processed sample:
+
+=============  ======  ==================================================
+Field          Width   Meaning
+=============  ======  ==================================================
+phase          32      carrier phase in 2^-32 cycles, unsigned
+cycles         32      whole carrier cycles, signed, wraps
+carrier rate   32      signed, 2^-32 cycles per sample
+fraction       32      chip fraction in 2^-32 chips, unsigned
+chip           14      prompt chip index, 0 to L-1
+code rate      32      unsigned, 2^-32 chips per sample
+data index     5       data secondary index, 0 to data length - 1
+pilot index    5       pilot secondary index, 0 to pilot length - 1
+symbols        16      completed data secondary periods, wraps
+=============  ======  ==================================================
+
+For each sample (I, Q), in this order:
+
+1. The carrier state k is phase[31:29]. The table gives (cos, sin) for k
+   = 0 to 7 as (2, 1), (1, 2), (-1, 2), (-2, 1), (-2, -1), (-1, -2),
+   (1, -2), (2, -1), which are the odd multiples of 22.5 degrees. The
+   wiped sample is Iw = I cos + Q sin and Qw = Q cos - I sin.
+2. The pilot sample is rotated by -90 degrees: Ip = Qw and Qp = -Iw. A
+   pilot in phase lock lies on the positive I axis, as does a data symbol
+   of value +1.
+3. The prompt chip is chip index chip. The early chip is chip + 1 when
+   fraction + 2^27 SPACING >= 2^32, and otherwise the prompt chip. The late
+   chip is chip - 1 when fraction < 2^27 SPACING, and otherwise the prompt
+   chip. Indices wrap modulo L. For every sample before the channel's first
+   chip boundary after its start, chip - 1 stands for chip 0.
+4. The twelve sums add the chip value times the sample: data E, P and L
+   on (Iw, Qw) and pilot E, P and L on (Ip, Qp).
+5. phase and cycles advance by the carrier rate. With the rate signed,
+   (phase + rate) is formed in 34 bits, cycles adds its arithmetic shift
+   right by 32 (-1, 0 or +1), and phase keeps its low 32 bits.
+6. fraction advances by the code rate modulo 2^32. On a carry the chip
+   index advances by one modulo L.
+7. When the chip index wraps to 0 this sample is the epoch sample, and
+   the steps under Epoch follow.
+
+The sums are 22-bit two's complement. A period cannot overflow them.
+
+Epoch
+~~~~~
+
+At the epoch sample the twelve sums, which include this sample, are
+dumped and cleared. The dump carries the secondary chips of the period
+that ended (data chip at data index, pilot chip at pilot index), the two
+indices, the epoch sample's position and period count, and the generation.
+Then the data index advances modulo its length, the symbol count advances
+when the data index wraps to 0, and the pilot index advances modulo its
+length. Finally the pending rates become the active rates, so the first
+sample of the next period uses them. A rate change never changes phase,
+cycles or fraction.
+
+While the sequencer has a channel in pull-in, the channel also dumps at
+the sample on which the chip index becomes L/2 (rounded down). Such a dump
+carries the same secondary chips and indices as the full-period dump that
+follows it, and its sums cover the first half of the period. Secondary
+indices, symbols and rates do not change at a half dump.
+
+Start and stop
+~~~~~~~~~~~~~~
+
+A handoff writes the channel's start values: phase 0, cycles 0, fraction
+INIT_CODE_PHASE, chip 0, LFSRs at their initial states, secondary indices
+from INIT_SECONDARY, symbols 0, sums 0, and both the active and pending
+rates from INIT_CARRIER_RATE and INIT_CODE_RATE. The channel then waits
+for the first sample whose position equals ARM_TIME[15:0] and whose period
+count's low 16 bits equal ARM_TIME[31:16]. That sample is the first the
+channel processes. If, when the handoff is carried out, the arm time has
+passed, the channel does not start: the handoff reports a missed arm. The
+arm time has passed when (current period - ARM period) modulo 2^16 is
+from 1 to 32,767, or the periods are equal and the current position is
+past ARM position. Otherwise the channel waits, for up to 32,768 periods.
+
+A stop ends the channel before its next sample and cancels any dump not
+yet delivered. Every handoff and every stop advances the channel's 4-bit
+generation number. A dump, loop job or search result stamped with an
+older generation is discarded wherever it is found, so nothing in flight
+from before a handoff or stop reaches the channel after it.
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+=============================================  ===========================================
+Requests                                       Outcome
+=============================================  ===========================================
+TIC, epoch and rate change on one sample       The TIC fields hold the state used for that
+                                               sample (before its update). The epoch's
+                                               dump includes the sample. The new rate is
+                                               used from the next sample on.
+Host RATE_CODE write and the channel's epoch   A write that completes on APB before the
+                                               frame of the epoch sample begins is applied
+                                               at that epoch. One that completes after
+                                               that frame ends is applied at the next.
+                                               Within that frame the order is free.
+Loop result and the next epoch                 A result computed from an interval that
+                                               ended at epoch e is applied at the next
+                                               epoch e+1 in normal operation. If it is
+                                               written after epoch e+1, it is applied at
+                                               e+2 and LOOP_LATE is set.
+Host RATE_CODE write and a loop result         Both write the pending rates. The later
+                                               write wins, and their order is free.
+Handoff or stop while a dump, loop job or      The in-flight item carries the old
+search job of the channel is in flight         generation and is discarded. No record of
+                                               the old generation is emitted after the
+                                               handoff's Armed status record.
+Handoff while the channel runs                 The channel stops first, then arms.
+Commands to one channel back to back           They are carried out in order. An APB
+                                               write to COMMAND completes when the command
+                                               has been taken.
+=============================================  ===========================================
+
+Loop processor
+--------------
+
+When LOOP is set, each predetection interval ends with a loop job. The job
+computes the discriminators, filters and new rates exactly as below, and
+writes the new rates as the channel's pending rates. A channel's loop
+state is the carrier integrators w1c and w2c and the code integrator w1d,
+all signed 32-bit. Multiplication results are exact. x >>> s is the
+arithmetic shift right, which rounds toward minus infinity. sat32 clamps
+to the signed 32-bit range.
+
+Coherent sums
+~~~~~~~~~~~~~
+
+Each full-period dump of a tracking channel is multiplied by its secondary
+chip values: the six pilot sums by the pilot chip, the six data sums by
+the data chip. The interval is TP periods long. Its first period is the
+first period after the channel's start whose data index is a multiple of min(TP, 10). Intervals then follow one
+another with no gap. The pilot sums cover the whole interval. The data sums
+cover its last min(TP, 10) periods, which form one data symbol or an
+aligned part of one. Coherent sums are signed 32-bit.
+
+The twelve coherent sums are named PEI, PEQ, PPI, PPQ, PLI, PLQ for the
+pilot and DEI to DLQ for the data, in that order.
+
+Carrier discriminator
+~~~~~~~~~~~~~~~~~~~~~
+
+The pilot phase error ec, in 2^-24 cycles, is a 16-iteration CORDIC
+atan2(PPQ, PPI). With x = PPI and y = PPQ sign-extended to 34 bits:
+
+- if x < 0, z = +2^23 when y >= 0 and -2^23 when y < 0, and x and y are
+  negated; otherwise z = 0;
+- for i = 0 to 15, with d = +1 when y >= 0 and -1 when y < 0:
+  x' = x + d (y >>> i), y' = y - d (x >>> i), z' = z + d A[i];
+- ec = z after the last iteration.
+
+A[0..15] = 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
+10430, 5215, 2608, 1304, 652, 326, 163, 81, which are atan(2^-i) in
+2^-24 cycles, rounded.
+
+Code discriminator
+~~~~~~~~~~~~~~~~~~
+
+The dual-component dot-product discriminator ed is the ratio
+
+  num = (PEI - PLI) PPI + (PEQ - PLQ) PPQ + (DEI - DLI) DPI + (DEQ - DLQ) DPQ
+  den = PPI^2 + PPQ^2 + DPI^2 + DPQ^2
+
+taken on the twelve sums shifted right by s, where s >= 0 is the smallest
+shift for which every shifted sum lies in [-32768, 32767]. If den is zero,
+ed = 0. Otherwise a 16-iteration linear CORDIC gives ed in 2^-16 units:
+z = 0, y = num, x = den, and for i = 0 to 15, with d = +1 when y >= 0
+and -1 otherwise, y' = y - d (x >>> i) and z' = z + d 2^(16-i). ed is
+the final z, which lies within plus or minus 2^17 - 1. For a code error
+of t chips inside the linear region ed is close to 2t 2^16.
+
+Filters and rates
+~~~~~~~~~~~~~~~~~
+
+With tj = (cj ec) >>> 32 for the carrier coefficients c0 to c2 and
+uj = (kj ed) >>> 32 for the code coefficients:
+
+=================  ================================================================
+Filter             Update
+=================  ================================================================
+Carrier, order 2   w1c = sat32(w1c + t1), out_c = sat32(w1c + t0)
+Carrier, order 3   w2c = sat32(w2c + t2), w1c = sat32(w1c + w2c + t1),
+                   out_c = sat32(w1c + t0)
+Code, order 1      out_d = sat32(w1d + u0)
+Code, order 2      w1d = sat32(w1d + u1), out_d = sat32(w1d + u0)
+=================  ================================================================
+
+Each update uses the values already updated on its left, and each sum is
+formed exactly before it is clamped. Then
+
+  carrier rate = sat32(carrier aiding + out_c)
+
+  code rate = clamp to [0, 2^32 - 1] of (CODE_NOMINAL + code aiding
+  + aid + out_d), with aid = (carrier rate x 37,347,542) >>> 32 when
+  CARRIER_AIDED is set and 0 otherwise.
+
+37,347,542 is 2^32 / 115 rounded, the ratio of the L5 carrier to the chip
+rate. In code-only mode the carrier rate is the carrier aiding and the
+carrier filter is not updated.
+
+At a handoff the loop state is set so that the start rates are continuous:
+w2c = 0, w1c = sat32(INIT_CARRIER_RATE - carrier aiding), and w1d =
+sat32(INIT_CODE_RATE - CODE_NOMINAL - code aiding - aid0), where aid0 is
+(INIT_CARRIER_RATE x 37,347,542) >>> 32 when CARRIER_AIDED is set and 0
+otherwise. The active aiding values are kept across handoffs. An
+AIDING_COMMIT copies both staged values to the active ones, and a job that
+starts after the commit completes on APB uses them.
+
+Records
+-------
+
+Every record begins with a header word, followed by LENGTH payload words.
+
+=======  ========  ==========================================================
+Bits     Field     Meaning
+=======  ========  ==========================================================
+[31:28]  TYPE      1 correlation, 2 soft symbol, 3 observables, 4 status,
+                   5 peak list
+[27:23]  SOURCE    channel 0 to 15, or 31 for a search job of the host
+[22:16]  LENGTH    payload words
+[15:0]   SEQUENCE  number of records written to the output FIFO before this one,
+                   modulo 2^16, counted from the core reset
+=======  ========  ==========================================================
+
+A record is written whole or dropped whole. A record that does not fit in
+the free space of the output FIFO is dropped, RECORD_DROPS counts it and
+FIFO_OVERFLOW is set. A dropped record does not use a sequence number.
+Records of one channel and type, and peak lists, keep their order. The
+interleaving of records from different sources is free.
+
+Correlation record, TYPE 1, LENGTH 14, one per interval when RECORDS is set:
+
+======  ===================================================================
+Word    Contents
+======  ===================================================================
+1       [31:16] period of the interval's last epoch, [15:0] its position
+2       [6:0] TP, [11:8] generation, [20:16] data index and [28:24] pilot
+        index of the interval's last period
+3-14    the twelve coherent sums PEI, PEQ, PPI, PPQ, PLI, PLQ, DEI, DEQ,
+        DPI, DPQ, DLI, DLQ
+======  ===================================================================
+
+Soft symbol record, TYPE 2, LENGTH 2, one per data symbol after symbol
+sync: word 1 is [31:16] period of the symbol's last epoch and [15:0] the
+symbol count; word 2 is the symbol's data prompt in-phase sum over its ten
+periods with the secondary code wiped, signed.
+
+Observables record, TYPE 3, LENGTH 6, one per channel active on the TIC
+sample, in channel order:
+
+======  ===================================================================
+Word    Contents
+======  ===================================================================
+1       [31:16] period and [15:0] position of the TIC sample
+2       [13:0] chip, [20:16] data index, [28:24] pilot index
+3       fraction
+4       phase
+5       cycles
+6       [15:0] symbols, [19:16] generation
+======  ===================================================================
+
+The fields hold the channel's state as used for the TIC sample. The
+measurement latch reads every channel for one TIC before it accepts the
+next. A TIC that arrives earlier is ignored and sets TIC_OVERRUN. When
+the records of a TIC are all written or dropped, TIC_LATCHED is set.
+
+Status record, TYPE 4, LENGTH 4:
+
+======  ===================================================================
+Word    Contents
+======  ===================================================================
+1       [31:16] period, [2:0] state, [7:4] generation, [8] lock,
+        [9] missed arm, [10] loop late
+2       carrier rate
+3       code rate
+4       [15:0] C/N0 in 2^-4 dB-Hz, zero until the first estimate
+======  ===================================================================
+
+A status record is written on every state change, and after every
+STATUS_INTERVAL-th loop job of a channel. The records of one channel, in
+order, for a handoff that starts on time in track are: Armed, with the
+initial rates; Track, with the initial rates and the period of the first
+sample; then the periodic records. A stop gives Idle, and a missed arm
+gives Idle with the missed arm bit. The period field of an Armed record,
+and of an Idle record after a stop, is the period count when the command
+was carried out, so only their order is defined. The rates of a periodic
+record are those its loop job wrote.
+
+Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number and
+[4] detected, word 2 the period count at the start of the last group,
+word 3 the noise floor, word 4 the number of captures, and words 5 to 12
+four peaks in decreasing energy, each as [31:16] bin and [15:0] offset in
+half chips, then the energy. Missing peaks are all zero.
+
+Output FIFO
+~~~~~~~~~~~
+
+The output FIFO holds 1,024 words. A read of FIFO_DATA returns and pops
+the oldest word. Reading an empty FIFO returns zero with an error and pops
+nothing. A record becomes readable as soon as its header is written, and
+its remaining words follow within LENGTH core clocks.
+
+Front end
+---------
+
+The blanker compares max(abs(I), abs(Q)) of every sample with the
+threshold. A sample that reaches it, and every sample up to the hold
+count after the last one that did, is replaced by zero for the lanes and
+the engine. The blanker looks four samples ahead, so the four samples
+before a blanked one are also zeroed. BLANK_COUNT counts zeroed samples.
+With the threshold at 0 no sample is changed.
+
+The histogram counts abs(I) and abs(Q) of the samples after blanking over
+HIST_WINDOW samples, then copies the counts to HIST_I and HIST_Q and
+starts the next window. A read always returns one complete window.
+
+Acquisition
+-----------
+
+A search job covers bins (first bin, step, count) and 32-chip offset
+blocks (first block, count) of the code period captured at two samples per
+chip. Each (bin, block) pair is replayed R times per period at most. Each
+group of R pairs is replayed on M consecutive captures, so every cell gets
+exactly M noncoherent terms. K > 1 periods are summed coherently per term
+in pilot reacquisition. A job is refused at its start when R (2L + 63 + 64)
+exceeds 40 L. A job's NH phase and first block hold at its reference
+period. When the job starts later, both are advanced by the periods that
+have passed, the code start by the bin's code Doppler and the NH phase by
+one per period. Within a replay the NH index steps at every crossing of
+the capture boundary, so an offset that drifts across the boundary keeps
+the right secondary chip. The peak list and the noise floor leave out the
+offsets past the code end.
