@@ -1,0 +1,283 @@
+`include "dgn_defs.vh"
+
+module dgn_host_port_checker #(
+    parameter int LANES   = `DGN_LANES,
+    parameter int SOURCES = 3,
+    parameter int UNITS   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic [`DGN_ADDR_W-1:0] paddr,
+    input logic [`DGN_DATA_W-1:0] pwdata,
+    input logic [            3:0] pstrb,
+    input logic                   pready,
+
+    input logic [      UNITS-1:0] cfg_valid,
+    input logic [      UNITS-1:0] cfg_ack,
+    input logic                   cfg_write,
+    input logic [`DGN_ADDR_W-1:0] cfg_addr,
+    input logic [`DGN_DATA_W-1:0] cfg_wdata,
+
+    input logic [            SOURCES-1:0] rec_valid,
+    input logic [            SOURCES-1:0] rec_ready,
+    input logic [SOURCES*`DGN_DATA_W-1:0] rec_data,
+    input logic [            SOURCES-1:0] rec_last,
+    input logic                           record_drop,
+
+    input logic                        fifo_write,
+    input logic [     `DGN_DATA_W-1:0] fifo_write_data,
+    input logic                        fifo_pop,
+    input logic                        fifo_head_valid,
+    input logic [`DGN_OUT_LEVEL_W-1:0] fifo_level,
+
+    input logic [`DGN_IRQ_W-1:0] irq_status,
+    input logic [`DGN_IRQ_W-1:0] irq_enable,
+    input logic                  irq,
+
+    input logic             frame_valid,
+    input logic             frame_tic,
+    input logic             tic_block,
+    input logic [LANES-1:0] tic_valid,
+    input logic [LANES-1:0] tic_ready
+);
+
+  localparam logic [`DGN_OUT_LEVEL_W-1:0] DEPTH = `DGN_OUT_FIFO_DEPTH;
+  localparam int ACCESS_LIMIT = 64;
+  localparam int UNIT_LIMIT = 48;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // apb protocol
+  a_enable_with_select :
+  assert property (penable |-> psel);
+
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+
+  a_request_stable :
+  assert property (psel && !(penable && pready) |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable);
+
+  a_access_bounded :
+  assert property (psel && !penable |-> ##[1:ACCESS_LIMIT-1] pready);
+
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !pready);
+
+  // configuration bus
+  a_one_unit :
+  assert property ($onehot0(cfg_valid));
+
+  a_ack_with_valid :
+  assert property ((cfg_ack & ~cfg_valid) == '0);
+
+  a_cfg_request_stable :
+  assert property (|(cfg_valid & ~cfg_ack) |=> $stable(
+      cfg_write
+  ) && $stable(
+      cfg_addr
+  ) && $stable(
+      cfg_wdata
+  ));
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    // a unit that never answers lets the watchdog drop valid, which fails here
+    a_valid_held :
+    assert property (cfg_valid[unit] && !cfg_ack[unit] |=> cfg_valid[unit]);
+
+    a_valid_drops :
+    assert property (cfg_valid[unit] && cfg_ack[unit] |=> !cfg_valid[unit]);
+
+    a_unit_answers :
+    assert property ($rose(cfg_valid[unit]) |-> ##[0:UNIT_LIMIT-1] cfg_ack[unit]);
+  end
+
+  // record sources
+  a_one_word :
+  assert property ($onehot0(rec_valid & rec_ready));
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    a_source_stable :
+    assert property (rec_valid[source] && !rec_ready[source] |=> rec_valid[source] && $stable(
+        rec_data[source*`DGN_DATA_W+:`DGN_DATA_W]
+    ) && $stable(
+        rec_last[source]
+    ));
+  end
+
+  // record model
+  logic                   in_record;
+  logic                   dropping;
+  logic [    SOURCES-1:0] owner;
+  logic [            6:0] remaining;
+  logic [           15:0] expected_sequence;
+  logic [    SOURCES-1:0] taken;
+  logic [`DGN_DATA_W-1:0] word;
+  logic                   last;
+  logic                   header;
+  logic [            6:0] length;
+  logic                   fits;
+  logic [           12:0] needed;
+
+  assign taken  = rec_valid & rec_ready;
+  assign header = (taken != '0) && !in_record;
+
+  always_comb begin
+    word = '0;
+    last = 1'b0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (taken[source]) begin
+        word = rec_data[source*`DGN_DATA_W+:`DGN_DATA_W];
+        last = rec_last[source];
+      end
+    end
+  end
+
+  assign length = word[`DGN_RECORD_LENGTH];
+  assign needed = {1'b0, fifo_level} + {6'd0, length} + 13'd1;
+  assign fits   = needed <= {1'b0, DEPTH};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_record         <= 1'b0;
+      dropping          <= 1'b0;
+      owner             <= '0;
+      remaining         <= '0;
+      expected_sequence <= '0;
+    end else if (taken != '0) begin
+      if (header) begin
+        in_record <= !last;
+        dropping  <= !fits;
+        owner     <= taken;
+        remaining <= length;
+        if (fits) begin
+          expected_sequence <= expected_sequence + 1'b1;
+        end
+      end else begin
+        remaining <= remaining - 1'b1;
+        in_record <= !last;
+      end
+    end
+  end
+
+  a_header_sequence_free :
+  assert property (header |-> word[`DGN_RECORD_SEQUENCE] == '0);
+
+  a_header_fit :
+  assert property (header |-> fifo_write == fits && record_drop == !fits);
+
+  a_header_sequence :
+  assert property (header && fits |-> fifo_write_data ==
+      {word[`DGN_DATA_W-1:16], expected_sequence});
+
+  a_no_interleave :
+  assert property (in_record && taken != '0 |-> taken == owner);
+
+  a_body_whole :
+  assert property (in_record && taken != '0 |-> fifo_write == !dropping && !record_drop);
+
+  a_body_data :
+  assert property (in_record && taken != '0 && !dropping |-> fifo_write_data == word);
+
+  a_length_kept :
+  assert property (in_record && taken != '0 |-> last == (remaining == 7'd1));
+
+  a_header_last :
+  assert property (header |-> last == (length == 7'd0));
+
+  a_write_needs_word :
+  assert property (fifo_write |-> taken != '0);
+
+  a_drop_sets_overflow :
+  assert property (record_drop |=> irq_status[`DGN_IRQ_FIFO_OVERFLOW]);
+
+  // output fifo
+  a_no_write_when_full :
+  assert property (fifo_write |-> fifo_level < DEPTH);
+
+  a_no_pop_when_empty :
+  assert property (fifo_pop |-> fifo_head_valid && fifo_level != '0);
+
+  a_level_bound :
+  assert property (fifo_level <= DEPTH);
+
+  a_level_count :
+  assert property (##1 fifo_level == $past(
+      fifo_level
+  ) + 12'($past(
+      fifo_write
+  )) - 12'($past(
+      fifo_pop
+  )));
+
+  // interrupt
+  a_irq_level :
+  assert property (irq == |(irq_status & irq_enable));
+
+  // measurement latch
+  a_tic_not_blocked :
+  assert property (frame_valid && frame_tic |-> !tic_block);
+
+  a_tic_ready_while_blocked :
+  assert property (tic_ready != '0 |-> tic_block);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_tic_valid_held :
+    assert property (tic_valid[lane] && !tic_ready[lane] |=> tic_valid[lane]);
+  end
+
+endmodule
+
+bind dgn_host_port dgn_host_port_checker #(
+    .LANES(LANES)
+) u_host_port_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .psel           (s_apb_psel),
+    .penable        (s_apb_penable),
+    .pwrite         (s_apb_pwrite),
+    .paddr          (s_apb_paddr),
+    .pwdata         (s_apb_pwdata),
+    .pstrb          (s_apb_pstrb),
+    .pready         (s_apb_pready),
+    .cfg_valid      (cfg_valid),
+    .cfg_ack        ({m_cfg_engine_ack, m_cfg_loop_ack, m_cfg_seq_ack, m_cfg_front_ack}),
+    .cfg_write      (m_cfg_write),
+    .cfg_addr       (m_cfg_addr),
+    .cfg_wdata      (m_cfg_wdata),
+    .rec_valid      (rec_valid),
+    .rec_ready      (rec_ready),
+    .rec_data       (rec_data),
+    .rec_last       (rec_last),
+    .record_drop    (record_drop),
+    .fifo_write     (fifo_write),
+    .fifo_write_data(fifo_write_data),
+    .fifo_pop       (fifo_pop),
+    .fifo_head_valid(fifo_head_valid),
+    .fifo_level     (fifo_level),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .irq            (irq),
+    .frame_valid    (s_frame_valid),
+    .frame_tic      (s_frame_tic),
+    .tic_block      (tic_block),
+    .tic_valid      (s_tic_valid),
+    .tic_ready      (s_tic_ready)
+);

@@ -1,0 +1,157 @@
+`include "dgn_defs.vh"
+
+module dgn_out_fifo #(
+    parameter DEPTH  = `DGN_OUT_FIFO_DEPTH,
+    parameter ADDR_W = 10
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        write,
+    input  wire [     `DGN_DATA_W-1:0] write_data,
+    input  wire                        pop,
+    output wire                        head_valid,
+    output wire [     `DGN_DATA_W-1:0] head_data,
+    output wire [`DGN_OUT_LEVEL_W-1:0] level
+);
+
+  localparam [1:0] BUFFER_DEPTH = 2'd2;
+  localparam COUNT_W = ADDR_W + 1;
+
+  // memory side
+  reg  [          ADDR_W-1:0] write_pointer_reg;
+  reg  [          ADDR_W-1:0] write_pointer_next;
+  reg  [          ADDR_W-1:0] read_pointer_reg;
+  reg  [          ADDR_W-1:0] read_pointer_next;
+  reg  [         COUNT_W-1:0] ram_count_reg;
+  reg  [         COUNT_W-1:0] ram_count_next;
+  reg                         in_flight_reg;
+  reg                         in_flight_next;
+  wire [     `DGN_DATA_W-1:0] ram_read_data;
+
+  // prefetch buffer, entry 0 is the head
+  reg  [     `DGN_DATA_W-1:0] entry0_reg;
+  reg  [     `DGN_DATA_W-1:0] entry0_next;
+  reg  [     `DGN_DATA_W-1:0] entry1_reg;
+  reg  [     `DGN_DATA_W-1:0] entry1_next;
+  reg  [                 1:0] occupancy_reg;
+  reg  [                 1:0] occupancy_next;
+
+  reg  [`DGN_OUT_LEVEL_W-1:0] level_reg;
+  reg  [`DGN_OUT_LEVEL_W-1:0] level_next;
+
+  wire                        buffer_room;
+  wire                        bypass;
+  wire                        ram_write;
+  wire                        ram_read;
+  wire                        fill;
+  wire [     `DGN_DATA_W-1:0] fill_data;
+  wire [                 1:0] occupancy_after_pop;
+
+  assign occupancy_after_pop = occupancy_reg - {1'b0, pop};
+  assign buffer_room = (occupancy_after_pop + {1'b0, in_flight_reg}) < BUFFER_DEPTH;
+
+  // a write skips the memory while nothing older is stored there or in flight
+  assign bypass = write && (ram_count_reg == {COUNT_W{1'b0}}) && !in_flight_reg &&
+      (occupancy_after_pop < BUFFER_DEPTH);
+  assign ram_write = write && !bypass;
+  assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) && buffer_room;
+
+  assign fill = bypass || in_flight_reg;
+  assign fill_data = in_flight_reg ? ram_read_data : write_data;
+
+  dgn_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (`DGN_DATA_W),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(read_pointer_reg),
+      .rd_data(ram_read_data),
+      .wr_en  (ram_write),
+      .wr_addr(write_pointer_reg),
+      .wr_data(write_data),
+      .wr_mask({`DGN_DATA_W{1'b1}})
+  );
+
+  // pointers and counts
+  always @(*) begin
+    write_pointer_next = write_pointer_reg;
+    read_pointer_next  = read_pointer_reg;
+    ram_count_next     = ram_count_reg;
+    in_flight_next     = ram_read;
+    level_next         = level_reg;
+
+    if (ram_write) begin
+      write_pointer_next = write_pointer_reg + 1'b1;
+    end
+
+    if (ram_read) begin
+      read_pointer_next = read_pointer_reg + 1'b1;
+    end
+
+    case ({
+      ram_write, ram_read
+    })
+      2'b10:   ram_count_next = ram_count_reg + 1'b1;
+      2'b01:   ram_count_next = ram_count_reg - 1'b1;
+      default: ram_count_next = ram_count_reg;
+    endcase
+
+    case ({
+      write, pop
+    })
+      2'b10:   level_next = level_reg + 1'b1;
+      2'b01:   level_next = level_reg - 1'b1;
+      default: level_next = level_reg;
+    endcase
+  end
+
+  // prefetch buffer
+  always @(*) begin
+    entry0_next    = entry0_reg;
+    entry1_next    = entry1_reg;
+    occupancy_next = occupancy_after_pop + {1'b0, fill};
+
+    if (pop) begin
+      entry0_next = entry1_reg;
+    end
+
+    if (fill) begin
+      if (occupancy_after_pop == 2'd0) begin
+        entry0_next = fill_data;
+      end else begin
+        entry1_next = fill_data;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_reg <= {ADDR_W{1'b0}};
+      read_pointer_reg  <= {ADDR_W{1'b0}};
+      ram_count_reg     <= {COUNT_W{1'b0}};
+      in_flight_reg     <= 1'b0;
+      occupancy_reg     <= 2'd0;
+      level_reg         <= {`DGN_OUT_LEVEL_W{1'b0}};
+    end else begin
+      write_pointer_reg <= write_pointer_next;
+      read_pointer_reg  <= read_pointer_next;
+      ram_count_reg     <= ram_count_next;
+      in_flight_reg     <= in_flight_next;
+      occupancy_reg     <= occupancy_next;
+      level_reg         <= level_next;
+    end
+  end
+
+  // buffer data needs no reset, occupancy says which entries hold words
+  always @(posedge clk) begin
+    entry0_reg <= entry0_next;
+    entry1_reg <= entry1_next;
+  end
+
+  assign head_valid = occupancy_reg != 2'd0;
+  assign head_data  = entry0_reg;
+  assign level      = level_reg;
+
+endmodule
