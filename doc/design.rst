@@ -88,7 +88,9 @@ has passed, the lane emits a MISSED event and leaves the channel stopped,
 otherwise a START event when the channel processes its first sample. STOP
 clears enable and cancels a pending dump. RATE writes the pending rates
 when the generation matches and is otherwise dropped. HALF_DUMP sets or
-clears the half-period dump of a running channel.
+clears the half-period dump of a running channel. The LFSR state buses
+hold the first LFSR in bits [12:0] and the second in [25:13], and the
+secondary bus the data index in [4:0] and the pilot index in [9:5].
 
 Loop rate port
 ~~~~~~~~~~~~~~
@@ -105,7 +107,8 @@ Dumps and events
 A lane presents one dump at a time. The twelve sums are packed in the
 order of DGN_SUM_* in rtl/dgn_defs.vh, 22 bits each. An epoch that finds
 the channel's previous dump still pending loses the new dump and pulses
-overrun_event. Events (START, MISSED, LATE) carry the channel and
+overrun_event. A dump's chip bits are the secondary code bits (1 stands
+for -1). Events (START, MISSED, LATE) carry the channel and
 generation.
 
 TIC readout

@@ -88,7 +88,10 @@ core_rst_n      Every register, record and counter is cleared. The APB port
                 The first APB access after the reset ends completes normally.
 fe_rst_n        Samples presented during the reset are dropped. Samples that
                 were in flight in the crossing are flushed and never
-                processed. The core keeps every channel, count and register,
+                processed. Samples already past the crossing, such as those
+                in the blanker's look-ahead, are kept and processed in order
+                once later samples follow. The core keeps every channel,
+                count and register,
                 no channel is advanced, and the SAMPLE_GAP status bit is set.
                 Processing resumes with the first sample after the reset ends.
 Both            As a core reset.
@@ -113,7 +116,9 @@ A read of an error-free address returns the register's value. Reserved bits
 read as zero and ignore writes.
 
 The longest access completes within 64 core clocks, whether or not samples
-are arriving. Accesses to global registers complete in two cycles.
+are arriving. Accesses to global registers complete in two cycles. An
+access to a unit window that gets no answer within 64 clocks completes
+with an error.
 
 Register map
 ------------
@@ -157,6 +162,22 @@ SAMPLE_DROPS    0x05C   RW    [31:0] samples lost to a full sample FIFO, saturat
 DUMP_LOSSES     0x060   RW    [31:0] epoch dumps lost to overrun, saturating,
                               any write clears
 ==============  ======  ====  ========================================================
+
+Reset values are 0 except for these:
+
+==============  ============  ==========================================
+Register        Reset         Meaning
+==============  ============  ==========================================
+CAPABILITY      0x0000_0210   16 channels, 2 lanes, bit 16 set when the
+                              acquisition engine is built
+DATA_TAPS       0x18ED_1B00   L5 taps
+PILOT_TAPS      0x18ED_1B00   L5 taps
+CODE_LENGTH     0x1FFE_27F6   L = 10,230, S = 8,190
+SEC_DATA        0x0A00_02B0   NH10
+SEC_PILOT       0x1407_2B20   NH20
+CODE_NOMINAL    0x4000_0000   a quarter chip per sample
+FIFO_THRESHOLD  0x0000_0200   512 words
+==============  ============  ==========================================
 
 CODE_LENGTH is legal for 16 <= L <= 10,230 and S >= 1, and other values
 return an error. The code registers, CODE_LENGTH and CODE_NOMINAL must only
