@@ -1,0 +1,39 @@
+include tools/tools.mk
+
+TOP         := dgn_top
+RTL_LIST    := rtl/dgn.f
+MACRO_LIST  := rtl/macros.f
+MACRO_FILES := $(shell grep -v '^\s*\#' $(MACRO_LIST) 2>/dev/null)
+JOBS        ?= $(shell nproc)
+BUILD       := build
+
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean
+
+all: ci
+
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) -Irtl \
+	  rtl/lint_waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
+
+lint-slang:
+	slang --top $(TOP) -Irtl -Weverything -Werror \
+	  -f $(MACRO_LIST) -f $(RTL_LIST)
+
+test:
+	python3 dv/tests/run_suite.py --jobs $(JOBS)
+
+elab:
+	$(DGN_ELAB) --top $(TOP) -I rtl $(addprefix --ours ,$(MACRO_FILES)) -f $(RTL_LIST)
+
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS)
+
+synth:
+	$(MAKE) -f tools/synth.mk synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# a row's fault is the first of these that fits its line, from its id on
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|else)\b|valid|ready|state|enable|pending|armed|busy|_en\b|flag|"
+    r"last|error|ack|drop|full|empty|hold|start|stop")
+SKIP = re.compile(
+    r"^\s*(//|`|input\b|output\b|inout\b|wire\b|reg\b|localparam\b|parameter\b|"
+    r"module\b|endmodule|end\b|begin\b|default\b|genvar\b|integer\b|\)|\(|assert|"
+    r"property|endproperty|bind\b)")
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if not text.strip() or SKIP.match(text):
+                continue
+            if not any(old in text for old, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            rows.append((path, number, text, kind))
+    return rows
+
+
+def shuffled(rows, seed):
+    listing = "\n".join(f"{i}" for i in range(len(rows))) + "\n"
+    source = subprocess.run(
+        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
+        input=listing, capture_output=True, text=True, check=True).stdout
+    return [rows[int(i)] for i in source.split()]
+
+
+def mutate(text, start):
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = TABLE.read_text().splitlines()
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit")
+    parser.add_argument("share", type=int)
+    parser.add_argument("test")
+    parser.add_argument("files", nargs="+")
+    parser.add_argument("--seed", default="2026")
+    args = parser.parse_args()
+
+    table = read_table()
+    if any(row["unit"] == args.unit for row in table):
+        raise SystemExit(f"{args.unit} already has rows; draws only add units")
+
+    pool = candidates([ROOT / f for f in args.files])
+    control = shuffled([r for r in pool if r[3] == "control"], args.seed)
+    data = shuffled([r for r in pool if r[3] == "data"], args.seed)
+    wanted_control = (args.share + 1) // 2
+    picked = control[:wanted_control] + data[:args.share - wanted_control]
+    if len(picked) < args.share:
+        raise SystemExit(f"{args.unit}: only {len(picked)} candidate lines")
+
+    next_id = 1 + max([int(r["id"]) for r in table] or [0])
+    for path, number, text, kind in picked:
+        new = mutate(text, next_id)
+        table.append({
+            "id": str(next_id), "unit": args.unit,
+            "file": str(path.relative_to(ROOT)), "line": str(number), "kind": kind,
+            "old": text.strip(), "new": new.strip(), "test": args.test, "waiver": "-"})
+        next_id += 1
+
+    with TABLE.open("w") as out:
+        out.write("\t".join(COLUMNS) + "\n")
+        for row in table:
+            out.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+if __name__ == "__main__":
+    main()

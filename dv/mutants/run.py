@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+TIMEOUT_S = 1800
+
+
+def read_rows():
+    lines = TABLE.read_text().splitlines()
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
+
+
+def enabled_units():
+    units = set()
+    for line in ENABLED.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+def run_row(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "gone", "line no longer holds the drawn text"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    build = subprocess.run(["make", "-s", "lint-verilator"], cwd=copy,
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "error", "did not build"
+    try:
+        result = subprocess.run(
+            [sys.executable, "dv/tests/run_suite.py", "--only", row["test"], "--jobs", "1"],
+            cwd=copy, capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
+    log = (result.stdout + result.stderr).strip().splitlines()
+    tail = log[-1] if log else ""
+    if result.returncode != 0:
+        shutil.rmtree(copy)
+        return row, "killed", tail
+    return row, "survived", tail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    units = enabled_units()
+    rows = [r for r in read_rows() if r["unit"] in units]
+    WORK.mkdir(parents=True, exist_ok=True)
+    outcome = {"killed": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, detail in pool.map(run_row, rows):
+            if verdict == "survived" and row["waiver"] != "-":
+                verdict = "waived"
+            outcome[verdict] += 1
+            print(f"{row['id']:>3} {row['unit']:<12} {verdict:<8} {row['file']}:{row['line']} "
+                  f"'{row['old']}' -> '{row['new']}'  [{row['test']}] {detail}")
+
+    print(f"units: {' '.join(sorted(units)) or 'none'}")
+    print(f"mutants: {outcome['killed']} killed, {outcome['survived']} survived, "
+          f"{outcome['waived']} waived, {outcome['gone']} gone, {outcome['error']} not built")
+    bad = outcome["survived"] + outcome["gone"] + outcome["error"]
+    if not rows:
+        print("no mutant rows are enabled")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()
