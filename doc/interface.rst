@@ -450,7 +450,8 @@ Handoff or stop while a dump, loop job or      The in-flight item carries the ol
 search job of the channel is in flight         generation and is discarded. No record of
                                                the old generation is emitted after the
                                                handoff's Armed status record.
-Handoff while the channel runs                 The channel stops first, then arms.
+Handoff while the channel runs                 The channel stops first, then arms, with
+                                               one Armed status record.
 Commands to one channel back to back           They are carried out in order. An APB
                                                write to COMMAND completes when the command
                                                has been taken.
@@ -473,8 +474,9 @@ Coherent sums
 Each full-period dump of a tracking channel is multiplied by its secondary
 chip values: the six pilot sums by the pilot chip, the six data sums by
 the data chip. The interval is TP periods long. Its first period is the
-first period after the channel's start whose data index is a multiple of min(TP, 10). Intervals then follow one
-another with no gap. The pilot sums cover the whole interval. The data sums
+first period of the channel, counting from the one that begins at its
+start sample, whose data index is a multiple of min(TP, 10). Intervals
+then follow one another with no gap. The pilot sums cover the whole interval. The data sums
 cover its last min(TP, 10) periods, which form one data symbol or an
 aligned part of one. Coherent sums are signed 32-bit.
 
@@ -621,14 +623,20 @@ Word    Contents
 ======  ===================================================================
 
 A status record is written on every state change, and after every
-STATUS_INTERVAL-th loop job of a channel. The records of one channel, in
-order, for a handoff that starts on time in track are: Armed, with the
-initial rates; Track, with the initial rates and the period of the first
-sample; then the periodic records. A stop gives Idle, and a missed arm
-gives Idle with the missed arm bit. The period field of an Armed record,
-and of an Idle record after a stop, is the period count when the command
-was carried out, so only their order is defined. The rates of a periodic
-record are those its loop job wrote.
+STATUS_INTERVAL-th loop job of a channel (STATUS_INTERVAL is read at each
+job). The records of one channel, in order, for a handoff that starts on
+time in track are: Armed, with the initial rates; Track, with the initial
+rates and the period of the first sample; then the periodic records, whose
+period is that of the interval's last epoch and whose rates are those
+their loop job wrote. A handoff of a running or armed channel gives one
+Armed record and no Idle record. A missed arm gives Armed, then Idle with
+the missed arm bit, which stays set in CHANNEL_STATUS until the next
+handoff. A stop of a running or armed channel gives Idle, and a stop of
+an idle channel advances the generation and gives no record. The period
+field of an Armed record, and of an Idle record after a stop or a missed
+arm, is the period count when the event was handled, so only their order
+is defined. An Idle record carries the rates of the channel's latest
+status record.
 
 Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number and
 [4] detected, word 2 the period count at the start of the last group,
@@ -652,11 +660,13 @@ threshold. A sample that reaches it, and every sample up to the hold
 count after the last one that did, is replaced by zero for the lanes and
 the engine. The blanker looks four samples ahead, so the four samples
 before a blanked one are also zeroed. BLANK_COUNT counts zeroed samples.
-With the threshold at 0 no sample is changed.
+With the threshold at 0 no sample is changed, but the look-ahead delay
+stays.
 
 The histogram counts abs(I) and abs(Q) of the samples after blanking over
 HIST_WINDOW samples, then copies the counts to HIST_I and HIST_Q and
-starts the next window. A read always returns one complete window.
+starts the next window. A read always returns one complete window. A
+write to HIST_WINDOW restarts the window.
 
 Acquisition
 -----------
