@@ -1,0 +1,275 @@
+import pytest
+
+from dgnmodel import NotBuiltError, regs
+from dgnmodel.regs import make_config
+
+from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code,
+                      start_channel)
+
+LOOK_AHEAD = 4
+
+
+def test_reset_values():
+    dgn = new_block()
+    assert dgn.read(regs.ID) == (0x4447_4E01, False)
+    assert dgn.read(regs.CAPABILITY) == (0x210, False)
+    assert dgn.read(regs.CODE_NOMINAL) == (0x4000_0000, False)
+    assert dgn.read(regs.FIFO_THRESHOLD) == (512, False)
+    for address in (regs.CODE_LENGTH, regs.IRQ_STATUS, regs.FIFO_LEVEL, regs.SAMPLE_POS,
+                    regs.PERIOD_COUNT, regs.RECORD_DROPS, regs.BLANK_CONFIG):
+        assert dgn.read(address) == (0, False)
+    assert channel_read(dgn, 15, regs.CHANNEL_STATUS) == (0, False)
+
+
+@pytest.mark.parametrize("address", [0x008, 0x00C, 0x028, 0x038, 0x04C, 0x064, 0x0FC, 0x10C,
+                                     0x13C, 0x164, 0x194, 0x300, 0x7FC,
+                                     regs.channel_address(0, 0x34),
+                                     regs.channel_address(15, 0x70)])
+def test_unmapped_addresses(address):
+    dgn = new_block()
+    assert dgn.write(address, 1)
+    assert dgn.read(address) == (0, True)
+
+
+def test_access_errors():
+    dgn = new_block()
+    assert dgn.write(regs.ID, 0)
+    assert dgn.write(regs.SAMPLE_POS, 0)
+    assert dgn.write(regs.FIFO_DATA, 0)
+    assert dgn.write(regs.HIST_I0, 0)
+    assert channel_write(dgn, 2, regs.CHANNEL_STATUS, 0)
+    for offset in (regs.COMMAND, regs.RATE_CODE, regs.AIDING_COMMIT):
+        assert channel_read(dgn, 2, offset) == (0, True)
+    assert dgn.read(regs.FIFO_DATA) == (0, True)
+    assert dgn.write(regs.IRQ_ENABLE, 5, strobe=0x7)
+    assert dgn.read(regs.IRQ_ENABLE) == (0, False)
+    assert dgn.read(regs.ID + 3) == (0x4447_4E01, False)
+
+
+def test_illegal_values_are_not_written():
+    dgn = new_block()
+    for value in (15 | 1 << 16, 10231 | 1 << 16, 16):
+        assert dgn.write(regs.CODE_LENGTH, value)
+    assert not dgn.write(regs.CODE_LENGTH, 16 | 1 << 16)
+    assert not dgn.write(regs.CODE_LENGTH, 0xFFFF_FFFF & ~0xC000_C000 & ~0x3FFF | 10230)
+    for value in (0, 21 << 24):
+        assert dgn.write(regs.SEC_DATA, value)
+        assert dgn.write(regs.SEC_PILOT, value)
+    good = make_config(spacing=4, tp=100, track_mode=2)
+    assert not channel_write(dgn, 1, regs.CONFIG, good)
+    for bad in (make_config(spacing=3), make_config(spacing=17), make_config(tp=3),
+                make_config(tp=0), make_config(tp=110), make_config(track_mode=3)):
+        assert channel_write(dgn, 1, regs.CONFIG, bad)
+    assert channel_read(dgn, 1, regs.CONFIG) == (good, False)
+    assert channel_write(dgn, 1, regs.COMMAND, 0)
+    assert channel_write(dgn, 1, regs.COMMAND, 3)
+
+
+def test_reserved_bits_read_zero():
+    dgn = new_block()
+    dgn.write(regs.DATA_TAPS, 0xFFFF_FFFF)
+    assert dgn.read(regs.DATA_TAPS) == (0x1FFF_1FFF, False)
+    channel_write(dgn, 4, regs.INIT_SECONDARY, 0xFFFF_FFFF)
+    assert channel_read(dgn, 4, regs.INIT_SECONDARY) == (0x1F1F, False)
+    channel_write(dgn, 4, regs.CONFIG, 0xFFFF_FFFF & ~0x3_0000 & ~0x7F00 | 1 << 8 | 0x10)
+    assert channel_read(dgn, 4, regs.CONFIG)[0] & 1 << 18 == 0
+
+
+def test_counters_and_length_change():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    push(dgn, 100 + LOOK_AHEAD)
+    assert dgn.read(regs.SAMPLE_POS) == (99 - 64, False)
+    assert dgn.read(regs.PERIOD_COUNT) == (1, False)
+    dgn.write(regs.CODE_LENGTH, 20 | 20 << 16)
+    push(dgn, 1)
+    assert dgn.read(regs.SAMPLE_POS) == (36, False)
+    dgn.write(regs.CODE_LENGTH, 8 | 8 << 16)
+    assert dgn.write(regs.CODE_LENGTH, 8 | 8 << 16)
+    dgn.write(regs.CODE_LENGTH, 16 | 16 << 16)
+    push(dgn, 1)
+    assert dgn.read(regs.SAMPLE_POS) == (37, False)
+
+
+def test_position_wraps_at_first_sample_past_a_shorter_length():
+    dgn = new_block()
+    setup_code(dgn, length=64)
+    push(dgn, 100 + LOOK_AHEAD)
+    assert dgn.read(regs.SAMPLE_POS) == (99, False)
+    dgn.write(regs.CODE_LENGTH, 16 | 16 << 16)
+    push(dgn, 1)
+    assert dgn.read(regs.SAMPLE_POS) == (0, False)
+    assert dgn.read(regs.PERIOD_COUNT) == (1, False)
+
+
+def test_handoff_track_stop_records():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    push(dgn, 10 + LOOK_AHEAD)
+    start_channel(dgn, 5, make_config(tp=1, records=False), arm_time=1 << 16 | 3,
+                  carrier_rate=-77, code_rate=0x4000_0001)
+    assert channel_read(dgn, 5, regs.CHANNEL_STATUS) == (0x11, False)
+    push(dgn, 80)
+    assert channel_read(dgn, 5, regs.CHANNEL_STATUS) == (0x14, False)
+    assert not channel_write(dgn, 5, regs.COMMAND, regs.COMMAND_STOP)
+    assert channel_read(dgn, 5, regs.CHANNEL_STATUS) == (0x20, False)
+    armed, track, idle = dgn.records()
+    assert armed.expect_line() == "4 5 4 00000011/0000ffff ffffffb3 40000001 00000000"
+    assert track.expect_line() == "4 5 4 00010014 ffffffb3 40000001 00000000"
+    assert idle.expect_line() == "4 5 4 00000020/0000ffff ffffffb3 40000001 00000000"
+    status = dgn.read(regs.IRQ_STATUS)[0]
+    assert status == 1 << regs.IRQ_STATE_CHANGE
+    assert not dgn.write(regs.IRQ_STATUS, status)
+    assert dgn.read(regs.IRQ_STATUS) == (0, False)
+
+
+def test_missed_arm():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    push(dgn, 70 + LOOK_AHEAD)
+    # latest sample is period 1, position 5
+    start_channel(dgn, 0, make_config(), arm_time=1 << 16 | 4)
+    start_channel(dgn, 1, make_config(), arm_time=1 << 16 | 5)
+    start_channel(dgn, 2, make_config(), arm_time=0)
+    start_channel(dgn, 3, make_config(), arm_time=0x8001 << 16)
+    start_channel(dgn, 4, make_config(), arm_time=0x8002 << 16)
+    states = [channel_read(dgn, c, regs.CHANNEL_STATUS)[0] for c in range(5)]
+    assert states == [0x210, 0x11, 0x210, 0x11, 0x210]
+    records = dgn.records()
+    assert [r.words[0] & 0xFFFF for r in records if r.source == 0] == [0x11, 0x210]
+    assert dgn.read(regs.IRQ_STATUS)[0] == (1 << regs.IRQ_MISSED_ARM
+                                             | 1 << regs.IRQ_STATE_CHANGE)
+
+
+def test_generation_advances_on_handoff_and_stop():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    for _ in range(9):
+        start_channel(dgn, 7, make_config(), arm_time=5 << 16)
+        channel_write(dgn, 7, regs.COMMAND, regs.COMMAND_STOP)
+    assert channel_read(dgn, 7, regs.CHANNEL_STATUS) == (2 << 4, False)
+    start_channel(dgn, 7, make_config(), arm_time=5 << 16)
+    start_channel(dgn, 7, make_config(), arm_time=5 << 16)
+    assert channel_read(dgn, 7, regs.CHANNEL_STATUS) == (4 << 4 | 1, False)
+
+
+def test_interval_alignment_and_data_window():
+    dgn = new_block()
+    # data secondary 0b0110 over 4, pilot over 3, all primary chips +1
+    setup_code(dgn, length=16, sec_data=(0b0110, 4), sec_pilot=(0b010, 3))
+    start_channel(dgn, 0, make_config(tp=5), secondary=1 | 2 << 8)
+    push(dgn, 64 * 12 + LOOK_AHEAD)
+    correlation = by_type(dgn.records(), regs.RECORD_CORRELATION)
+    # data indices run 1, 2, 3, 0, ...: the first interval covers periods 3 to 7
+    assert len(correlation) == 1
+    record = correlation[0]
+    assert record.words[0] == 7 << 16 | 63
+    assert record.words[1] == 5 | 1 << 8
+    # pilot indices 2, 0, 1, 2, 0 give chips +1 +1 -1 +1 +1
+    assert record.words[2 + 2] == (-64 * 3) & regs.MASK32
+    # data indices 0, 1, 2, 3, 0 give chips +1 -1 -1 +1 +1
+    assert record.words[2 + 8] == (128 * (1 - 1 - 1 + 1 + 1)) & regs.MASK32
+
+
+def test_fifo_overflow_and_reads():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    dgn.write(regs.FIFO_THRESHOLD, 30)
+    start_channel(dgn, 0, make_config(tp=1))
+    push(dgn, 64 * 70 + LOOK_AHEAD)
+    produced = dgn.records()
+    assert len(produced) == 2 + 70
+    # two status records (10 words) and 67 correlation records (15 words each) fit
+    assert dgn.read(regs.FIFO_LEVEL) == (1015, False)
+    assert dgn.read(regs.RECORD_DROPS) == (3, False)
+    irq = dgn.read(regs.IRQ_STATUS)[0]
+    assert irq & 3 == 3
+    header, _ = dgn.read(regs.FIFO_DATA)
+    assert header == 4 << 28 | 4 << 16 | 0
+    for _ in range(4):
+        dgn.read(regs.FIFO_DATA)
+    header, _ = dgn.read(regs.FIFO_DATA)
+    assert header == 4 << 28 | 4 << 16 | 1
+    assert not dgn.write(regs.RECORD_DROPS, 0x1234)
+    assert dgn.read(regs.RECORD_DROPS) == (0, False)
+    dgn.write(regs.IRQ_STATUS, 3)
+    # the level bit is set again while the level stays at or above the threshold
+    assert dgn.read(regs.IRQ_STATUS)[0] & 3 == 1
+    dgn.write(regs.IRQ_ENABLE, 1)
+    assert dgn.irq
+
+
+def test_blanker_and_histogram():
+    dgn = new_block()
+    dgn.write(regs.BLANK_CONFIG, 5 | 2 << 8)
+    dgn.write(regs.HIST_WINDOW, 20)
+    for k in range(24):
+        dgn.sample(-6 if k == 10 else 1, 2, False)
+    # samples 6 to 12 are zeroed: four ahead, the trigger and two after
+    assert dgn.read(regs.BLANK_COUNT) == (7, False)
+    assert dgn.read(regs.HIST_I0) == (7, False)
+    assert dgn.read(regs.HIST_I0 + 4) == (13, False)
+    assert dgn.read(regs.HIST_I0 + 24) == (0, False)
+    assert dgn.read(regs.HIST_Q0 + 8) == (13, False)
+    assert not dgn.write(regs.BLANK_COUNT, 1)
+    assert dgn.read(regs.BLANK_COUNT) == (0, False)
+
+
+def test_blanker_off_changes_nothing():
+    dgn = new_block()
+    dgn.write(regs.HIST_WINDOW, 8)
+    for k in range(12):
+        dgn.sample(-8, 7, False)
+    assert dgn.read(regs.HIST_I0 + 32) == (8, False)
+    assert dgn.read(regs.HIST_Q0 + 28) == (8, False)
+    assert dgn.read(regs.BLANK_COUNT) == (0, False)
+
+
+def test_front_end_reset_drops_held_samples():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    push(dgn, 10)
+    dgn.fe_reset()
+    assert dgn.read(regs.SAMPLE_POS) == (5, False)
+    push(dgn, 6)
+    assert dgn.read(regs.SAMPLE_POS) == (7, False)
+    assert dgn.read(regs.IRQ_STATUS)[0] == 1 << regs.IRQ_SAMPLE_GAP
+
+
+def test_core_reset_clears_everything():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    start_channel(dgn, 0, make_config())
+    push(dgn, 100)
+    dgn.core_reset()
+    assert dgn.read(regs.CODE_LENGTH) == (0, False)
+    assert dgn.read(regs.SAMPLE_POS) == (0, False)
+    assert dgn.read(regs.FIFO_LEVEL) == (0, False)
+    assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0, False)
+
+
+def test_units_not_built_raise():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    with pytest.raises(NotBuiltError):
+        dgn.write(regs.SEARCH_BASE + 0x30, 1)
+    with pytest.raises(NotBuiltError):
+        dgn.read(regs.SEARCH_BASE)
+    channel_write(dgn, 0, regs.CONFIG, make_config(start_pullin=True))
+    with pytest.raises(NotBuiltError):
+        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
+    channel_write(dgn, 0, regs.CONFIG, make_config(track_mode=1))
+    with pytest.raises(NotBuiltError):
+        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
+
+
+def test_aiding_commit_and_rate_write():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.CARRIER_AIDING, 5000)
+    channel_write(dgn, 0, regs.CODE_AIDING, 0xFFFF_FFFF)
+    assert channel_read(dgn, 0, regs.CARRIER_AIDING) == (5000, False)
+    assert dgn.channels[0].loop.carrier_aiding == 0
+    assert not channel_write(dgn, 0, regs.AIDING_COMMIT, 0)
+    assert dgn.channels[0].loop.carrier_aiding == 5000
+    assert dgn.channels[0].loop.code_aiding == -1
