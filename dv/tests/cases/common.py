@@ -1,0 +1,355 @@
+import argparse
+import random
+import sys
+from pathlib import Path
+
+REPOSITORY = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPOSITORY / "dv" / "model"))
+
+from dgnmodel import Dgn  # noqa: E402
+from dgnmodel.signal import generate  # noqa: E402
+
+# samples handed to the model at once
+CHUNK = 2048
+
+# global registers
+ID = 0x000
+CAPABILITY = 0x004
+DATA_TAPS = 0x010
+PILOT_TAPS = 0x014
+CODE_LENGTH = 0x018
+SEC_DATA = 0x01C
+SEC_PILOT = 0x020
+CODE_NOMINAL = 0x024
+SAMPLE_POS = 0x030
+PERIOD_COUNT = 0x034
+IRQ_STATUS = 0x040
+IRQ_ENABLE = 0x044
+FIFO_THRESHOLD = 0x048
+FIFO_DATA = 0x050
+FIFO_LEVEL = 0x054
+RECORD_DROPS = 0x058
+SAMPLE_DROPS = 0x05C
+DUMP_LOSSES = 0x060
+BLANK_CONFIG = 0x100
+BLANK_COUNT = 0x104
+HIST_WINDOW = 0x108
+HIST_I0 = 0x140
+HIST_Q0 = 0x170
+
+# channel registers, offsets in the channel window
+COMMAND = 0x00
+CONFIG = 0x04
+STATUS_INTERVAL = 0x08
+ARM_TIME = 0x0C
+INIT_CARRIER_RATE = 0x10
+INIT_CODE_RATE = 0x14
+INIT_CODE_PHASE = 0x18
+INIT_DATA_STATES = 0x1C
+INIT_PILOT_STATES = 0x20
+INIT_SECONDARY = 0x24
+RATE_CARRIER = 0x28
+RATE_CODE = 0x2C
+CHANNEL_STATUS = 0x30
+CARRIER_COEF0 = 0x40
+CARRIER_COEF1 = 0x44
+CARRIER_COEF2 = 0x48
+CODE_COEF0 = 0x4C
+CODE_COEF1 = 0x50
+CODE_COEF2 = 0x54
+CARRIER_AIDING = 0x58
+CODE_AIDING = 0x5C
+AIDING_COMMIT = 0x60
+CUSUM_DRIFT = 0x64
+CUSUM_THRESHOLD = 0x68
+LOCK_CONFIG = 0x6C
+
+HANDOFF = 1
+STOP = 2
+
+# interrupt bits
+IRQ_FIFO_LEVEL = 1 << 0
+IRQ_FIFO_OVERFLOW = 1 << 1
+IRQ_TIC_LATCHED = 1 << 3
+IRQ_STATE_CHANGE = 1 << 5
+IRQ_SAMPLE_GAP = 1 << 7
+IRQ_DUMP_OVERRUN = 1 << 8
+IRQ_LOOP_LATE = 1 << 9
+IRQ_TIC_OVERRUN = 1 << 10
+IRQ_MISSED_ARM = 1 << 11
+
+# record types
+CORRELATION = 1
+OBSERVABLES = 3
+STATUS = 4
+
+# channel states
+IDLE = 0
+ARMED = 1
+TRACK = 4
+
+# L5 code structure
+L5_TAPS_A = 0x1B00
+L5_TAPS_B = 0x18ED
+NH10 = 0x2B0
+NH20 = 0x72B20
+
+# lines a sample may take from the stream to its frame
+LATENCY_LINES = 12
+
+MASK32 = 0xFFFFFFFF
+
+
+def channel_register(channel, offset):
+    return 0x800 + 0x80 * channel + offset
+
+
+def config_value(spacing=8, tp=1, track_mode=0, pullin=0, records=1, loop=0,
+                 carrier_aided=0, carrier_order3=0, code_order2=0):
+    return (spacing | tp << 8 | track_mode << 16 | pullin << 19 | records << 20
+            | loop << 21 | carrier_aided << 22 | carrier_order3 << 23 | code_order2 << 24)
+
+
+class Case:
+    """One scenario: the stream, the host operations and the model's records."""
+
+    def __init__(self, reader="always", allow_drops=0, seed=None):
+        parser = argparse.ArgumentParser()
+        parser.add_argument("folder")
+        parser.add_argument("--seed", type=int, default=seed if seed is not None else 1)
+        arguments = parser.parse_args()
+        self.folder = Path(arguments.folder)
+        self.seed = arguments.seed
+        self.rng = random.Random(self.seed)
+        self.reader_mode = reader
+        self.allow_drops = allow_drops
+        self.model = Dgn()
+        self.lines = []
+        self.operations = []
+        self.expected = []
+        self.tic_rise = None
+        self.tic_fall = -10
+        self.tic_wanted = []
+        self.pending = []
+        self.signal_time = 0
+        self.reader_on = True
+
+    # stream
+
+    @property
+    def line(self):
+        return len(self.lines)
+
+    def _tic_level(self):
+        if self.tic_rise is None:
+            return 0
+        return 1 if self.tic_rise <= self.line < self.tic_fall else 0
+
+    def _append(self, valid, i=0, q=0, fe_reset=False):
+        control = (1 if valid else 0) | self._tic_level() << 1 | (4 if fe_reset else 0)
+        self.lines.append("%x%x%x" % (control, i & 0xF if valid else 0, q & 0xF if valid else 0))
+
+    def idle(self, count):
+        for _ in range(count):
+            self._append(False)
+
+    def sample(self, i, q):
+        tic = bool(self.tic_wanted) and self.line >= self.tic_wanted[0]
+        if tic:
+            self.tic_wanted.pop(0)
+        self._append(True, i, q)
+        self.pending.append((int(i), int(q), tic))
+        if len(self.pending) >= CHUNK:
+            self.sync()
+
+    def samples(self, i_values, q_values):
+        for i, q in zip(i_values, q_values):
+            self.sample(i, q)
+
+    def signal(self, count, signals, cn0, noise_sigma=2.0):
+        """Samples of the given signals at cn0 dB-Hz from the running signal time."""
+        i, q = generate(count, signals, start=self.signal_time, cn0=cn0,
+                        noise_sigma=noise_sigma, seed=self.rng.getrandbits(32))
+        self.signal_time += count
+        self.samples(i, q)
+
+    def noise(self, count, sigma=2.0):
+        i, q = generate(count, (), start=0, noise_sigma=sigma, seed=self.rng.getrandbits(32))
+        self.signal_time += count
+        self.samples(i, q)
+
+    def sync(self):
+        """Hands the buffered samples to the model and drains its FIFO like the reader."""
+        if self.pending:
+            i, q, tic = zip(*self.pending)
+            self.pending = []
+            self.model.samples(list(i), list(q), list(tic))
+        self._collect()
+
+    def tic(self, high=2, ignored=False):
+        """Raise tic_in on the next line for `high` lines; an ignored pulse never reaches the model."""
+        start = self.line
+        if start < self.tic_fall + 2:
+            raise ValueError("tic_in must stay low for two lines between pulses")
+        self.tic_rise = start
+        self.tic_fall = start + high
+        if not ignored:
+            self.tic_wanted.append(start + 3)
+
+    def fe_reset(self, count, quiet_before=20, quiet_after=20):
+        """Front-end reset with the sample port quiet on both sides."""
+        self.idle(quiet_before)
+        for _ in range(count):
+            self._append(False, fe_reset=True)
+        self.sync()
+        self.model.fe_reset()
+        self.tic_wanted = []
+        self.idle(quiet_after)
+
+    def fe_reset_flowing(self, count, values):
+        """Front-end reset with samples flowing into it; `values` yields (i, q)."""
+        for _ in range(count):
+            i, q = next(values)
+            control = 1 | 4 | self._tic_level() << 1
+            self.lines.append("%x%x%x" % (control, i & 0xF, q & 0xF))
+
+    # host operations
+
+    def _op(self, text):
+        self.sync()
+        self.operations.append("%d %s" % (max(self.line - 1, 0), text))
+
+    def write(self, address, data, expect_error=None):
+        self.sync()
+        error = self.model.write(address, data & MASK32)
+        if expect_error is not None and bool(error) != expect_error:
+            raise AssertionError("model disagrees with the case on write %03x %08x" % (address, data))
+        self._op("%s %03x %08x" % ("WE" if error else "W", address, data & MASK32))
+        self._collect()
+        return error
+
+    def read(self, address, mask=MASK32, expect_error=None, set_bits=0, clear_bits=0):
+        """Reads and compares with the model; set_bits and clear_bits cover what the model
+        cannot time, such as events that depend on how fast the block drains."""
+        self.sync()
+        data, error = self.model.read(address)
+        data = (data | set_bits) & ~clear_bits & MASK32
+        if expect_error is not None and bool(error) != expect_error:
+            raise AssertionError("model disagrees with the case on read %03x" % address)
+        if error:
+            self._op("RE %03x" % address)
+        else:
+            self._op("R %03x %08x %08x" % (address, data & mask, mask))
+        self._collect()
+        return data
+
+    def write_channel(self, channel, offset, data, expect_error=None):
+        return self.write(channel_register(channel, offset), data, expect_error)
+
+    def read_channel(self, channel, offset, mask=MASK32):
+        return self.read(channel_register(channel, offset), mask)
+
+    def core_reset(self, clocks=40):
+        self._op("CORE_RESET %d" % clocks)
+        self.model.core_reset()
+        self.tic_wanted = []
+        self.pending = []
+        self.signal_time = 0
+        self.reader_on = True
+
+    def reader(self, on):
+        self._op("READER %s" % ("on" if on else "off"))
+        self.reader_on = on
+
+    def wait(self, clocks):
+        self._op("WAIT %d" % clocks)
+
+    # records
+
+    def _collect(self):
+        for record in self.model.records():
+            words = record.words
+            masks = record.masks
+            self.expected.append([record.type, record.source,
+                                  [word & MASK32 for word in words], list(masks)])
+        if self.reader_on:
+            self._drain()
+
+    def _drain(self):
+        while True:
+            level, _ = self.model.read(FIFO_LEVEL)
+            if not level:
+                return
+            for _ in range(level):
+                self.model.read(FIFO_DATA)
+
+    def expected_count(self, record_type=None, source=None):
+        return len(self.expected_records(record_type, source))
+
+    def expected_records(self, record_type=None, source=None):
+        return [record for record in self.expected
+                if (record_type is None or record[0] == record_type)
+                and (source is None or record[1] == source)]
+
+    @staticmethod
+    def _format(record):
+        record_type, source, words, masks = record
+        text = []
+        for word, mask in zip(words, masks):
+            if mask == MASK32:
+                text.append("%08x" % word)
+            else:
+                text.append("%08x/%08x" % (word & mask, mask))
+        return "%x %x %x %s" % (record_type, source, len(words), " ".join(text))
+
+    # global setup shared by most cases
+
+    def setup_codes(self, length=1023, short_cycle=1000, taps_a=L5_TAPS_A, taps_b=L5_TAPS_B,
+                    sec_data=NH10, sec_data_length=10, sec_pilot=NH20, sec_pilot_length=20):
+        self.length = length
+        self.period_samples = 4 * length
+        self.write(DATA_TAPS, taps_a | taps_b << 16, expect_error=False)
+        self.write(PILOT_TAPS, taps_a | taps_b << 16, expect_error=False)
+        self.write(CODE_LENGTH, length | short_cycle << 16, expect_error=False)
+        self.write(SEC_DATA, sec_data | sec_data_length << 24, expect_error=False)
+        self.write(SEC_PILOT, sec_pilot | sec_pilot_length << 24, expect_error=False)
+
+    def finish(self, minimum_records=1):
+        if len(self.expected) < minimum_records:
+            raise AssertionError("the scenario expects %d records, fewer than %d"
+                                 % (len(self.expected), minimum_records))
+        self.idle(200)
+        self.sync()
+        self.folder.mkdir(parents=True, exist_ok=True)
+        (self.folder / "stream.hex").write_text("\n".join(self.lines) + "\n")
+        (self.folder / "host.txt").write_text("\n".join(self.operations) + "\n")
+        (self.folder / "expect.txt").write_text(
+            "".join(self._format(record) + "\n" for record in self.expected))
+        (self.folder / "case.cfg").write_text(
+            "cycles=%d\nallow_drops=%d\nreader=%s\nseed=%d\n"
+            % (len(self.lines), self.allow_drops, self.reader_mode, self.seed))
+
+
+def random_signal(rng, length=1023, short_cycle=1000, doppler=None):
+    from dgnmodel.signal import Signal
+    return Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
+                  length=length, short_cycle=short_cycle, code_phase=rng.uniform(0, length),
+                  doppler=rng.uniform(-4000, 4000) if doppler is None else doppler,
+                  carrier_phase=rng.random(), data_index=rng.randrange(10),
+                  pilot_index=rng.randrange(20),
+                  symbols=[rng.choice((-1, 1)) for _ in range(8)])
+
+
+def hand_off(case, channel, satellite, earliest, config, status_interval=0, coefficients=(),
+             block_offset=0):
+    """Writes a channel's start registers for a signal and hands it off."""
+    from dgnmodel.signal import handoff
+    start = handoff(satellite, earliest, block_offset=block_offset)
+    for address, data in start.writes(channel):
+        case.write(address, data, expect_error=False)
+    case.write_channel(channel, CONFIG, config, expect_error=False)
+    case.write_channel(channel, STATUS_INTERVAL, status_interval, expect_error=False)
+    for offset, value in coefficients:
+        case.write_channel(channel, offset, value, expect_error=False)
+    case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
+    return start
