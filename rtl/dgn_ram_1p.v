@@ -1,0 +1,242 @@
+module dgn_ram_1p #(
+    parameter DEPTH  = 8,
+    parameter WIDTH  = 32,
+    parameter ADDR_W = 3
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
+);
+
+  localparam FLOP_LIMIT = 4096;
+
+  // single-port tiles, largest first so that a tie keeps fewer tiles
+  localparam TILE_2048X39 = 0;
+  localparam TILE_256X256 = 1;
+  localparam TILE_64X256 = 2;
+  localparam TILE_256X34 = 3;
+  localparam TILE_256X32 = 4;
+  localparam TILE_128X64 = 5;
+  localparam TILE_64X28 = 6;
+  localparam TILE_64X25 = 7;
+  localparam TILE_KINDS = 9;
+
+  function integer tile_depth;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_2048X39: tile_depth = 2048;
+        TILE_256X256: tile_depth = 256;
+        TILE_64X256: tile_depth = 64;
+        TILE_256X34: tile_depth = 256;
+        TILE_256X32: tile_depth = 256;
+        TILE_128X64: tile_depth = 128;
+        TILE_64X28: tile_depth = 64;
+        TILE_64X25: tile_depth = 64;
+        default: tile_depth = 64;
+      endcase
+    end
+  endfunction
+
+  function integer tile_width;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_2048X39: tile_width = 39;
+        TILE_256X256: tile_width = 256;
+        TILE_64X256: tile_width = 256;
+        TILE_256X34: tile_width = 34;
+        TILE_256X32: tile_width = 32;
+        TILE_128X64: tile_width = 64;
+        TILE_64X28: tile_width = 28;
+        TILE_64X25: tile_width = 25;
+        default: tile_width = 21;
+      endcase
+    end
+  endfunction
+
+  function integer tile_address_width;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_2048X39: tile_address_width = 11;
+        TILE_256X256: tile_address_width = 8;
+        TILE_64X256: tile_address_width = 6;
+        TILE_256X34: tile_address_width = 8;
+        TILE_256X32: tile_address_width = 8;
+        TILE_128X64: tile_address_width = 7;
+        TILE_64X28: tile_address_width = 6;
+        TILE_64X25: tile_address_width = 6;
+        default: tile_address_width = 6;
+      endcase
+    end
+  endfunction
+
+  function integer bits_for;
+    input integer count;
+    integer value;
+    begin
+      bits_for = 1;
+      for (value = 2; value < count; value = value * 2) bits_for = bits_for + 1;
+    end
+  endfunction
+
+  function integer tiled_bits;
+    input integer kind;
+    begin
+      tiled_bits = ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
+          ((WIDTH + tile_width(kind) - 1) / tile_width(kind)) * tile_depth(kind) * tile_width(kind);
+    end
+  endfunction
+
+  function integer best_tile;
+    input integer unused;
+    integer kind;
+    begin
+      best_tile = 0;
+      for (kind = 1; kind < TILE_KINDS; kind = kind + 1)
+      if (tiled_bits(kind) < tiled_bits(best_tile)) best_tile = kind;
+    end
+  endfunction
+
+  generate
+    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      reg [WIDTH-1:0] read_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) memory[addr] <= wdata;
+          else read_reg <= memory[addr];
+        end
+      end
+
+      assign rdata = read_reg;
+
+    end else begin : g_macros
+      localparam TILE = best_tile(0);
+      localparam TILE_DEPTH = tile_depth(TILE);
+      localparam TILE_WIDTH = tile_width(TILE);
+      localparam TILE_ADDR_W = tile_address_width(TILE);
+      localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+      localparam ROW_W = bits_for(ROWS);
+      localparam FULL_ADDR_W = ADDR_W > TILE_ADDR_W + ROW_W ? ADDR_W : TILE_ADDR_W + ROW_W;
+      localparam UPPER_W = FULL_ADDR_W - TILE_ADDR_W;
+
+      wire [ FULL_ADDR_W-1:0] address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, addr};
+      wire [     UPPER_W-1:0] row_select = address[FULL_ADDR_W-1:TILE_ADDR_W];
+      wire [PADDED_WIDTH-1:0] padded_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wdata};
+      wire [PADDED_WIDTH-1:0] row_data                                               [0:ROWS-1];
+      reg  [       ROW_W-1:0] read_row_reg;
+
+      // the output mux follows the row of the last read
+      always @(posedge clk) begin
+        if (en && !we) read_row_reg <= row_select[ROW_W-1:0];
+      end
+
+      assign rdata = row_data[read_row_reg][WIDTH-1:0];
+
+      genvar row;
+      genvar column;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire row_enable = en && (row_select == row);
+
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          wire [TILE_WIDTH-1:0] tile_rdata;
+          wire [TILE_WIDTH-1:0] tile_wdata = padded_data[column*TILE_WIDTH+:TILE_WIDTH];
+
+          assign row_data[row][column*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+          if (TILE == TILE_2048X39) begin : g_2048x39
+            fakeram7_2048x39 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_256X256) begin : g_256x256
+            fakeram7_256x256 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_64X256) begin : g_64x256
+            fakeram7_64x256 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_256X34) begin : g_256x34
+            fakeram7_256x34 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_256X32) begin : g_256x32
+            fakeram7_256x32 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_128X64) begin : g_128x64
+            fakeram7_128x64 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_64X28) begin : g_64x28
+            fakeram7_64x28 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (TILE == TILE_64X25) begin : g_64x25
+            fakeram7_64x25 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else begin : g_64x21
+            fakeram7_64x21 u_tile (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(address[TILE_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,178 @@
+module dgn_ram_1r1w #(
+    parameter DEPTH  = 8,
+    parameter WIDTH  = 32,
+    parameter ADDR_W = 3
+) (
+    input  wire              clk,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire [ WIDTH-1:0] wr_mask
+);
+
+  localparam FLOP_LIMIT = 4096;
+
+  // register file tiles, largest first so that a tie keeps fewer tiles
+  localparam TILE_128X64 = 0;
+  localparam TILE_64X64 = 1;
+  localparam TILE_32X46 = 2;
+  localparam TILE_KINDS = 3;
+
+  function integer tile_depth;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_128X64: tile_depth = 128;
+        TILE_64X64:  tile_depth = 64;
+        default:     tile_depth = 32;
+      endcase
+    end
+  endfunction
+
+  function integer tile_width;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_32X46: tile_width = 46;
+        default:    tile_width = 64;
+      endcase
+    end
+  endfunction
+
+  function integer tile_address_width;
+    input integer kind;
+    begin
+      case (kind)
+        TILE_128X64: tile_address_width = 7;
+        TILE_64X64:  tile_address_width = 6;
+        default:     tile_address_width = 5;
+      endcase
+    end
+  endfunction
+
+  function integer bits_for;
+    input integer count;
+    integer value;
+    begin
+      bits_for = 1;
+      for (value = 2; value < count; value = value * 2) bits_for = bits_for + 1;
+    end
+  endfunction
+
+  function integer tiled_bits;
+    input integer kind;
+    begin
+      tiled_bits = ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
+          ((WIDTH + tile_width(kind) - 1) / tile_width(kind)) * tile_depth(kind) * tile_width(kind);
+    end
+  endfunction
+
+  function integer best_tile;
+    input integer unused;
+    integer kind;
+    begin
+      best_tile = 0;
+      for (kind = 1; kind < TILE_KINDS; kind = kind + 1)
+      if (tiled_bits(kind) < tiled_bits(best_tile)) best_tile = kind;
+    end
+  endfunction
+
+  generate
+    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      reg [WIDTH-1:0] read_reg;
+
+      always @(posedge clk) begin
+        if (wr_en) memory[wr_addr] <= (memory[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+        if (rd_en) read_reg <= memory[rd_addr];
+      end
+
+      assign rd_data = read_reg;
+
+    end else begin : g_macros
+      localparam TILE = best_tile(0);
+      localparam TILE_DEPTH = tile_depth(TILE);
+      localparam TILE_WIDTH = tile_width(TILE);
+      localparam TILE_ADDR_W = tile_address_width(TILE);
+      localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+      localparam ROW_W = bits_for(ROWS);
+      localparam FULL_ADDR_W = ADDR_W > TILE_ADDR_W + ROW_W ? ADDR_W : TILE_ADDR_W + ROW_W;
+      localparam UPPER_W = FULL_ADDR_W - TILE_ADDR_W;
+
+      wire [ FULL_ADDR_W-1:0] read_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      wire [ FULL_ADDR_W-1:0] write_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      wire [     UPPER_W-1:0] read_row = read_address[FULL_ADDR_W-1:TILE_ADDR_W];
+      wire [     UPPER_W-1:0] write_row = write_address[FULL_ADDR_W-1:TILE_ADDR_W];
+      wire [PADDED_WIDTH-1:0] padded_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_data};
+      wire [PADDED_WIDTH-1:0] padded_mask = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_mask};
+      wire [PADDED_WIDTH-1:0] row_data                                                   [0:ROWS-1];
+      reg  [       ROW_W-1:0] read_row_reg;
+
+      // the output mux follows the row of the last read
+      always @(posedge clk) begin
+        if (rd_en) read_row_reg <= read_row[ROW_W-1:0];
+      end
+
+      assign rd_data = row_data[read_row_reg][WIDTH-1:0];
+
+      genvar row;
+      genvar column;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire read_enable = rd_en && (read_row == row);
+        wire write_enable = wr_en && (write_row == row);
+
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          wire [TILE_WIDTH-1:0] tile_rdata;
+          wire [TILE_WIDTH-1:0] tile_wdata = padded_data[column*TILE_WIDTH+:TILE_WIDTH];
+          wire [TILE_WIDTH-1:0] tile_wmask = padded_mask[column*TILE_WIDTH+:TILE_WIDTH];
+
+          assign row_data[row][column*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+          if (TILE == TILE_128X64) begin : g_128x64
+            fakeregfile_128x64 u_tile (
+                .rclk     (clk),
+                .ren_in   (read_enable),
+                .raddr_in (read_address[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_enable),
+                .waddr_in (write_address[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask)
+            );
+          end else if (TILE == TILE_64X64) begin : g_64x64
+            fakeregfile_64x64 u_tile (
+                .rclk     (clk),
+                .ren_in   (read_enable),
+                .raddr_in (read_address[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_enable),
+                .waddr_in (write_address[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask)
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_tile (
+                .rclk     (clk),
+                .ren_in   (read_enable),
+                .raddr_in (read_address[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (clk),
+                .wen_in   (write_enable),
+                .waddr_in (write_address[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask)
+            );
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

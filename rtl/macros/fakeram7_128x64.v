@@ -1,0 +1,20 @@
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+  reg [63:0] memory[0:127];
+
+  // rd_out keeps the last read word, as the flop wrapper does
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) memory[addr_in] <= wd_in;
+      else rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule

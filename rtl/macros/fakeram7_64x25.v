@@ -1,0 +1,20 @@
+module fakeram7_64x25 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [24:0] wd_in,
+    output reg  [24:0] rd_out
+);
+
+  reg [24:0] memory[0:63];
+
+  // rd_out keeps the last read word, as the flop wrapper does
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) memory[addr_in] <= wd_in;
+      else rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule
