@@ -77,7 +77,11 @@ Resets
 Each domain has its own reset. Both are asserted asynchronously at the pin
 and released through a synchronizer, so a domain leaves reset on the third
 rising edge of its clock after the pin is released. A port accepts no
-transfer while the logic behind it is in reset.
+transfer while the logic behind it is in reset. fe_rst_n must stay low for
+at least eight fe_clk cycles, which the flush of the sample FIFO needs.
+Samples presented in the first three fe_clk cycles after a core reset
+ends may be dropped. A TIC whose rising edge meets a front-end reset
+(reset low at any of edges n-1 to n+2) is ignored.
 
 ==============  ============================================================
 Reset           Outcome
@@ -661,12 +665,14 @@ count after the last one that did, is replaced by zero for the lanes and
 the engine. The blanker looks four samples ahead, so the four samples
 before a blanked one are also zeroed. BLANK_COUNT counts zeroed samples.
 With the threshold at 0 no sample is changed, but the look-ahead delay
-stays.
+stays. A new threshold applies from the next sample framed after the
+write.
 
 The histogram counts abs(I) and abs(Q) of the samples after blanking over
 HIST_WINDOW samples, then copies the counts to HIST_I and HIST_Q and
 starts the next window. A read always returns one complete window. A
-write to HIST_WINDOW restarts the window.
+write to HIST_WINDOW clears the running counts and starts a new window,
+and the last complete window stays readable.
 
 Acquisition
 -----------
