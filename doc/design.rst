@@ -86,7 +86,7 @@ of the row has landed, then write the start values of the interface
 specification with the new generation and the arm time. If the arm time
 has passed, the lane emits a MISSED event and leaves the channel stopped,
 otherwise a START event when the channel processes its first sample. STOP
-clears enable and cancels a pending dump. RATE writes the pending rates
+clears enable, writes the new generation and cancels a pending dump. RATE writes the pending rates
 when the generation matches and is otherwise dropped. HALF_DUMP sets or
 clears the half-period dump of a running channel. The LFSR state buses
 hold the first LFSR in bits [12:0] and the second in [25:13], and the
@@ -147,9 +147,12 @@ Sample frame and slots
 ----------------------
 
 In each lane, slots 0 to 7 of a frame read channels 0 to 7 from the
-context register file, and slots 8 and 9 are spare read slots. A channel's
-write-back lands W clocks after its read, before the channel's slot in the
-next frame, so the pipeline needs no forwarding. The write port's free
+context register file, and slots 8 and 9 are spare read slots. Slot k is
+read k+1 clocks after the frame strobe. A channel's write-back lands two
+clocks after its read, well before the channel's slot in the next frame,
+so the pipeline needs no forwarding. Enable, start, generation and the
+period of the latest epoch sit in flops beside the register file, because
+the generation check must be atomic and memories have no reset. The write port's free
 slots are the two that its write-back does not use. A spare access to a
 row is issued only in a slot where the other port does not address that
 row. Of the two spare slots one always qualifies, and dgn_ram_1r1w asserts

@@ -1,0 +1,285 @@
+dgn verification
+================
+
+The block is verified at the top level by replaying sample streams and host
+operations through dgn_top and comparing every record of the output FIFO
+with the reference model in dv/model/dgnmodel. The model and the cases are
+written from doc/interface.rst alone. Invariants are carried by bound
+checkers in dv/checkers, which run in every simulation.
+
+Flow
+----
+
+A case is a Python script in dv/tests/cases. It builds a scenario with the
+model library and writes a case folder, which dv/tests/run_case.py then runs
+through the testbench:
+
+.. code-block:: sh
+
+   python3 dv/tests/run_case.py sixteen_channels [--seed N] [--out DIR]
+
+The runner checks that dv/tb/tb.f names every file of dv/checkers, runs the
+case script into build/cases/<case>, calls the simulator with the file list
+dv/tb/tb.f and top dgn_tb, and prints one line, ``PASS <case>`` or
+``FAIL <case>: <reason>``. The simulator command comes from DGN_SIM and the
+random start option from DGN_SIM_RANDOM_INIT, both set by tools/tools.mk. A
+case passes only when the testbench prints a passing summary line and the
+simulator exits with status 0, so an assertion that fires fails the case
+even when every record matched. The whole simulator output is kept in
+sim.log in the case folder.
+
+Case folder
+~~~~~~~~~~~
+
+============  ================================================================
+File          Contents
+============  ================================================================
+stream.hex    one line per fe_clk cycle, three hex digits CIQ: C bit 0 is
+              s_sample_valid, bit 1 the tic_in level, bit 2 fe_rst_n asserted
+              (low); I and Q are the 4-bit samples
+host.txt      host operations in order, ``<cycle> <op> <args>``, addresses and
+              data in hex, counts and cycles in decimal
+expect.txt    expected records, ``<type> <source> <length> <w1>[/<m1>] ...``
+              in hex, payload words only, each with an optional mask
+case.cfg      ``cycles``, ``allow_drops`` (0 or 1), ``reader`` (always,
+              bursty or late) and ``seed``
+============  ================================================================
+
+Blank lines and lines starting with ``#`` are skipped in host.txt and
+expect.txt. A line that cannot be read fails the case before the run.
+
+============  ================================================================
+Operation     Meaning
+============  ================================================================
+W a d [s]     write d to a, expect no error; s is PSTRB (default f)
+WE a d [s]    write, expect PSLVERR
+R a d [m]     read a, expect no error and (data and m) equal to (d and m)
+RE a          read a, expect PSLVERR and zero data
+CORE_RESET n  hold core_rst_n low for n core clocks; the next operation
+              starts on the first clock the block is out of reset
+READER on     FIFO reader on
+READER off    FIFO reader off
+WAIT n        the host stays idle for n core clocks
+============  ================================================================
+
+An operation starts on the first core clock after the testbench has driven
+stream line ``<cycle>``, and never before the previous operation has
+completed. A cycle past the end of the stream is allowed, because the
+testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
+under the reader, so they belong only in cases that hold the reader off.
+
+Testbench
+---------
+
+dgn_tb drives the block from the case folder and checks what the host
+sees. It contains a stream driver, one APB master shared by the host
+operations and the FIFO reader, a scoreboard and a watchdog.
+
+Clocks and reset
+~~~~~~~~~~~~~~~~
+
+core_clk has a period of 2.444 ns and fe_clk exactly ten times that. The
+phase of fe_clk is drawn from the seed, and it is kept off every core_clk
+edge, so no driven input changes on a sampling edge. Both resets fall 0.6 ns
+into the run, so that asynchronous resets see an edge. fe_rst_n is released
+after four fe_clk cycles and core_rst_n four cycles later, so the core never
+sees a front-end reset of its own at start-up. Stream line 0 is driven eight
+fe_clk cycles after that. Samples are counted from this core reset.
+
+Stream
+~~~~~~
+
+One line is driven on every falling edge of fe_clk. After the last line the
+driver continues with idle lines (valid low, tic_in low, fe_rst_n high). A
+stream shorter than ``cycles`` fails the case.
+
+APB master
+~~~~~~~~~~
+
+Every APB signal changes on the falling edge of core_clk. An access has a
+setup and an access phase and is extended by wait states until PREADY. An
+access that has not completed after 64 core clocks ends the run with a
+failure. Reads drive PSTRB to zero and random PWDATA, and every access
+drives a random PPROT. Between two accesses the bus stays idle for 0 to 3
+clocks, drawn from the seed, so back-to-back transfers occur too. A host
+operation waits for the reader's current access only, and the reader never
+starts an access while the host waits.
+
+FIFO reader
+~~~~~~~~~~~
+
+The reader reads FIFO_LEVEL and then that many words of FIFO_DATA. A
+FIFO_DATA read that returns an error after FIFO_LEVEL said the word was
+there fails the case, as does a FIFO_LEVEL above 1,024. Once a header has
+been read, the rest of the record must be readable within its LENGTH plus
+four core clocks.
+
+=======  ====================================================================
+Mode     Behaviour
+=======  ====================================================================
+always   on from the start; polls every 0 to 15 clocks while the FIFO is
+         empty and reads every word it finds
+bursty   on from the start; reads a random 1 to FIFO_LEVEL words, then
+         pauses 0 to 2,999 clocks
+late     off until the stream and the host operations are done
+=======  ====================================================================
+
+READER on and off override the mode for the rest of the run. At the end the
+reader is switched on in any mode and reads until the FIFO has stayed empty
+for 4,096 core clocks (``+quiet_clocks`` changes this).
+
+Records are reassembled from the header's LENGTH. A core reset empties the
+output FIFO, so a record that was read in part when the reset came is
+dropped, and the sequence count restarts at zero.
+
+Scoreboard
+~~~~~~~~~~
+
+Expected records are kept in one queue per (TYPE, SOURCE), because the
+interleaving between sources is free. A received record is compared with
+the head of its queue: TYPE, SOURCE, LENGTH and every payload word under its
+mask. SEQUENCE must be the previous record's plus one, modulo 2^16, and zero
+after a core reset. With ``allow_drops=1`` the records of each queue must
+arrive as an in-order subsequence of the expected ones, and at the end
+RECORD_DROPS must equal the number of expected records that never arrived.
+Without it every queue must be empty at the end and RECORD_DROPS must read
+0. RECORD_DROPS is cleared by a core reset, so a case with
+``allow_drops=1`` must not lose records before a CORE_RESET.
+
+End of run
+~~~~~~~~~~
+
+The run ends when the stream, the host operations and the final drain are
+done. The testbench prints one summary line, ``dgn_tb summary: PASS ...``
+with the counts of records, operations, accesses, lines and core clocks, or
+``dgn_tb summary: FAIL errors N first: ...``, and exits with status 1 on a
+failure. The run stops at the twentieth error. A watchdog ends the run with
+a failure when it exceeds its budget, which is computed from the stream
+length, the operations, their waits and the drain (``+watchdog_clocks``
+overrides it), so a stalled block is reported as a failure.
+
+Random initial state and seeds
+------------------------------
+
+The runner passes the simulator's option for a random two-state start of
+dgn_top, taken from DGN_SIM_RANDOM_INIT with ``SEED`` replaced by the case's
+seed, so every register of the block starts from a value drawn from the
+seed and only the resets clear it. The same seed sets the fe_clk phase, the
+idle clocks between accesses, PPROT and the reader's pauses through a
+xorshift generator of the testbench, so a run is repeatable in each
+simulator. ``--seed N`` is handed to the case script, which writes it into
+case.cfg.
+
+Checkers
+--------
+
+dv/tb/tb.f names every checker file, and the runner fails a case when a
+file in dv/checkers is missing from the list. Each file ends with its own
+bind statement. The top-level checker, dgn_top_checker, is bound to the
+ports of dgn_top:
+
+=========================  =================================================
+Property                   Check
+=========================  =================================================
+a_setup_then_access        an access phase follows every setup phase with
+                           the request unchanged
+a_wait_holds               the request stays unchanged during wait states
+a_enable_ends              PENABLE falls after the completing cycle
+a_enable_selected          PENABLE is never high without PSEL
+a_read_strobe              PSTRB is zero on reads
+a_request_known            the request has no unknown bits
+a_response_known           PREADY, PSLVERR and read data have no unknown
+                           bits when they are used
+a_access_bound             an access completes within 64 core clocks
+a_global_two_cycles        a global register access has no wait state
+a_ready_low_in_reset       PREADY is low in reset, from the second clock of
+                           the reset until the block is out of it
+a_irq_low_in_reset         irq is low over the same window
+a_strobe_error             a write with PSTRB other than 4'b1111 errors
+a_unmapped_error           an unmapped address errors
+a_read_only_error          a write to a read-only register errors
+a_write_only_error         a read of a write-only register errors
+a_read_good                a read of a readable register other than
+                           FIFO_DATA does not error
+a_empty_read_zero          an erroring FIFO_DATA read returns zero
+a_id                       ID reads 0x4447_4E01
+a_capability               CAPABILITY gives 16 channels, 2 lanes and zero
+                           reserved bits
+a_level_range              FIFO_LEVEL is at most 1,024
+a_position_reserved        SAMPLE_POS bits 31:16 are zero
+a_enable_readback          IRQ_ENABLE reads back its last written value
+a_status_reserved          IRQ_STATUS bits 31:14 are zero
+a_status_sticky            an IRQ_STATUS bit seen set stays set until a
+                           one is written to it
+a_irq_follows_status       irq is high from the second clock after a read
+                           shows IRQ_STATUS and IRQ_ENABLE sharing a bit
+a_status_explains_irq      after irq was high, the next IRQ_STATUS read
+                           shows an enabled bit
+a_sample_known             the sample port has no unknown bits
+a_tic_low_time             tic_in stays low for two fe_clk cycles
+=========================  =================================================
+
+The block is taken to be out of reset from the third rising edge of
+core_clk after core_rst_n rises. The search window counts as unmapped once
+a CAPABILITY read shows no engine, and it is not checked before that. The
+interrupt checks start afresh at any write to IRQ_STATUS or IRQ_ENABLE,
+from the cycle the write appears on the bus, because a slave may apply a
+write before its completing cycle. Cover points count wait states, error
+responses, irq and TIC pulses.
+
+The unit checkers (dgn_chan_seq_checker, dgn_host_port_checker,
+dgn_lane_checker, dgn_loop_proc_checker, dgn_ram_1p_checker,
+dgn_ram_1r1w_checker and dgn_sample_front_checker) are described in their
+own files.
+
+Cases
+-----
+
+The cases use 1,023-chip codes unless they say otherwise, so a code period
+is 4,092 samples.
+
+=======================  ====================================================
+Case                     Checks
+=======================  ====================================================
+registers                reset values, read-write registers, read-only,
+                         write-only and unmapped addresses, illegal values
+one_channel_track        one channel tracking with closed loops, its
+                         correlation, status and observables records
+sixteen_channels         all sixteen channels running together
+missed_arm               handoffs whose arm time has passed, MISSED_ARM and
+                         the Idle status record
+handoff_stop_inflight    handoff and stop while a dump or loop job of the
+                         channel is in flight
+rate_epoch_tic           a RATE_CODE write, an epoch and a TIC meeting
+tic_overrun              a TIC before the previous one is read out
+fifo_full                a full output FIFO, dropped records and
+                         RECORD_DROPS, with allow_drops
+core_reset_midtraffic    a core reset while channels run
+fe_reset_midtraffic      a front-end reset while channels run, SAMPLE_GAP
+=======================  ====================================================
+
+Simulation speed
+----------------
+
+The speed was measured on the top level with sixteen channels tracking,
+from the case folder of sixteen_channels (61,623 lines, 616,402 core
+clocks) and from a 100-line idle folder, which gives the fixed cost of
+compiling and starting. The file list was that of dv/tb/tb.f with the files
+of rtl/ in place of rtl/dgn.f, which did not exist yet. The command was:
+
+.. code-block:: sh
+
+   /usr/bin/time $DGN_SIM -f <file list> --top dgn_tb $DGN_SIM_RANDOM_INIT \
+       +case=build/cases/sixteen_channels +cycles=61623 +reader=always +seed=1
+
+============================  ==========  ==============
+Run                           Wall time   Core clocks
+============================  ==========  ==============
+sixteen_channels              3.7 s       616,402
+idle folder                   0.45 s      5,428
+============================  ==========  ==============
+
+This gives about 190,000 core clocks per second, so a 1,023-chip code
+period (40,920 core clocks) takes about 0.2 s and a full-length period
+(409,200 core clocks) about 2.2 s. The figures are medians of three runs on
+a shared machine, and they vary with its load.
