@@ -46,7 +46,10 @@ case.cfg      ``cycles``, ``allow_drops`` (0 or 1), ``reader`` (always,
 ============  ================================================================
 
 Blank lines and lines starting with ``#`` are skipped in host.txt and
-expect.txt. A line that cannot be read fails the case before the run.
+expect.txt. A line that cannot be read fails the case before the run. An
+expected record whose line starts with ``?`` is optional, for a record whose
+arrival the specification leaves open. It may be missing without a failure,
+and with ``allow_drops=1`` RECORD_DROPS may count it or not.
 
 ============  ================================================================
 Operation     Meaning
@@ -262,24 +265,28 @@ Simulation speed
 ----------------
 
 The speed was measured on the top level with sixteen channels tracking,
-from the case folder of sixteen_channels (61,623 lines, 616,402 core
-clocks) and from a 100-line idle folder, which gives the fixed cost of
-compiling and starting. The file list was that of dv/tb/tb.f with the files
-of rtl/ in place of rtl/dgn.f, which did not exist yet. The command was:
+from the case folder of sixteen_channels (61,197 stream lines, 616,402 core
+clocks with the start-up and the final drain) and from a 100-line idle
+folder, which gives the fixed cost of compiling and starting. The file list
+was that of dv/tb/tb.f with the files of rtl/ in place of rtl/dgn.f, which
+did not exist yet. The command was:
 
 .. code-block:: sh
 
    /usr/bin/time $DGN_SIM -f <file list> --top dgn_tb $DGN_SIM_RANDOM_INIT \
-       +case=build/cases/sixteen_channels +cycles=61623 +reader=always +seed=1
+       +case=build/cases/sixteen_channels +cycles=61197 +reader=always +seed=1
 
-============================  ==========  ==============
-Run                           Wall time   Core clocks
-============================  ==========  ==============
-sixteen_channels              3.7 s       616,402
-idle folder                   0.45 s      5,428
-============================  ==========  ==============
+==================================  ==========  ============
+Run                                 Wall time   Core clocks
+==================================  ==========  ============
+sixteen_channels                    3.75 s      616,402
+idle folder                         0.36 s      5,428
+sixteen_channels, Verilator build   26.5 s      616,402
+==================================  ==========  ============
 
-This gives about 190,000 core clocks per second, so a 1,023-chip code
-period (40,920 core clocks) takes about 0.2 s and a full-length period
-(409,200 core clocks) about 2.2 s. The figures are medians of three runs on
-a shared machine, and they vary with its load.
+The simulator runs about 180,000 core clocks per second, so a 1,023-chip
+code period (40,920 core clocks) takes about 0.23 s and a full-length period
+(409,200 core clocks) about 2.3 s. The first two rows are medians of three
+runs on a shared machine, and they vary with its load. The Verilator build
+used for coverage (--binary --timing --assert, one run, 75 s to build) is
+about eight times slower.
