@@ -1,0 +1,359 @@
+`include "dgn_defs.vh"
+
+module dgn_chan_seq_checker #(
+    parameter LANES         = `DGN_LANES,
+    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS,
+    parameter COMMAND_DEPTH = 4,
+    parameter CFG_LIMIT     = 48
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   s_cfg_valid,
+    input logic                   s_cfg_write,
+    input logic [`DGN_ADDR_W-1:0] s_cfg_addr,
+    input logic [`DGN_DATA_W-1:0] s_cfg_wdata,
+    input logic                   s_cfg_ack,
+
+    input logic [                  LANES-1:0] s_dump_valid,
+    input logic [                  LANES-1:0] s_dump_ready,
+    input logic [      LANES*`DGN_SLOT_W-1:0] s_dump_channel,
+    input logic [       LANES*`DGN_GEN_W-1:0] s_dump_generation,
+    input logic [                  LANES-1:0] s_dump_half,
+    input logic [ LANES*`DGN_DUMP_SUMS_W-1:0] s_dump_sums,
+    input logic [LANES*`DGN_PERIOD_LOW_W-1:0] s_dump_period,
+
+    input logic [                  LANES-1:0] s_event_valid,
+    input logic [                  LANES-1:0] s_event_ready,
+    input logic [LANES*`DGN_LANE_EVENT_W-1:0] s_event_type,
+    input logic [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
+    input logic [       LANES*`DGN_GEN_W-1:0] s_event_generation,
+
+    input logic [         LANES-1:0] m_ctl_valid,
+    input logic [         LANES-1:0] m_ctl_ready,
+    input logic [`DGN_LANE_OP_W-1:0] m_ctl_op,
+    input logic [   `DGN_SLOT_W-1:0] m_ctl_channel,
+    input logic [    `DGN_GEN_W-1:0] m_ctl_generation,
+    input logic [   `DGN_RATE_W-1:0] m_ctl_carrier_rate,
+    input logic [   `DGN_RATE_W-1:0] m_ctl_code_rate,
+    input logic [              31:0] m_ctl_arm_time,
+
+    input logic                            m_job_valid,
+    input logic                            m_job_ready,
+    input logic [     `DGN_JOB_TYPE_W-1:0] m_job_type,
+    input logic [      `DGN_CHANNEL_W-1:0] m_job_channel,
+    input logic [          `DGN_GEN_W-1:0] m_job_generation,
+    input logic [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
+    input logic [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
+    input logic [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
+    input logic [         `DGN_RATE_W-1:0] m_job_init_carrier,
+    input logic [         `DGN_RATE_W-1:0] m_job_init_code,
+
+    input logic                      s_result_valid,
+    input logic                      s_result_ready,
+    input logic [`DGN_CHANNEL_W-1:0] s_result_channel,
+    input logic [    `DGN_GEN_W-1:0] s_result_generation,
+    input logic [   `DGN_RATE_W-1:0] s_result_carrier_rate,
+    input logic [   `DGN_RATE_W-1:0] s_result_code_rate,
+
+    input logic                   m_rec_valid,
+    input logic                   m_rec_ready,
+    input logic [`DGN_DATA_W-1:0] m_rec_data,
+    input logic                   m_rec_last,
+
+    input logic [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] generation,
+    input logic [           LANES*LANE_CHANNELS-1:0] records_enable,
+    input logic [           LANES*LANE_CHANNELS-1:0] loop_enable,
+    input logic                                      interval_end,
+    input logic [                `DGN_CHANNEL_W-1:0] interval_end_channel,
+    input logic [           $clog2(COMMAND_DEPTH):0] command_level,
+    input logic [     $clog2(LANES*LANE_CHANNELS):0] interval_level
+);
+
+  localparam int CHANNELS = LANES * LANE_CHANNELS;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes driven by the sequencer
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_ctl_stable :
+    assert property (m_ctl_valid[lane] && !m_ctl_ready[lane] |=> m_ctl_valid[lane] && $stable(
+        {m_ctl_op, m_ctl_channel, m_ctl_generation, m_ctl_carrier_rate,
+                              m_ctl_code_rate, m_ctl_arm_time}
+    ));
+
+    a_dump_stable :
+    assert property (s_dump_valid[lane] && !s_dump_ready[lane] |=> s_dump_valid[lane] && $stable(
+        {s_dump_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W],
+                              s_dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W],
+                              s_dump_half[lane],
+                              s_dump_sums[lane*`DGN_DUMP_SUMS_W+:`DGN_DUMP_SUMS_W],
+                              s_dump_period[lane*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W]}
+    ));
+
+    a_event_stable :
+    assert property (s_event_valid[lane] && !s_event_ready[lane] |=> s_event_valid[lane] && $stable(
+        {s_event_type[lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W],
+                              s_event_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W],
+                              s_event_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]}
+    ));
+
+    a_dump_ready_valid :
+    assert property (s_dump_ready[lane] |-> s_dump_valid[lane]);
+    a_event_ready_valid :
+    assert property (s_event_ready[lane] |-> s_event_valid[lane]);
+  end
+
+  a_ctl_one_lane :
+  assert property ($onehot0(m_ctl_valid));
+
+  a_job_stable :
+  assert property (m_job_valid && !m_job_ready |=> m_job_valid && $stable(
+      {m_job_type, m_job_channel, m_job_generation, m_job_flags,
+                            m_job_period, m_job_sums, m_job_init_carrier, m_job_init_code}
+  ));
+
+  a_result_stable :
+  assert property (s_result_valid && !s_result_ready |=> s_result_valid && $stable(
+      {s_result_channel, s_result_generation, s_result_carrier_rate, s_result_code_rate}
+  ));
+
+  a_rec_stable :
+  assert property (m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+      {m_rec_data, m_rec_last}
+  ));
+
+  // configuration bus
+  a_cfg_stable :
+  assert property (s_cfg_valid && !s_cfg_ack |=> s_cfg_valid && $stable(
+      {s_cfg_write, s_cfg_addr, s_cfg_wdata}
+  ));
+  a_cfg_ack_valid :
+  assert property (s_cfg_ack |-> s_cfg_valid);
+  a_cfg_ack_pulse :
+  assert property (s_cfg_ack |=> !s_cfg_ack);
+
+  int unsigned cfg_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !s_cfg_valid || s_cfg_ack) cfg_wait <= 0;
+    else cfg_wait <= cfg_wait + 1;
+  end
+
+  a_cfg_limit :
+  assert property (cfg_wait < CFG_LIMIT);
+
+  // queues
+  a_command_level :
+  assert property (command_level <= COMMAND_DEPTH);
+  a_interval_level :
+  assert property (int'(interval_level) <= CHANNELS);
+
+  // record framing
+  logic [6:0] rec_word;
+  logic [6:0] rec_length;
+  logic [3:0] rec_type;
+  logic [`DGN_CHANNEL_W-1:0] rec_channel;
+  logic rec_presented;
+  wire rec_transfer = m_rec_valid && m_rec_ready;
+  wire rec_header = m_rec_valid && (rec_word == 0);
+  wire rec_header_start = rec_header && !rec_presented;
+  wire [3:0] header_type = m_rec_data[`DGN_RECORD_TYPE];
+  wire [6:0] header_length = m_rec_data[`DGN_RECORD_LENGTH];
+  wire [4:0] header_source = m_rec_data[`DGN_RECORD_SOURCE];
+  wire [`DGN_CHANNEL_W-1:0] header_channel = header_source[`DGN_CHANNEL_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_word <= 0;
+      rec_presented <= 1'b0;
+    end else begin
+      rec_presented <= m_rec_valid && !m_rec_ready;
+      if (rec_transfer) begin
+        if (rec_word == 0) begin
+          rec_length <= header_length;
+          rec_type <= header_type;
+          rec_channel <= header_channel;
+        end
+        rec_word <= m_rec_last ? 7'd0 : rec_word + 7'd1;
+      end
+    end
+  end
+
+  a_header_type :
+  assert property (rec_header |->
+                   ((header_type == `DGN_RECORD_CORRELATION) &&
+                    (header_length == `DGN_LENGTH_CORRELATION)) ||
+                   ((header_type == `DGN_RECORD_STATUS) &&
+                    (header_length == `DGN_LENGTH_STATUS)));
+  a_header_source :
+  assert property (rec_header |-> (int'(header_source) < CHANNELS) &&
+                   (m_rec_data[`DGN_RECORD_SEQUENCE] == 16'd0));
+  a_last_header :
+  assert property (rec_header |-> !m_rec_last);
+  a_last_word :
+  assert property (m_rec_valid && (rec_word != 0) |-> m_rec_last == (rec_word == rec_length));
+
+  // generation of each record, in status word 1 or correlation word 2
+  wire rec_generation_word = m_rec_valid && (rec_word != 0) &&
+      (((rec_type == `DGN_RECORD_STATUS) && (rec_word == 1)) ||
+       ((rec_type == `DGN_RECORD_CORRELATION) && (rec_word == 2)));
+  wire [`DGN_GEN_W-1:0] rec_generation = m_rec_data[7:4];
+  wire [`DGN_GEN_W-1:0] corr_generation = m_rec_data[11:8];
+
+  // nothing of an older generation after the Armed record of a handoff
+  logic [CHANNELS-1:0] armed_seen;
+  logic [`DGN_GEN_W-1:0] armed_generation[CHANNELS];
+  logic [`DGN_GEN_W-1:0] last_generation[CHANNELS];
+
+  function automatic logic older(input logic [`DGN_GEN_W-1:0] value,
+                                 input logic [`DGN_GEN_W-1:0] reference);
+    logic [`DGN_GEN_W-1:0] distance;
+    distance = value - reference;
+    return distance >= (`DGN_GEN_W'(1) << (`DGN_GEN_W - 1));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_seen <= '0;
+    end else if (rec_generation_word && m_rec_ready && (rec_type == `DGN_RECORD_STATUS) &&
+                 (m_rec_data[2:0] == `DGN_STATE_ARMED)) begin
+      armed_seen[rec_channel] <= 1'b1;
+      armed_generation[rec_channel] <= rec_generation;
+    end
+  end
+
+  a_record_generation :
+  assert property (rec_generation_word && armed_seen[rec_channel] |-> !older(
+      (rec_type == `DGN_RECORD_STATUS) ? rec_generation : corr_generation,
+      armed_generation[rec_channel]
+  ));
+
+  a_job_generation :
+  assert property (m_job_valid && m_job_ready && armed_seen[m_job_channel] |-> !older(
+      m_job_generation, armed_generation[m_job_channel]
+  ));
+
+  // correlation records and loop jobs against interval ends
+  logic [1:0] record_credit[CHANNELS];
+  logic [1:0] job_credit[CHANNELS];
+  logic [CHANNELS-1:0] job_old;
+  wire track_transfer = m_job_valid && m_job_ready && (m_job_type == `DGN_JOB_TRACK);
+  wire track_current = m_job_generation == generation[m_job_channel*`DGN_GEN_W+:`DGN_GEN_W];
+  wire corr_start = rec_header_start && (header_type == `DGN_RECORD_CORRELATION);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        record_credit[channel] <= '0;
+        job_credit[channel] <= '0;
+        last_generation[channel] <= '0;
+      end
+      job_old <= '0;
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic [1:0] records;
+        logic [1:0] jobs;
+        logic [`DGN_GEN_W-1:0] current;
+        current = generation[channel*`DGN_GEN_W+:`DGN_GEN_W];
+        records = record_credit[channel];
+        jobs = job_credit[channel];
+        if (corr_start && (int'(header_channel) == channel) && (records != 0)) records--;
+        if (track_transfer && (int'(m_job_channel) == channel)) begin
+          if (track_current && (jobs != 0)) jobs--;
+          if (!track_current) job_old[channel] <= 1'b0;
+        end
+        if (interval_end && (int'(interval_end_channel) == channel)) begin
+          if (records_enable[channel]) records++;
+          if (loop_enable[channel]) jobs++;
+        end
+        if (current != last_generation[channel]) begin
+          records = '0;
+          jobs = '0;
+          job_old[channel] <= m_job_valid && (m_job_type == `DGN_JOB_TRACK) &&
+              (int'(m_job_channel) == channel);
+        end
+        record_credit[channel] <= records;
+        job_credit[channel] <= jobs;
+        last_generation[channel] <= current;
+      end
+    end
+  end
+
+  a_corr_at_interval_end :
+  assert property (corr_start |-> record_credit[header_channel] != 0);
+
+  a_one_job_per_interval :
+  assert property (track_transfer |->
+                   (track_current ? job_credit[m_job_channel] != 0 : job_old[m_job_channel]));
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_credit
+    a_job_backlog :
+    assert property (job_credit[channel] <= 2'd2);
+    a_record_backlog :
+    assert property (record_credit[channel] <= 2'd2);
+  end
+
+endmodule
+
+bind dgn_chan_seq dgn_chan_seq_checker #(
+    .LANES        (LANES),
+    .LANE_CHANNELS(LANE_CHANNELS)
+) u_chan_seq_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_cfg_valid          (s_cfg_valid),
+    .s_cfg_write          (s_cfg_write),
+    .s_cfg_addr           (s_cfg_addr),
+    .s_cfg_wdata          (s_cfg_wdata),
+    .s_cfg_ack            (s_cfg_ack),
+    .s_dump_valid         (s_dump_valid),
+    .s_dump_ready         (s_dump_ready),
+    .s_dump_channel       (s_dump_channel),
+    .s_dump_generation    (s_dump_generation),
+    .s_dump_half          (s_dump_half),
+    .s_dump_sums          (s_dump_sums),
+    .s_dump_period        (s_dump_period),
+    .s_event_valid        (s_event_valid),
+    .s_event_ready        (s_event_ready),
+    .s_event_type         (s_event_type),
+    .s_event_channel      (s_event_channel),
+    .s_event_generation   (s_event_generation),
+    .m_ctl_valid          (m_ctl_valid),
+    .m_ctl_ready          (m_ctl_ready),
+    .m_ctl_op             (m_ctl_op),
+    .m_ctl_channel        (m_ctl_channel),
+    .m_ctl_generation     (m_ctl_generation),
+    .m_ctl_carrier_rate   (m_ctl_carrier_rate),
+    .m_ctl_code_rate      (m_ctl_code_rate),
+    .m_ctl_arm_time       (m_ctl_arm_time),
+    .m_job_valid          (m_job_valid),
+    .m_job_ready          (m_job_ready),
+    .m_job_type           (m_job_type),
+    .m_job_channel        (m_job_channel),
+    .m_job_generation     (m_job_generation),
+    .m_job_flags          (m_job_flags),
+    .m_job_period         (m_job_period),
+    .m_job_sums           (m_job_sums),
+    .m_job_init_carrier   (m_job_init_carrier),
+    .m_job_init_code      (m_job_init_code),
+    .s_result_valid       (s_result_valid),
+    .s_result_ready       (s_result_ready),
+    .s_result_channel     (s_result_channel),
+    .s_result_generation  (s_result_generation),
+    .s_result_carrier_rate(s_result_carrier_rate),
+    .s_result_code_rate   (s_result_code_rate),
+    .m_rec_valid          (m_rec_valid),
+    .m_rec_ready          (m_rec_ready),
+    .m_rec_data           (m_rec_data),
+    .m_rec_last           (m_rec_last),
+    .generation           (generation),
+    .records_enable       (records_enable),
+    .loop_enable          (loop_enable),
+    .interval_end         (u_sums.interval_end),
+    .interval_end_channel (u_sums.channel_reg),
+    .command_level        (u_registers.command_level_reg),
+    .interval_level       (u_sums.fifo_level_reg)
+);

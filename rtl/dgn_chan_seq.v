@@ -1,0 +1,360 @@
+`include "dgn_defs.vh"
+
+module dgn_chan_seq #(
+    parameter LANES         = `DGN_LANES,
+    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire [`DGN_PERIOD_LOW_W-1:0] s_frame_period,
+
+    input  wire                   s_cfg_valid,
+    input  wire                   s_cfg_write,
+    input  wire [`DGN_ADDR_W-1:0] s_cfg_addr,
+    input  wire [`DGN_DATA_W-1:0] s_cfg_wdata,
+    output wire                   s_cfg_ack,
+    output wire                   s_cfg_error,
+    output wire [`DGN_DATA_W-1:0] s_cfg_rdata,
+
+    input  wire [                  LANES-1:0] s_dump_valid,
+    output wire [                  LANES-1:0] s_dump_ready,
+    input  wire [      LANES*`DGN_SLOT_W-1:0] s_dump_channel,
+    input  wire [       LANES*`DGN_GEN_W-1:0] s_dump_generation,
+    input  wire [                  LANES-1:0] s_dump_half,
+    input  wire [ LANES*`DGN_DUMP_SUMS_W-1:0] s_dump_sums,
+    input  wire [                  LANES-1:0] s_dump_data_chip,
+    input  wire [                  LANES-1:0] s_dump_pilot_chip,
+    input  wire [ LANES*`DGN_SEC_INDEX_W-1:0] s_dump_data_index,
+    input  wire [ LANES*`DGN_SEC_INDEX_W-1:0] s_dump_pilot_index,
+    input  wire [  LANES*`DGN_POSITION_W-1:0] s_dump_position,
+    input  wire [LANES*`DGN_PERIOD_LOW_W-1:0] s_dump_period,
+
+    input  wire [                  LANES-1:0] s_event_valid,
+    output wire [                  LANES-1:0] s_event_ready,
+    input  wire [LANES*`DGN_LANE_EVENT_W-1:0] s_event_type,
+    input  wire [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
+    input  wire [       LANES*`DGN_GEN_W-1:0] s_event_generation,
+
+    output wire [             LANES-1:0] m_ctl_valid,
+    input  wire [             LANES-1:0] m_ctl_ready,
+    output wire [    `DGN_LANE_OP_W-1:0] m_ctl_op,
+    output wire [       `DGN_SLOT_W-1:0] m_ctl_channel,
+    output wire [        `DGN_GEN_W-1:0] m_ctl_generation,
+    output wire [       `DGN_RATE_W-1:0] m_ctl_carrier_rate,
+    output wire [       `DGN_RATE_W-1:0] m_ctl_code_rate,
+    output wire [      `DGN_PHASE_W-1:0] m_ctl_code_phase,
+    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_data_states,
+    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_pilot_states,
+    output wire [2*`DGN_SEC_INDEX_W-1:0] m_ctl_secondary,
+    output wire [                  31:0] m_ctl_arm_time,
+    output wire [    `DGN_SPACING_W-1:0] m_ctl_spacing,
+    output wire                          m_ctl_half_dump,
+
+    output wire                            m_job_valid,
+    input  wire                            m_job_ready,
+    output wire [     `DGN_JOB_TYPE_W-1:0] m_job_type,
+    output wire [      `DGN_CHANNEL_W-1:0] m_job_channel,
+    output wire [          `DGN_GEN_W-1:0] m_job_generation,
+    output wire [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
+    output wire [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
+    output wire [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
+    output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
+    output wire [         `DGN_RATE_W-1:0] m_job_init_code,
+
+    input  wire                      s_result_valid,
+    output wire                      s_result_ready,
+    input  wire [`DGN_CHANNEL_W-1:0] s_result_channel,
+    input  wire [    `DGN_GEN_W-1:0] s_result_generation,
+    input  wire [   `DGN_RATE_W-1:0] s_result_carrier_rate,
+    input  wire [   `DGN_RATE_W-1:0] s_result_code_rate,
+
+    output wire                   m_rec_valid,
+    input  wire                   m_rec_ready,
+    output wire [`DGN_DATA_W-1:0] m_rec_data,
+    output wire                   m_rec_last,
+
+    output wire state_change_event,
+    output wire lock_change_event,
+    output wire missed_arm_event
+);
+
+  localparam CHANNELS = LANES * LANE_CHANNELS;
+
+  // channel state shared by the units
+  wire [    CHANNELS*`DGN_STATE_W-1:0] state;
+  wire [      CHANNELS*`DGN_GEN_W-1:0] generation;
+  wire [                 CHANNELS-1:0] missed_arm;
+  wire [                 CHANNELS-1:0] loop_late;
+  wire [       CHANNELS*`DGN_TP_W-1:0] interval;
+  wire [                 CHANNELS-1:0] records_enable;
+  wire [                 CHANNELS-1:0] loop_enable;
+  wire [CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags;
+
+  // registers to control
+  wire                                 command_valid;
+  wire                                 command_ready;
+  wire [           `DGN_CHANNEL_W-1:0] command_channel;
+  wire                                 command_stop;
+  wire                                 rate_valid;
+  wire                                 rate_ready;
+  wire [           `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [              `DGN_RATE_W-1:0] rate_carrier;
+  wire [              `DGN_RATE_W-1:0] rate_code;
+  wire                                 ram_request;
+  wire                                 ram_write;
+  wire [         `DGN_CHANNEL_W+4-1:0] ram_row;
+  wire [              `DGN_DATA_W-1:0] ram_wdata;
+  wire                                 ram_grant;
+  wire [              `DGN_DATA_W-1:0] ram_rdata;
+
+  // control to sums and records
+  wire                                 clear_valid;
+  wire [           `DGN_CHANNEL_W-1:0] clear_channel;
+  wire                                 status_valid;
+  wire                                 status_ready;
+  wire [           `DGN_CHANNEL_W-1:0] status_channel;
+  wire [              `DGN_DATA_W-1:0] status_word;
+  wire [              `DGN_RATE_W-1:0] status_carrier;
+  wire [              `DGN_RATE_W-1:0] status_code;
+
+  // loop jobs of the executor
+  wire                                 exec_job_valid;
+  wire                                 exec_job_ready;
+  wire [          `DGN_JOB_TYPE_W-1:0] exec_job_type;
+  wire [           `DGN_CHANNEL_W-1:0] exec_job_channel;
+  wire [               `DGN_GEN_W-1:0] exec_job_generation;
+  wire [         `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
+  wire [              `DGN_RATE_W-1:0] exec_job_init_carrier;
+  wire [              `DGN_RATE_W-1:0] exec_job_init_code;
+
+  // finished intervals
+  wire                                 track_valid;
+  wire                                 track_ready;
+  wire                                 track_locked;
+  wire                                 corr_valid;
+  wire                                 corr_ready;
+  wire                                 corr_locked;
+  wire [           `DGN_CHANNEL_W-1:0] out_channel;
+  wire [         `DGN_JOB_FLAGS_W-1:0] out_flags;
+  wire [              `DGN_DATA_W-1:0] out_epoch;
+  wire [              `DGN_DATA_W-1:0] out_indices;
+  wire [     `DGN_COHERENT_SUMS_W-1:0] out_sums;
+
+  dgn_seq_registers #(
+      .CHANNELS(CHANNELS)
+  ) u_registers (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_cfg_valid      (s_cfg_valid),
+      .s_cfg_write      (s_cfg_write),
+      .s_cfg_addr       (s_cfg_addr),
+      .s_cfg_wdata      (s_cfg_wdata),
+      .s_cfg_ack        (s_cfg_ack),
+      .s_cfg_error      (s_cfg_error),
+      .s_cfg_rdata      (s_cfg_rdata),
+      .state            (state),
+      .generation       (generation),
+      .missed_arm       (missed_arm),
+      .loop_late        (loop_late),
+      .m_command_valid  (command_valid),
+      .m_command_ready  (command_ready),
+      .m_command_channel(command_channel),
+      .m_command_stop   (command_stop),
+      .m_rate_valid     (rate_valid),
+      .m_rate_ready     (rate_ready),
+      .m_rate_channel   (rate_channel),
+      .m_rate_carrier   (rate_carrier),
+      .m_rate_code      (rate_code),
+      .s_ram_request    (ram_request),
+      .s_ram_write      (ram_write),
+      .s_ram_row        (ram_row),
+      .s_ram_wdata      (ram_wdata),
+      .s_ram_grant      (ram_grant),
+      .ram_rdata        (ram_rdata)
+  );
+
+  dgn_seq_control #(
+      .LANES        (LANES),
+      .LANE_CHANNELS(LANE_CHANNELS)
+  ) u_control (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_frame_period       (s_frame_period),
+      .s_command_valid      (command_valid),
+      .s_command_ready      (command_ready),
+      .s_command_channel    (command_channel),
+      .s_command_stop       (command_stop),
+      .s_rate_valid         (rate_valid),
+      .s_rate_ready         (rate_ready),
+      .s_rate_channel       (rate_channel),
+      .s_rate_carrier       (rate_carrier),
+      .s_rate_code          (rate_code),
+      .m_ram_request        (ram_request),
+      .m_ram_write          (ram_write),
+      .m_ram_row            (ram_row),
+      .m_ram_wdata          (ram_wdata),
+      .m_ram_grant          (ram_grant),
+      .ram_rdata            (ram_rdata),
+      .s_event_valid        (s_event_valid),
+      .s_event_ready        (s_event_ready),
+      .s_event_type         (s_event_type),
+      .s_event_channel      (s_event_channel),
+      .s_event_generation   (s_event_generation),
+      .s_result_valid       (s_result_valid),
+      .s_result_ready       (s_result_ready),
+      .s_result_channel     (s_result_channel),
+      .s_result_generation  (s_result_generation),
+      .s_result_carrier_rate(s_result_carrier_rate),
+      .s_result_code_rate   (s_result_code_rate),
+      .m_ctl_valid          (m_ctl_valid),
+      .m_ctl_ready          (m_ctl_ready),
+      .m_ctl_op             (m_ctl_op),
+      .m_ctl_channel        (m_ctl_channel),
+      .m_ctl_generation     (m_ctl_generation),
+      .m_ctl_carrier_rate   (m_ctl_carrier_rate),
+      .m_ctl_code_rate      (m_ctl_code_rate),
+      .m_ctl_code_phase     (m_ctl_code_phase),
+      .m_ctl_data_states    (m_ctl_data_states),
+      .m_ctl_pilot_states   (m_ctl_pilot_states),
+      .m_ctl_secondary      (m_ctl_secondary),
+      .m_ctl_arm_time       (m_ctl_arm_time),
+      .m_ctl_spacing        (m_ctl_spacing),
+      .m_job_valid          (exec_job_valid),
+      .m_job_ready          (exec_job_ready),
+      .m_job_type           (exec_job_type),
+      .m_job_channel        (exec_job_channel),
+      .m_job_generation     (exec_job_generation),
+      .m_job_flags          (exec_job_flags),
+      .m_job_init_carrier   (exec_job_init_carrier),
+      .m_job_init_code      (exec_job_init_code),
+      .track_job_done       (track_ready),
+      .track_job_channel    (out_channel),
+      .track_job_period     (out_epoch[31:16]),
+      .m_status_valid       (status_valid),
+      .m_status_ready       (status_ready),
+      .m_status_channel     (status_channel),
+      .m_status_word        (status_word),
+      .m_status_carrier     (status_carrier),
+      .m_status_code        (status_code),
+      .m_clear_valid        (clear_valid),
+      .m_clear_channel      (clear_channel),
+      .state                (state),
+      .generation           (generation),
+      .missed_arm           (missed_arm),
+      .loop_late            (loop_late),
+      .interval             (interval),
+      .records_enable       (records_enable),
+      .loop_enable          (loop_enable),
+      .job_flags            (job_flags),
+      .state_change_event   (state_change_event),
+      .missed_arm_event     (missed_arm_event)
+  );
+
+  dgn_seq_sums #(
+      .LANES        (LANES),
+      .LANE_CHANNELS(LANE_CHANNELS)
+  ) u_sums (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_dump_valid      (s_dump_valid),
+      .s_dump_ready      (s_dump_ready),
+      .s_dump_channel    (s_dump_channel),
+      .s_dump_generation (s_dump_generation),
+      .s_dump_half       (s_dump_half),
+      .s_dump_sums       (s_dump_sums),
+      .s_dump_data_chip  (s_dump_data_chip),
+      .s_dump_pilot_chip (s_dump_pilot_chip),
+      .s_dump_data_index (s_dump_data_index),
+      .s_dump_pilot_index(s_dump_pilot_index),
+      .s_dump_position   (s_dump_position),
+      .s_dump_period     (s_dump_period),
+      .state             (state),
+      .generation        (generation),
+      .interval          (interval),
+      .records_enable    (records_enable),
+      .loop_enable       (loop_enable),
+      .job_flags         (job_flags),
+      .s_clear_valid     (clear_valid),
+      .s_clear_channel   (clear_channel),
+      .m_track_valid     (track_valid),
+      .m_track_ready     (track_ready),
+      .m_track_locked    (track_locked),
+      .m_corr_valid      (corr_valid),
+      .m_corr_ready      (corr_ready),
+      .m_corr_locked     (corr_locked),
+      .out_channel       (out_channel),
+      .out_flags         (out_flags),
+      .out_epoch         (out_epoch),
+      .out_indices       (out_indices),
+      .out_sums          (out_sums)
+  );
+
+  dgn_seq_records u_records (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_status_valid  (status_valid),
+      .s_status_ready  (status_ready),
+      .s_status_channel(status_channel),
+      .s_status_word   (status_word),
+      .s_status_carrier(status_carrier),
+      .s_status_code   (status_code),
+      .s_corr_valid    (corr_valid),
+      .s_corr_ready    (corr_ready),
+      .s_corr_locked   (corr_locked),
+      .s_corr_channel  (out_channel),
+      .s_corr_epoch    (out_epoch),
+      .s_corr_indices  (out_indices),
+      .s_corr_sums     (out_sums),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ready     (m_rec_ready),
+      .m_rec_data      (m_rec_data),
+      .m_rec_last      (m_rec_last)
+  );
+
+  // loop job port, the executor's INIT and STOP jobs go first
+  localparam [1:0] JOB_NONE = 2'd0;
+  localparam [1:0] JOB_EXEC = 2'd1;
+  localparam [1:0] JOB_TRACK = 2'd2;
+
+  reg [1:0] job_owner_reg;
+  reg [1:0] job_owner_next;
+  wire job_transfer = m_job_valid && m_job_ready;
+  wire job_exec = job_owner_reg == JOB_EXEC;
+  wire job_track = job_owner_reg == JOB_TRACK;
+
+  always @(*) begin
+    job_owner_next = job_owner_reg;
+    if (job_owner_reg == JOB_NONE) begin
+      if (exec_job_valid) job_owner_next = JOB_EXEC;
+      else if (track_valid) job_owner_next = JOB_TRACK;
+    end else if (job_transfer) begin
+      job_owner_next = JOB_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_owner_reg <= JOB_NONE;
+    end else begin
+      job_owner_reg <= job_owner_next;
+    end
+  end
+
+  assign m_job_valid = job_owner_reg != JOB_NONE;
+  assign m_job_type = job_exec ? exec_job_type : `DGN_JOB_TRACK;
+  assign m_job_channel = job_exec ? exec_job_channel : out_channel;
+  assign m_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
+  assign m_job_flags = job_exec ? exec_job_flags : out_flags;
+  assign m_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
+  assign m_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
+  assign m_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
+  assign m_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
+
+  assign exec_job_ready = job_exec && job_transfer;
+  assign track_ready = job_track && job_transfer;
+  assign track_locked = job_track;
+
+  assign m_ctl_half_dump = 1'b0;
+  assign lock_change_event = 1'b0;
+
+endmodule

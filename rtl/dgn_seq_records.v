@@ -1,0 +1,114 @@
+`include "dgn_defs.vh"
+
+module dgn_seq_records (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                      s_status_valid,
+    output wire                      s_status_ready,
+    input  wire [`DGN_CHANNEL_W-1:0] s_status_channel,
+    input  wire [   `DGN_DATA_W-1:0] s_status_word,
+    input  wire [   `DGN_RATE_W-1:0] s_status_carrier,
+    input  wire [   `DGN_RATE_W-1:0] s_status_code,
+
+    input  wire                            s_corr_valid,
+    output wire                            s_corr_ready,
+    output wire                            s_corr_locked,
+    input  wire [      `DGN_CHANNEL_W-1:0] s_corr_channel,
+    input  wire [         `DGN_DATA_W-1:0] s_corr_epoch,
+    input  wire [         `DGN_DATA_W-1:0] s_corr_indices,
+    input  wire [`DGN_COHERENT_SUMS_W-1:0] s_corr_sums,
+
+    output wire                   m_rec_valid,
+    input  wire                   m_rec_ready,
+    output reg  [`DGN_DATA_W-1:0] m_rec_data,
+    output wire                   m_rec_last
+);
+
+  localparam [1:0] OWNER_NONE = 2'd0;
+  localparam [1:0] OWNER_STATUS = 2'd1;
+  localparam [1:0] OWNER_CORR = 2'd2;
+
+  localparam integer CORR_SUMS_FIRST = 3;
+
+  reg [1:0] owner_reg;
+  reg [1:0] owner_next;
+  reg [3:0] word_reg;
+  reg [3:0] word_next;
+
+  wire transfer = m_rec_valid && m_rec_ready;
+  wire [6:0] last_word = (owner_reg == OWNER_CORR) ? `DGN_LENGTH_CORRELATION : `DGN_LENGTH_STATUS;
+  wire at_last = {3'd0, word_reg} == last_word;
+
+  always @(*) begin
+    owner_next = owner_reg;
+    word_next  = word_reg;
+    if (owner_reg == OWNER_NONE) begin
+      word_next = 4'd0;
+      if (s_status_valid) owner_next = OWNER_STATUS;
+      else if (s_corr_valid) owner_next = OWNER_CORR;
+    end else if (transfer) begin
+      word_next = word_reg + 1'b1;
+      if (at_last) owner_next = OWNER_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_reg <= OWNER_NONE;
+      word_reg  <= 4'd0;
+    end else begin
+      owner_reg <= owner_next;
+      word_reg  <= word_next;
+    end
+  end
+
+  // record words
+  wire [`DGN_DATA_W-1:0] sum_table[0:15];
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_sum_table
+      if ((g >= CORR_SUMS_FIRST) && (g < CORR_SUMS_FIRST + `DGN_SUMS)) begin : g_sum
+        assign sum_table[g] = s_corr_sums[(g-CORR_SUMS_FIRST)*`DGN_COHERENT_W+:`DGN_COHERENT_W];
+      end else begin : g_header
+        assign sum_table[g] = {`DGN_DATA_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    m_rec_data = {`DGN_DATA_W{1'b0}};
+    if (owner_reg == OWNER_STATUS) begin
+      case (word_reg)
+        4'd0: begin
+          m_rec_data[`DGN_RECORD_TYPE]   = `DGN_RECORD_STATUS;
+          m_rec_data[`DGN_RECORD_SOURCE] = {1'b0, s_status_channel};
+          m_rec_data[`DGN_RECORD_LENGTH] = `DGN_LENGTH_STATUS;
+        end
+        4'd1: m_rec_data = s_status_word;
+        4'd2: m_rec_data = s_status_carrier;
+        4'd3: m_rec_data = s_status_code;
+        default: ;
+      endcase
+    end else if (owner_reg == OWNER_CORR) begin
+      case (word_reg)
+        4'd0: begin
+          m_rec_data[`DGN_RECORD_TYPE]   = `DGN_RECORD_CORRELATION;
+          m_rec_data[`DGN_RECORD_SOURCE] = {1'b0, s_corr_channel};
+          m_rec_data[`DGN_RECORD_LENGTH] = `DGN_LENGTH_CORRELATION;
+        end
+        4'd1: m_rec_data = s_corr_epoch;
+        4'd2: m_rec_data = s_corr_indices;
+        default: m_rec_data = sum_table[word_reg];
+      endcase
+    end
+  end
+
+  assign m_rec_valid = owner_reg != OWNER_NONE;
+  assign m_rec_last = at_last && (owner_reg != OWNER_NONE);
+  assign s_status_ready = (owner_reg == OWNER_STATUS) && transfer && m_rec_last;
+  assign s_corr_ready = (owner_reg == OWNER_CORR) && transfer && m_rec_last;
+  assign s_corr_locked = owner_reg == OWNER_CORR;
+
+endmodule
