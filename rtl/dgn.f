@@ -1,0 +1,30 @@
++incdir+rtl
+rtl/dgn_sync.v
+rtl/dgn_reset_sync.v
+rtl/dgn_ram_1p.v
+rtl/dgn_ram_1r1w.v
+rtl/dgn_sample_fifo.v
+rtl/dgn_blanker.v
+rtl/dgn_histogram.v
+rtl/dgn_sample_front.v
+rtl/dgn_code_gen.v
+rtl/dgn_lane_command.v
+rtl/dgn_lane_pipe.v
+rtl/dgn_lane_reader.v
+rtl/dgn_lane.v
+rtl/dgn_seq_registers.v
+rtl/dgn_seq_sums.v
+rtl/dgn_seq_records.v
+rtl/dgn_seq_control.v
+rtl/dgn_chan_seq.v
+rtl/dgn_multiplier.v
+rtl/dgn_cordic.v
+rtl/dgn_loop_regs.v
+rtl/dgn_loop_proc.v
+rtl/dgn_apb_regs.v
+rtl/dgn_irq.v
+rtl/dgn_meas_latch.v
+rtl/dgn_record_arbiter.v
+rtl/dgn_out_fifo.v
+rtl/dgn_host_port.v
+rtl/dgn_top.v
