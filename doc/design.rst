@@ -129,7 +129,8 @@ the flags from CONFIG and the period of the interval's last epoch. INIT
 jobs carry the start rates and flags, reset the channel's loop state and
 set its generation. STOP jobs set the generation only. A TRACK job whose
 generation is not the channel's current one is discarded. Each TRACK job
-ends with one rate write and then one result carrying the new rates. The
+ends with one rate write and then one result carrying the new rates and
+the job's period. The
 loop processor raises s_job_ready when the job has finished, so the
 sequencer holds the job's payload until then, and the rate write and the
 result come before the job handshake. A job reads both active aiding

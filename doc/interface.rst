@@ -183,6 +183,9 @@ CODE_NOMINAL    0x4000_0000   a quarter chip per sample
 FIFO_THRESHOLD  0x0000_0200   512 words
 ==============  ============  ==========================================
 
+Every channel's CONFIG resets to 0x0000_0110 (SPACING 16, TP 1, every
+switch off).
+
 CODE_LENGTH is legal for 16 <= L <= 10,230 and S >= 1, and other values
 return an error. The code registers, CODE_LENGTH and CODE_NOMINAL must only
 be written while every channel is stopped and no search job runs. A write

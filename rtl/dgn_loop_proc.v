@@ -34,12 +34,13 @@ module dgn_loop_proc #(
     output wire [      `DGN_RATE_W-1:0] m_rate_code,
     output wire [`DGN_PERIOD_LOW_W-1:0] m_rate_period,
 
-    output wire                      m_result_valid,
-    input  wire                      m_result_ready,
-    output wire [`DGN_CHANNEL_W-1:0] m_result_channel,
-    output wire [    `DGN_GEN_W-1:0] m_result_generation,
-    output wire [   `DGN_RATE_W-1:0] m_result_carrier_rate,
-    output wire [   `DGN_RATE_W-1:0] m_result_code_rate
+    output wire                         m_result_valid,
+    input  wire                         m_result_ready,
+    output wire [   `DGN_CHANNEL_W-1:0] m_result_channel,
+    output wire [       `DGN_GEN_W-1:0] m_result_generation,
+    output wire [      `DGN_RATE_W-1:0] m_result_carrier_rate,
+    output wire [      `DGN_RATE_W-1:0] m_result_code_rate,
+    output wire [`DGN_PERIOD_LOW_W-1:0] m_result_period
 );
 
   localparam RATE_W = `DGN_RATE_W;
@@ -814,5 +815,6 @@ module dgn_loop_proc #(
   assign m_result_generation   = s_job_generation;
   assign m_result_carrier_rate = carrier_rate_reg;
   assign m_result_code_rate    = code_rate_reg;
+  assign m_result_period       = s_job_period;
 
 endmodule

@@ -4,28 +4,28 @@ module dgn_top #(
     parameter LANES         = `DGN_LANES,
     parameter LANE_CHANNELS = `DGN_LANE_CHANNELS
 ) (
-    input  wire                     fe_clk,
-    input  wire                     fe_rst_n,
-    input  wire                     core_clk,
-    input  wire                     core_rst_n,
+    input wire fe_clk,
+    input wire fe_rst_n,
+    input wire core_clk,
+    input wire core_rst_n,
 
-    input  wire                     s_sample_valid,
-    input  wire [`DGN_SAMPLE_W-1:0] s_sample_i,
-    input  wire [`DGN_SAMPLE_W-1:0] s_sample_q,
-    input  wire                     tic_in,
+    input wire                     s_sample_valid,
+    input wire [`DGN_SAMPLE_W-1:0] s_sample_i,
+    input wire [`DGN_SAMPLE_W-1:0] s_sample_q,
+    input wire                     tic_in,
 
-    input  wire                     s_apb_psel,
-    input  wire                     s_apb_penable,
-    input  wire                     s_apb_pwrite,
-    input  wire [  `DGN_ADDR_W-1:0] s_apb_paddr,
-    input  wire [  `DGN_DATA_W-1:0] s_apb_pwdata,
-    input  wire [              3:0] s_apb_pstrb,
-    input  wire [              2:0] s_apb_pprot,
-    output wire [  `DGN_DATA_W-1:0] s_apb_prdata,
-    output wire                     s_apb_pready,
-    output wire                     s_apb_pslverr,
+    input  wire                   s_apb_psel,
+    input  wire                   s_apb_penable,
+    input  wire                   s_apb_pwrite,
+    input  wire [`DGN_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`DGN_DATA_W-1:0] s_apb_pwdata,
+    input  wire [            3:0] s_apb_pstrb,
+    input  wire [            2:0] s_apb_pprot,
+    output wire [`DGN_DATA_W-1:0] s_apb_prdata,
+    output wire                   s_apb_pready,
+    output wire                   s_apb_pslverr,
 
-    output wire                     irq
+    output wire irq
 );
 
   // resets
@@ -45,140 +45,141 @@ module dgn_top #(
   );
 
   // global configuration
-  wire [      `DGN_LFSR_W-1:0] data_taps_a;
-  wire [      `DGN_LFSR_W-1:0] data_taps_b;
-  wire [      `DGN_LFSR_W-1:0] pilot_taps_a;
-  wire [      `DGN_LFSR_W-1:0] pilot_taps_b;
-  wire [      `DGN_CHIP_W-1:0] code_length;
-  wire [      `DGN_CHIP_W-1:0] short_cycle;
-  wire [       `DGN_SEC_W-1:0] sec_data;
-  wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length;
-  wire [       `DGN_SEC_W-1:0] sec_pilot;
-  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length;
-  wire [      `DGN_RATE_W-1:0] code_nominal;
+  wire [            `DGN_LFSR_W-1:0] data_taps_a;
+  wire [            `DGN_LFSR_W-1:0] data_taps_b;
+  wire [            `DGN_LFSR_W-1:0] pilot_taps_a;
+  wire [            `DGN_LFSR_W-1:0] pilot_taps_b;
+  wire [            `DGN_CHIP_W-1:0] code_length;
+  wire [            `DGN_CHIP_W-1:0] short_cycle;
+  wire [             `DGN_SEC_W-1:0] sec_data;
+  wire [      `DGN_SEC_LENGTH_W-1:0] sec_data_length;
+  wire [             `DGN_SEC_W-1:0] sec_pilot;
+  wire [      `DGN_SEC_LENGTH_W-1:0] sec_pilot_length;
+  wire [            `DGN_RATE_W-1:0] code_nominal;
 
   // configuration bus
-  wire                         cfg_write;
-  wire [      `DGN_ADDR_W-1:0] cfg_addr;
-  wire [      `DGN_DATA_W-1:0] cfg_wdata;
-  wire                         cfg_front_valid;
-  wire                         cfg_front_ack;
-  wire                         cfg_front_error;
-  wire [      `DGN_DATA_W-1:0] cfg_front_rdata;
-  wire                         cfg_seq_valid;
-  wire                         cfg_seq_ack;
-  wire                         cfg_seq_error;
-  wire [      `DGN_DATA_W-1:0] cfg_seq_rdata;
-  wire                         cfg_loop_valid;
-  wire                         cfg_loop_ack;
-  wire                         cfg_loop_error;
-  wire [      `DGN_DATA_W-1:0] cfg_loop_rdata;
-  wire                         cfg_engine_valid;
+  wire                               cfg_write;
+  wire [            `DGN_ADDR_W-1:0] cfg_addr;
+  wire [            `DGN_DATA_W-1:0] cfg_wdata;
+  wire                               cfg_front_valid;
+  wire                               cfg_front_ack;
+  wire                               cfg_front_error;
+  wire [            `DGN_DATA_W-1:0] cfg_front_rdata;
+  wire                               cfg_seq_valid;
+  wire                               cfg_seq_ack;
+  wire                               cfg_seq_error;
+  wire [            `DGN_DATA_W-1:0] cfg_seq_rdata;
+  wire                               cfg_loop_valid;
+  wire                               cfg_loop_ack;
+  wire                               cfg_loop_error;
+  wire [            `DGN_DATA_W-1:0] cfg_loop_rdata;
+  wire                               cfg_engine_valid;
 
   // sample frame
-  wire                         frame_valid;
-  wire [    `DGN_SAMPLE_W-1:0] frame_i;
-  wire [    `DGN_SAMPLE_W-1:0] frame_q;
-  wire                         frame_tic;
-  wire [  `DGN_POSITION_W-1:0] frame_position;
-  wire [    `DGN_PERIOD_W-1:0] frame_period;
-  wire                         tic_block;
+  wire                               frame_valid;
+  wire [          `DGN_SAMPLE_W-1:0] frame_i;
+  wire [          `DGN_SAMPLE_W-1:0] frame_q;
+  wire                               frame_tic;
+  wire [        `DGN_POSITION_W-1:0] frame_position;
+  wire [          `DGN_PERIOD_W-1:0] frame_period;
+  wire                               tic_block;
 
   // events
-  wire                         sample_drop_event;
-  wire                         sample_gap_event;
-  wire                         tic_overrun_event;
-  wire [            LANES-1:0] dump_overrun_event;
-  wire [            LANES-1:0] loop_late_event;
-  wire                         state_change_event;
-  wire                         lock_change_event;
-  wire                         missed_arm_event;
+  wire                               sample_drop_event;
+  wire                               sample_gap_event;
+  wire                               tic_overrun_event;
+  wire [                  LANES-1:0] dump_overrun_event;
+  wire [                  LANES-1:0] loop_late_event;
+  wire                               state_change_event;
+  wire                               lock_change_event;
+  wire                               missed_arm_event;
 
   // lane control from the sequencer, payload shared by the lanes
-  wire [            LANES-1:0] ctl_valid;
-  wire [            LANES-1:0] ctl_ready;
-  wire [   `DGN_LANE_OP_W-1:0] ctl_op;
-  wire [      `DGN_SLOT_W-1:0] ctl_channel;
-  wire [       `DGN_GEN_W-1:0] ctl_generation;
-  wire [      `DGN_RATE_W-1:0] ctl_carrier_rate;
-  wire [      `DGN_RATE_W-1:0] ctl_code_rate;
-  wire [     `DGN_PHASE_W-1:0] ctl_code_phase;
-  wire [  2*`DGN_LFSR_W-1:0]   ctl_data_states;
-  wire [  2*`DGN_LFSR_W-1:0]   ctl_pilot_states;
-  wire [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
-  wire [                 31:0] ctl_arm_time;
-  wire [   `DGN_SPACING_W-1:0] ctl_spacing;
-  wire                         ctl_half_dump;
+  wire [                  LANES-1:0] ctl_valid;
+  wire [                  LANES-1:0] ctl_ready;
+  wire [         `DGN_LANE_OP_W-1:0] ctl_op;
+  wire [            `DGN_SLOT_W-1:0] ctl_channel;
+  wire [             `DGN_GEN_W-1:0] ctl_generation;
+  wire [            `DGN_RATE_W-1:0] ctl_carrier_rate;
+  wire [            `DGN_RATE_W-1:0] ctl_code_rate;
+  wire [           `DGN_PHASE_W-1:0] ctl_code_phase;
+  wire [          2*`DGN_LFSR_W-1:0] ctl_data_states;
+  wire [          2*`DGN_LFSR_W-1:0] ctl_pilot_states;
+  wire [     2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
+  wire [                       31:0] ctl_arm_time;
+  wire [         `DGN_SPACING_W-1:0] ctl_spacing;
+  wire                               ctl_half_dump;
 
   // rate writes from the loop processor
-  wire                         rate_valid;
-  wire                         rate_ready;
-  wire [   `DGN_CHANNEL_W-1:0] rate_channel;
-  wire [       `DGN_GEN_W-1:0] rate_generation;
-  wire [      `DGN_RATE_W-1:0] rate_carrier;
-  wire [      `DGN_RATE_W-1:0] rate_code;
-  wire [`DGN_PERIOD_LOW_W-1:0] rate_period;
-  wire [            LANES-1:0] lane_rate_valid;
-  wire [            LANES-1:0] lane_rate_ready;
+  wire                               rate_valid;
+  wire                               rate_ready;
+  wire [         `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [             `DGN_GEN_W-1:0] rate_generation;
+  wire [            `DGN_RATE_W-1:0] rate_carrier;
+  wire [            `DGN_RATE_W-1:0] rate_code;
+  wire [      `DGN_PERIOD_LOW_W-1:0] rate_period;
+  wire [                  LANES-1:0] lane_rate_valid;
+  wire [                  LANES-1:0] lane_rate_ready;
 
   // dumps, events and tic readout from the lanes
-  wire [                      LANES-1:0] dump_valid;
-  wire [                      LANES-1:0] dump_ready;
-  wire [        LANES*`DGN_SLOT_W-1:0]   dump_channel;
-  wire [         LANES*`DGN_GEN_W-1:0]   dump_generation;
-  wire [                      LANES-1:0] dump_half;
-  wire [   LANES*`DGN_DUMP_SUMS_W-1:0]   dump_sums;
-  wire [                      LANES-1:0] dump_data_chip;
-  wire [                      LANES-1:0] dump_pilot_chip;
-  wire [   LANES*`DGN_SEC_INDEX_W-1:0]   dump_data_index;
-  wire [   LANES*`DGN_SEC_INDEX_W-1:0]   dump_pilot_index;
-  wire [    LANES*`DGN_POSITION_W-1:0]   dump_position;
-  wire [  LANES*`DGN_PERIOD_LOW_W-1:0]   dump_period;
+  wire [                  LANES-1:0] dump_valid;
+  wire [                  LANES-1:0] dump_ready;
+  wire [      LANES*`DGN_SLOT_W-1:0] dump_channel;
+  wire [       LANES*`DGN_GEN_W-1:0] dump_generation;
+  wire [                  LANES-1:0] dump_half;
+  wire [ LANES*`DGN_DUMP_SUMS_W-1:0] dump_sums;
+  wire [                  LANES-1:0] dump_data_chip;
+  wire [                  LANES-1:0] dump_pilot_chip;
+  wire [ LANES*`DGN_SEC_INDEX_W-1:0] dump_data_index;
+  wire [ LANES*`DGN_SEC_INDEX_W-1:0] dump_pilot_index;
+  wire [  LANES*`DGN_POSITION_W-1:0] dump_position;
+  wire [LANES*`DGN_PERIOD_LOW_W-1:0] dump_period;
 
-  wire [                      LANES-1:0] lane_event_valid;
-  wire [                      LANES-1:0] lane_event_ready;
-  wire [  LANES*`DGN_LANE_EVENT_W-1:0]   lane_event_type;
-  wire [        LANES*`DGN_SLOT_W-1:0]   lane_event_channel;
-  wire [         LANES*`DGN_GEN_W-1:0]   lane_event_generation;
+  wire [                  LANES-1:0] lane_event_valid;
+  wire [                  LANES-1:0] lane_event_ready;
+  wire [LANES*`DGN_LANE_EVENT_W-1:0] lane_event_type;
+  wire [      LANES*`DGN_SLOT_W-1:0] lane_event_channel;
+  wire [       LANES*`DGN_GEN_W-1:0] lane_event_generation;
 
-  wire [                      LANES-1:0] tic_valid;
-  wire [                      LANES-1:0] tic_ready;
-  wire [        LANES*`DGN_SLOT_W-1:0]   tic_channel;
-  wire [                      LANES-1:0] tic_active;
-  wire [                      LANES-1:0] tic_last;
-  wire [        LANES*`DGN_CHIP_W-1:0]   tic_chip;
-  wire [       LANES*`DGN_PHASE_W-1:0]   tic_fraction;
-  wire [       LANES*`DGN_PHASE_W-1:0]   tic_phase;
-  wire [      LANES*`DGN_CYCLES_W-1:0]   tic_cycles;
-  wire [   LANES*`DGN_SEC_INDEX_W-1:0]   tic_data_index;
-  wire [   LANES*`DGN_SEC_INDEX_W-1:0]   tic_pilot_index;
-  wire [      LANES*`DGN_SYMBOL_W-1:0]   tic_symbols;
-  wire [         LANES*`DGN_GEN_W-1:0]   tic_generation;
+  wire [                  LANES-1:0] tic_valid;
+  wire [                  LANES-1:0] tic_ready;
+  wire [      LANES*`DGN_SLOT_W-1:0] tic_channel;
+  wire [                  LANES-1:0] tic_active;
+  wire [                  LANES-1:0] tic_last;
+  wire [      LANES*`DGN_CHIP_W-1:0] tic_chip;
+  wire [     LANES*`DGN_PHASE_W-1:0] tic_fraction;
+  wire [     LANES*`DGN_PHASE_W-1:0] tic_phase;
+  wire [    LANES*`DGN_CYCLES_W-1:0] tic_cycles;
+  wire [ LANES*`DGN_SEC_INDEX_W-1:0] tic_data_index;
+  wire [ LANES*`DGN_SEC_INDEX_W-1:0] tic_pilot_index;
+  wire [    LANES*`DGN_SYMBOL_W-1:0] tic_symbols;
+  wire [       LANES*`DGN_GEN_W-1:0] tic_generation;
 
   // loop jobs and results
-  wire                             job_valid;
-  wire                             job_ready;
-  wire [      `DGN_JOB_TYPE_W-1:0] job_type;
-  wire [       `DGN_CHANNEL_W-1:0] job_channel;
-  wire [           `DGN_GEN_W-1:0] job_generation;
-  wire [     `DGN_JOB_FLAGS_W-1:0] job_flags;
-  wire [    `DGN_PERIOD_LOW_W-1:0] job_period;
-  wire [  `DGN_COHERENT_SUMS_W-1:0] job_sums;
-  wire [          `DGN_RATE_W-1:0] job_init_carrier;
-  wire [          `DGN_RATE_W-1:0] job_init_code;
+  wire                               job_valid;
+  wire                               job_ready;
+  wire [        `DGN_JOB_TYPE_W-1:0] job_type;
+  wire [         `DGN_CHANNEL_W-1:0] job_channel;
+  wire [             `DGN_GEN_W-1:0] job_generation;
+  wire [       `DGN_JOB_FLAGS_W-1:0] job_flags;
+  wire [      `DGN_PERIOD_LOW_W-1:0] job_period;
+  wire [   `DGN_COHERENT_SUMS_W-1:0] job_sums;
+  wire [            `DGN_RATE_W-1:0] job_init_carrier;
+  wire [            `DGN_RATE_W-1:0] job_init_code;
 
-  wire                             result_valid;
-  wire                             result_ready;
-  wire [       `DGN_CHANNEL_W-1:0] result_channel;
-  wire [           `DGN_GEN_W-1:0] result_generation;
-  wire [          `DGN_RATE_W-1:0] result_carrier_rate;
-  wire [          `DGN_RATE_W-1:0] result_code_rate;
+  wire                               result_valid;
+  wire                               result_ready;
+  wire [         `DGN_CHANNEL_W-1:0] result_channel;
+  wire [             `DGN_GEN_W-1:0] result_generation;
+  wire [            `DGN_RATE_W-1:0] result_carrier_rate;
+  wire [            `DGN_RATE_W-1:0] result_code_rate;
+  wire [      `DGN_PERIOD_LOW_W-1:0] result_period;
 
   // records
-  wire                             seq_rec_valid;
-  wire                             seq_rec_ready;
-  wire [          `DGN_DATA_W-1:0] seq_rec_data;
-  wire                             seq_rec_last;
+  wire                               seq_rec_valid;
+  wire                               seq_rec_ready;
+  wire [            `DGN_DATA_W-1:0] seq_rec_data;
+  wire                               seq_rec_last;
 
   dgn_sample_front u_sample_front (
       .fe_clk           (fe_clk),
@@ -221,77 +222,77 @@ module dgn_top #(
           .LANE    (lane),
           .CHANNELS(LANE_CHANNELS)
       ) u_lane (
-          .clk                 (core_clk),
-          .rst_n               (core_rst_sync_n),
-          .s_frame_valid       (frame_valid),
-          .s_frame_i           (frame_i),
-          .s_frame_q           (frame_q),
-          .s_frame_tic         (frame_tic),
-          .s_frame_position    (frame_position),
-          .s_frame_period      (frame_period[`DGN_PERIOD_LOW_W-1:0]),
-          .data_taps_a         (data_taps_a),
-          .data_taps_b         (data_taps_b),
-          .pilot_taps_a        (pilot_taps_a),
-          .pilot_taps_b        (pilot_taps_b),
-          .code_length         (code_length),
-          .short_cycle         (short_cycle),
-          .sec_data            (sec_data),
-          .sec_data_length     (sec_data_length),
-          .sec_pilot           (sec_pilot),
-          .sec_pilot_length    (sec_pilot_length),
-          .s_ctl_valid         (ctl_valid[lane]),
-          .s_ctl_ready         (ctl_ready[lane]),
-          .s_ctl_op            (ctl_op),
-          .s_ctl_channel       (ctl_channel),
-          .s_ctl_generation    (ctl_generation),
-          .s_ctl_carrier_rate  (ctl_carrier_rate),
-          .s_ctl_code_rate     (ctl_code_rate),
-          .s_ctl_code_phase    (ctl_code_phase),
-          .s_ctl_data_states   (ctl_data_states),
-          .s_ctl_pilot_states  (ctl_pilot_states),
-          .s_ctl_secondary     (ctl_secondary),
-          .s_ctl_arm_time      (ctl_arm_time),
-          .s_ctl_spacing       (ctl_spacing),
-          .s_ctl_half_dump     (ctl_half_dump),
-          .s_rate_valid        (lane_rate_valid[lane]),
-          .s_rate_ready        (lane_rate_ready[lane]),
-          .s_rate_channel      (rate_channel[`DGN_SLOT_W-1:0]),
-          .s_rate_generation   (rate_generation),
-          .s_rate_carrier      (rate_carrier),
-          .s_rate_code         (rate_code),
-          .s_rate_period       (rate_period),
-          .m_dump_valid        (dump_valid[lane]),
-          .m_dump_ready        (dump_ready[lane]),
-          .m_dump_channel      (dump_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
-          .m_dump_generation   (dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
-          .m_dump_half         (dump_half[lane]),
-          .m_dump_sums         (dump_sums[lane*`DGN_DUMP_SUMS_W+:`DGN_DUMP_SUMS_W]),
-          .m_dump_data_chip    (dump_data_chip[lane]),
-          .m_dump_pilot_chip   (dump_pilot_chip[lane]),
-          .m_dump_data_index   (dump_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
-          .m_dump_pilot_index  (dump_pilot_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
-          .m_dump_position     (dump_position[lane*`DGN_POSITION_W+:`DGN_POSITION_W]),
-          .m_dump_period       (dump_period[lane*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W]),
-          .m_event_valid       (lane_event_valid[lane]),
-          .m_event_ready       (lane_event_ready[lane]),
-          .m_event_type        (lane_event_type[lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W]),
-          .m_event_channel     (lane_event_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
-          .m_event_generation  (lane_event_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
-          .m_tic_valid         (tic_valid[lane]),
-          .m_tic_ready         (tic_ready[lane]),
-          .m_tic_channel       (tic_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
-          .m_tic_active        (tic_active[lane]),
-          .m_tic_last          (tic_last[lane]),
-          .m_tic_chip          (tic_chip[lane*`DGN_CHIP_W+:`DGN_CHIP_W]),
-          .m_tic_fraction      (tic_fraction[lane*`DGN_PHASE_W+:`DGN_PHASE_W]),
-          .m_tic_phase         (tic_phase[lane*`DGN_PHASE_W+:`DGN_PHASE_W]),
-          .m_tic_cycles        (tic_cycles[lane*`DGN_CYCLES_W+:`DGN_CYCLES_W]),
-          .m_tic_data_index    (tic_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
-          .m_tic_pilot_index   (tic_pilot_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
-          .m_tic_symbols       (tic_symbols[lane*`DGN_SYMBOL_W+:`DGN_SYMBOL_W]),
-          .m_tic_generation    (tic_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
-          .overrun_event       (dump_overrun_event[lane]),
-          .late_event          (loop_late_event[lane])
+          .clk               (core_clk),
+          .rst_n             (core_rst_sync_n),
+          .s_frame_valid     (frame_valid),
+          .s_frame_i         (frame_i),
+          .s_frame_q         (frame_q),
+          .s_frame_tic       (frame_tic),
+          .s_frame_position  (frame_position),
+          .s_frame_period    (frame_period[`DGN_PERIOD_LOW_W-1:0]),
+          .data_taps_a       (data_taps_a),
+          .data_taps_b       (data_taps_b),
+          .pilot_taps_a      (pilot_taps_a),
+          .pilot_taps_b      (pilot_taps_b),
+          .code_length       (code_length),
+          .short_cycle       (short_cycle),
+          .sec_data          (sec_data),
+          .sec_data_length   (sec_data_length),
+          .sec_pilot         (sec_pilot),
+          .sec_pilot_length  (sec_pilot_length),
+          .s_ctl_valid       (ctl_valid[lane]),
+          .s_ctl_ready       (ctl_ready[lane]),
+          .s_ctl_op          (ctl_op),
+          .s_ctl_channel     (ctl_channel),
+          .s_ctl_generation  (ctl_generation),
+          .s_ctl_carrier_rate(ctl_carrier_rate),
+          .s_ctl_code_rate   (ctl_code_rate),
+          .s_ctl_code_phase  (ctl_code_phase),
+          .s_ctl_data_states (ctl_data_states),
+          .s_ctl_pilot_states(ctl_pilot_states),
+          .s_ctl_secondary   (ctl_secondary),
+          .s_ctl_arm_time    (ctl_arm_time),
+          .s_ctl_spacing     (ctl_spacing),
+          .s_ctl_half_dump   (ctl_half_dump),
+          .s_rate_valid      (lane_rate_valid[lane]),
+          .s_rate_ready      (lane_rate_ready[lane]),
+          .s_rate_channel    (rate_channel[`DGN_SLOT_W-1:0]),
+          .s_rate_generation (rate_generation),
+          .s_rate_carrier    (rate_carrier),
+          .s_rate_code       (rate_code),
+          .s_rate_period     (rate_period),
+          .m_dump_valid      (dump_valid[lane]),
+          .m_dump_ready      (dump_ready[lane]),
+          .m_dump_channel    (dump_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
+          .m_dump_generation (dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
+          .m_dump_half       (dump_half[lane]),
+          .m_dump_sums       (dump_sums[lane*`DGN_DUMP_SUMS_W+:`DGN_DUMP_SUMS_W]),
+          .m_dump_data_chip  (dump_data_chip[lane]),
+          .m_dump_pilot_chip (dump_pilot_chip[lane]),
+          .m_dump_data_index (dump_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+          .m_dump_pilot_index(dump_pilot_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+          .m_dump_position   (dump_position[lane*`DGN_POSITION_W+:`DGN_POSITION_W]),
+          .m_dump_period     (dump_period[lane*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W]),
+          .m_event_valid     (lane_event_valid[lane]),
+          .m_event_ready     (lane_event_ready[lane]),
+          .m_event_type      (lane_event_type[lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W]),
+          .m_event_channel   (lane_event_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
+          .m_event_generation(lane_event_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
+          .m_tic_valid       (tic_valid[lane]),
+          .m_tic_ready       (tic_ready[lane]),
+          .m_tic_channel     (tic_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]),
+          .m_tic_active      (tic_active[lane]),
+          .m_tic_last        (tic_last[lane]),
+          .m_tic_chip        (tic_chip[lane*`DGN_CHIP_W+:`DGN_CHIP_W]),
+          .m_tic_fraction    (tic_fraction[lane*`DGN_PHASE_W+:`DGN_PHASE_W]),
+          .m_tic_phase       (tic_phase[lane*`DGN_PHASE_W+:`DGN_PHASE_W]),
+          .m_tic_cycles      (tic_cycles[lane*`DGN_CYCLES_W+:`DGN_CYCLES_W]),
+          .m_tic_data_index  (tic_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+          .m_tic_pilot_index (tic_pilot_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+          .m_tic_symbols     (tic_symbols[lane*`DGN_SYMBOL_W+:`DGN_SYMBOL_W]),
+          .m_tic_generation  (tic_generation[lane*`DGN_GEN_W+:`DGN_GEN_W]),
+          .overrun_event     (dump_overrun_event[lane]),
+          .late_event        (loop_late_event[lane])
       );
     end
   endgenerate
@@ -359,6 +360,7 @@ module dgn_top #(
       .s_result_generation  (result_generation),
       .s_result_carrier_rate(result_carrier_rate),
       .s_result_code_rate   (result_code_rate),
+      .s_result_period      (result_period),
       .m_rec_valid          (seq_rec_valid),
       .m_rec_ready          (seq_rec_ready),
       .m_rec_data           (seq_rec_data),
@@ -401,93 +403,94 @@ module dgn_top #(
       .m_result_channel     (result_channel),
       .m_result_generation  (result_generation),
       .m_result_carrier_rate(result_carrier_rate),
-      .m_result_code_rate   (result_code_rate)
+      .m_result_code_rate   (result_code_rate),
+      .m_result_period      (result_period)
   );
 
   dgn_host_port #(
       .LANES (LANES),
       .ENGINE(0)
   ) u_host_port (
-      .clk                 (core_clk),
-      .rst_n               (core_rst_sync_n),
-      .s_apb_psel          (s_apb_psel),
-      .s_apb_penable       (s_apb_penable),
-      .s_apb_pwrite        (s_apb_pwrite),
-      .s_apb_paddr         (s_apb_paddr),
-      .s_apb_pwdata        (s_apb_pwdata),
-      .s_apb_pstrb         (s_apb_pstrb),
-      .s_apb_pprot         (s_apb_pprot),
-      .s_apb_prdata        (s_apb_prdata),
-      .s_apb_pready        (s_apb_pready),
-      .s_apb_pslverr       (s_apb_pslverr),
-      .irq                 (irq),
-      .m_cfg_write         (cfg_write),
-      .m_cfg_addr          (cfg_addr),
-      .m_cfg_wdata         (cfg_wdata),
-      .m_cfg_front_valid   (cfg_front_valid),
-      .m_cfg_front_ack     (cfg_front_ack),
-      .m_cfg_front_error   (cfg_front_error),
-      .m_cfg_front_rdata   (cfg_front_rdata),
-      .m_cfg_seq_valid     (cfg_seq_valid),
-      .m_cfg_seq_ack       (cfg_seq_ack),
-      .m_cfg_seq_error     (cfg_seq_error),
-      .m_cfg_seq_rdata     (cfg_seq_rdata),
-      .m_cfg_loop_valid    (cfg_loop_valid),
-      .m_cfg_loop_ack      (cfg_loop_ack),
-      .m_cfg_loop_error    (cfg_loop_error),
-      .m_cfg_loop_rdata    (cfg_loop_rdata),
-      .m_cfg_engine_valid  (cfg_engine_valid),
-      .m_cfg_engine_ack    (1'b0),
-      .m_cfg_engine_error  (1'b0),
-      .m_cfg_engine_rdata  ({`DGN_DATA_W{1'b0}}),
-      .data_taps_a         (data_taps_a),
-      .data_taps_b         (data_taps_b),
-      .pilot_taps_a        (pilot_taps_a),
-      .pilot_taps_b        (pilot_taps_b),
-      .code_length         (code_length),
-      .short_cycle         (short_cycle),
-      .sec_data            (sec_data),
-      .sec_data_length     (sec_data_length),
-      .sec_pilot           (sec_pilot),
-      .sec_pilot_length    (sec_pilot_length),
-      .code_nominal        (code_nominal),
-      .s_frame_valid       (frame_valid),
-      .s_frame_tic         (frame_tic),
-      .s_frame_position    (frame_position),
-      .s_frame_period      (frame_period),
-      .tic_block           (tic_block),
-      .s_tic_valid         (tic_valid),
-      .s_tic_ready         (tic_ready),
-      .s_tic_channel       (tic_channel),
-      .s_tic_active        (tic_active),
-      .s_tic_last          (tic_last),
-      .s_tic_chip          (tic_chip),
-      .s_tic_fraction      (tic_fraction),
-      .s_tic_phase         (tic_phase),
-      .s_tic_cycles        (tic_cycles),
-      .s_tic_data_index    (tic_data_index),
-      .s_tic_pilot_index   (tic_pilot_index),
-      .s_tic_symbols       (tic_symbols),
-      .s_tic_generation    (tic_generation),
-      .s_seq_rec_valid     (seq_rec_valid),
-      .s_seq_rec_ready     (seq_rec_ready),
-      .s_seq_rec_data      (seq_rec_data),
-      .s_seq_rec_last      (seq_rec_last),
-      .s_engine_rec_valid  (1'b0),
-      .s_engine_rec_ready  (),
-      .s_engine_rec_data   ({`DGN_DATA_W{1'b0}}),
-      .s_engine_rec_last   (1'b0),
-      .sample_drop_event   (sample_drop_event),
-      .sample_gap_event    (sample_gap_event),
-      .tic_overrun_event   (tic_overrun_event),
-      .dump_overrun_event  (dump_overrun_event),
-      .loop_late_event     (loop_late_event),
-      .state_change_event  (state_change_event),
-      .lock_change_event   (lock_change_event),
-      .missed_arm_event    (missed_arm_event),
-      .search_done_event   (1'b0),
-      .search_skip_event   (1'b0),
-      .job_refused_event   (1'b0)
+      .clk               (core_clk),
+      .rst_n             (core_rst_sync_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq               (irq),
+      .m_cfg_write       (cfg_write),
+      .m_cfg_addr        (cfg_addr),
+      .m_cfg_wdata       (cfg_wdata),
+      .m_cfg_front_valid (cfg_front_valid),
+      .m_cfg_front_ack   (cfg_front_ack),
+      .m_cfg_front_error (cfg_front_error),
+      .m_cfg_front_rdata (cfg_front_rdata),
+      .m_cfg_seq_valid   (cfg_seq_valid),
+      .m_cfg_seq_ack     (cfg_seq_ack),
+      .m_cfg_seq_error   (cfg_seq_error),
+      .m_cfg_seq_rdata   (cfg_seq_rdata),
+      .m_cfg_loop_valid  (cfg_loop_valid),
+      .m_cfg_loop_ack    (cfg_loop_ack),
+      .m_cfg_loop_error  (cfg_loop_error),
+      .m_cfg_loop_rdata  (cfg_loop_rdata),
+      .m_cfg_engine_valid(cfg_engine_valid),
+      .m_cfg_engine_ack  (1'b0),
+      .m_cfg_engine_error(1'b0),
+      .m_cfg_engine_rdata({`DGN_DATA_W{1'b0}}),
+      .data_taps_a       (data_taps_a),
+      .data_taps_b       (data_taps_b),
+      .pilot_taps_a      (pilot_taps_a),
+      .pilot_taps_b      (pilot_taps_b),
+      .code_length       (code_length),
+      .short_cycle       (short_cycle),
+      .sec_data          (sec_data),
+      .sec_data_length   (sec_data_length),
+      .sec_pilot         (sec_pilot),
+      .sec_pilot_length  (sec_pilot_length),
+      .code_nominal      (code_nominal),
+      .s_frame_valid     (frame_valid),
+      .s_frame_tic       (frame_tic),
+      .s_frame_position  (frame_position),
+      .s_frame_period    (frame_period),
+      .tic_block         (tic_block),
+      .s_tic_valid       (tic_valid),
+      .s_tic_ready       (tic_ready),
+      .s_tic_channel     (tic_channel),
+      .s_tic_active      (tic_active),
+      .s_tic_last        (tic_last),
+      .s_tic_chip        (tic_chip),
+      .s_tic_fraction    (tic_fraction),
+      .s_tic_phase       (tic_phase),
+      .s_tic_cycles      (tic_cycles),
+      .s_tic_data_index  (tic_data_index),
+      .s_tic_pilot_index (tic_pilot_index),
+      .s_tic_symbols     (tic_symbols),
+      .s_tic_generation  (tic_generation),
+      .s_seq_rec_valid   (seq_rec_valid),
+      .s_seq_rec_ready   (seq_rec_ready),
+      .s_seq_rec_data    (seq_rec_data),
+      .s_seq_rec_last    (seq_rec_last),
+      .s_engine_rec_valid(1'b0),
+      .s_engine_rec_ready(),
+      .s_engine_rec_data ({`DGN_DATA_W{1'b0}}),
+      .s_engine_rec_last (1'b0),
+      .sample_drop_event (sample_drop_event),
+      .sample_gap_event  (sample_gap_event),
+      .tic_overrun_event (tic_overrun_event),
+      .dump_overrun_event(dump_overrun_event),
+      .loop_late_event   (loop_late_event),
+      .state_change_event(state_change_event),
+      .lock_change_event (lock_change_event),
+      .missed_arm_event  (missed_arm_event),
+      .search_done_event (1'b0),
+      .search_skip_event (1'b0),
+      .job_refused_event (1'b0)
   );
 
 endmodule
