@@ -410,6 +410,12 @@ carries the same secondary chips and indices as the full-period dump that
 follows it, and its sums cover the first half of the period. Secondary
 indices, symbols and rates do not change at a half dump.
 
+A lane delivers every dump to the sequencer within a small part of a
+period in normal operation. If delivery is held off past the channel's
+next epoch, a dump can be lost. Each lost dump sets DUMP_OVERRUN and
+counts in DUMP_LOSSES, the dumps that are delivered keep their order,
+and which of the held dumps is lost depends on the lane's buffering.
+
 Start and stop
 ~~~~~~~~~~~~~~
 
