@@ -133,6 +133,8 @@ class Case:
         self.pending = []
         self.signal_time = 0
         self.reader_on = True
+        self.fed_lines = []
+        self.fed_values = []
 
     # stream
 
@@ -157,6 +159,8 @@ class Case:
         tic = bool(self.tic_wanted) and self.line >= self.tic_wanted[0]
         if tic:
             self.tic_wanted.pop(0)
+        self.fed_lines.append(self.line)
+        self.fed_values.append((int(i), int(q)))
         self._append(True, i, q)
         self.pending.append((int(i), int(q), tic))
         if len(self.pending) >= CHUNK:
@@ -166,10 +170,11 @@ class Case:
         for i, q in zip(i_values, q_values):
             self.sample(i, q)
 
-    def signal(self, count, signals, cn0, noise_sigma=2.0):
+    def signal(self, count, signals, cn0, noise_sigma=2.0, cw=(), pulses=()):
         """Samples of the given signals at cn0 dB-Hz from the running signal time."""
         i, q = generate(count, signals, start=self.signal_time, cn0=cn0,
-                        noise_sigma=noise_sigma, seed=self.rng.getrandbits(32))
+                        noise_sigma=noise_sigma, cw=cw, pulses=pulses,
+                        seed=self.rng.getrandbits(32))
         self.signal_time += count
         self.samples(i, q)
 
@@ -254,6 +259,8 @@ class Case:
         self.model.core_reset()
         self.tic_wanted = []
         self.pending = []
+        self.fed_lines = []
+        self.fed_values = []
         self.signal_time = 0
         self.reader_on = True
 
@@ -291,16 +298,57 @@ class Case:
                 if (record_type is None or record[0] == record_type)
                 and (source is None or record[1] == source)]
 
+    def optional(self, records):
+        """Marks expected records whose arrival the specification leaves open."""
+        for record in records:
+            if len(record) == 4:
+                record.append(True)
+
     @staticmethod
     def _format(record):
-        record_type, source, words, masks = record
+        record_type, source, words, masks = record[:4]
         text = []
         for word, mask in zip(words, masks):
             if mask == MASK32:
                 text.append("%08x" % word)
             else:
                 text.append("%08x/%08x" % (word & mask, mask))
-        return "%x %x %x %s" % (record_type, source, len(words), " ".join(text))
+        line = "%x %x %x %s" % (record_type, source, len(words), " ".join(text))
+        return "?" + line if len(record) > 4 and record[4] else line
+
+    # sample placement
+
+    def next_epoch(self, channel):
+        """Index, among the samples handed to the model, of a running channel's next epoch."""
+        self.sync()
+        lane = self.model.channels[channel].lane
+        if lane is None or not lane.code_rate:
+            raise ValueError("channel %d has no coming epoch" % channel)
+        need = (lane.code.length - lane.chip) * (1 << 32) - lane.fraction
+        ahead = -(-need // lane.code_rate)
+        return len(self.fed_lines) - len(self.model.front.held_i) + ahead - 1
+
+    def line_of(self, index):
+        """Stream line of a sample, counting on valid samples every line from now on."""
+        if index < len(self.fed_lines):
+            return self.fed_lines[index]
+        return self.line + index - len(self.fed_lines)
+
+    def run_to(self, line, signals, cn0, **options):
+        """Signal samples on every line up to, not including, the given line."""
+        if line < self.line:
+            raise ValueError("line %d is already behind (now %d)" % (line, self.line))
+        if line > self.line:
+            self.signal(line - self.line, signals, cn0, **options)
+
+    def tic_on(self, index, signals, cn0, **options):
+        """A TIC attached to the sample of the given index, samples running meanwhile."""
+        self.run_to(self.line_of(index) - 3, signals, cn0, **options)
+        self.tic()
+
+    def lost_sample(self, i, q):
+        """A valid sample on the stream that the model never sees."""
+        self._append(True, i, q)
 
     # global setup shared by most cases
 
@@ -340,9 +388,9 @@ def random_signal(rng, length=1023, short_cycle=1000, doppler=None):
                   symbols=[rng.choice((-1, 1)) for _ in range(8)])
 
 
-def hand_off(case, channel, satellite, earliest, config, status_interval=0, coefficients=(),
-             block_offset=0):
-    """Writes a channel's start registers for a signal and hands it off."""
+def prepare_handoff(case, channel, satellite, earliest, config, status_interval=0,
+                    coefficients=(), block_offset=0):
+    """Writes a channel's start registers for a signal, leaving the command to the caller."""
     from dgnmodel.signal import handoff
     start = handoff(satellite, earliest, block_offset=block_offset)
     for address, data in start.writes(channel):
@@ -351,5 +399,13 @@ def hand_off(case, channel, satellite, earliest, config, status_interval=0, coef
     case.write_channel(channel, STATUS_INTERVAL, status_interval, expect_error=False)
     for offset, value in coefficients:
         case.write_channel(channel, offset, value, expect_error=False)
+    return start
+
+
+def hand_off(case, channel, satellite, earliest, config, status_interval=0, coefficients=(),
+             block_offset=0):
+    """Writes a channel's start registers for a signal and hands it off."""
+    start = prepare_handoff(case, channel, satellite, earliest, config, status_interval,
+                            coefficients, block_offset)
     case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
     return start

@@ -1,0 +1,3 @@
+from random_channels import main
+
+main(seed=7)
