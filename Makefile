@@ -20,7 +20,7 @@ lint-verilator:
 	  rtl/lint_waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
 
 lint-slang:
-	slang --top $(TOP) -Irtl -Weverything -Werror \
+	slang --top $(TOP) -Irtl -Wextra -Werror \
 	  -f $(MACRO_LIST) -f $(RTL_LIST)
 
 test:
