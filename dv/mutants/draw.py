@@ -52,7 +52,8 @@ def candidates(files):
 def shuffled(rows, seed):
     listing = "\n".join(f"{i}" for i in range(len(rows))) + "\n"
     source = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
+        ["bash", "-c", "shuf --random-source=<(openssl enc -aes-256-ctr -pbkdf2 -nosalt "
+         f"-pass pass:{seed} </dev/zero 2>/dev/null)"],
         input=listing, capture_output=True, text=True, check=True).stdout
     return [rows[int(i)] for i in source.split()]
 

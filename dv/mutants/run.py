@@ -49,7 +49,8 @@ def run_row(row):
         return row, "error", "did not build"
     try:
         result = subprocess.run(
-            [sys.executable, "dv/tests/run_suite.py", "--only", row["test"], "--jobs", "1"],
+            [sys.executable, "dv/tests/run_suite.py", "--jobs", "1"]
+            + [arg for test in row["test"].split("+") for arg in ("--only", test)],
             cwd=copy, capture_output=True, text=True, timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
