@@ -41,9 +41,6 @@ class _Context:
 class Dgn:
     """Bit-exact model of dgn; a new instance is the state after a core reset."""
 
-    # held look-ahead samples are dropped by a front-end reset
-    FE_RESET_FLUSHES_LOOK_AHEAD = True
-
     def __init__(self, slow=False, batch=65536):
         self.slow = slow
         self.batch = batch
@@ -73,10 +70,12 @@ class Dgn:
         self._reset_state()
 
     def fe_reset(self):
-        """Front-end reset seen by the core between two samples."""
+        """Front-end reset seen by the core between two samples.
+
+        The samples held in the look-ahead stay and are processed once later
+        samples push them out.
+        """
         self.flush()
-        if self.FE_RESET_FLUSHES_LOOK_AHEAD:
-            self.front.flush()
         self.host.set_irq(regs.IRQ_SAMPLE_GAP)
 
     # samples
@@ -138,12 +137,8 @@ class Dgn:
             return
         n = self.period_samples()
         index = self.next_position + np.arange(count, dtype=np.int64)
-        if n:
-            position = index % n
-            period = (self.next_period + index // n) & MASK32
-        else:
-            position = np.zeros(count, dtype=np.int64)
-            period = (self.next_period + np.arange(count, dtype=np.int64)) & MASK32
+        position = index % n
+        period = (self.next_period + index // n) & MASK32
         block = SampleBlock(out_i, out_q, out_tic, position, period)
         self.last_position = int(position[-1])
         self.last_period = int(period[-1])

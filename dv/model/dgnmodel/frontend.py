@@ -14,11 +14,9 @@ class FrontEnd:
         self.window = 0
         self.hist_i = [0] * HIST_BINS
         self.hist_q = [0] * HIST_BINS
-        self.flush()
         self.restart_window()
 
-    def flush(self):
-        """Drops the samples held for look-ahead and the blanker's hold."""
+        # look-ahead delay line and blanker hold
         self.held_i = np.zeros(0, dtype=np.int64)
         self.held_q = np.zeros(0, dtype=np.int64)
         self.held_tic = np.zeros(0, dtype=bool)

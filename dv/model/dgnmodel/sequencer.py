@@ -1,10 +1,11 @@
 from . import records
-from .lane import Lane, SlowLane
+from .lane import Lane, ModelError, SlowLane
 from .loop import LoopState
 from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CODE_AIDING,
                    CONFIG, IDLE, INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE,
                    INIT_DATA_STATES, INIT_PILOT_STATES, INIT_SECONDARY, MASK32, RATE_CARRIER,
-                   STATUS_INTERVAL, TRACK, TRACK_DUAL_CUSUM, Config, s32, wrap32)
+                   STATUS_INTERVAL, TRACK, TRACK_DUAL_CUSUM, Config, config_legal, s32,
+                   wrap32)
 
 
 class NotBuiltError(Exception):
@@ -27,6 +28,7 @@ class Channel:
         self.arm_period = 0
         self.init_carrier = 0
         self.init_code = 0
+        self.status_rates = (0, 0)
         self.clear_interval()
 
     def clear_interval(self):
@@ -39,17 +41,15 @@ class Channel:
         return (self.state | self.generation << 4 | int(self.missed_arm) << 9
                 | int(self.loop_late) << 10)
 
-    def status_record(self, period=None, carrier_rate=None, code_rate=None):
-        if carrier_rate is None:
-            carrier_rate, code_rate = self.current_rates()
+    def status_record(self, carrier_rate, code_rate, period=None):
+        """A status record of the current state; its rates are kept for a later Idle."""
+        self.status_rates = (carrier_rate & MASK32, code_rate & MASK32)
         return records.status(self.index, self.state, self.generation, carrier_rate,
                               code_rate, period=period, missed_arm=self.missed_arm,
                               loop_late=self.loop_late)
 
-    def current_rates(self):
-        if self.lane is not None:
-            return self.lane.carrier_rate, self.lane.code_rate
-        return self.init_carrier, self.init_code
+    def idle_record(self):
+        return self.status_record(*self.status_rates)
 
     def coefficients(self):
         return [s32(self.regs[CARRIER_COEF0 + 4 * j]) for j in range(6)]
@@ -58,6 +58,8 @@ class Channel:
 
     def handoff(self, block, code_setup, slow):
         """Carries out a handoff; returns the records it emits."""
+        if not config_legal(self.regs[CONFIG]):
+            raise ModelError("a handoff with the reset CONFIG, whose SPACING and TP are illegal")
         config = Config(self.regs[CONFIG])
         if config.start_pullin:
             raise NotBuiltError("pull-in is not built (CONFIG START_PULLIN)")
@@ -80,11 +82,11 @@ class Channel:
         emitted = []
 
         self.state = ARMED
-        emitted.append(self.status_record())
+        emitted.append(self.status_record(self.init_carrier, self.init_code))
         if block.arm_passed(self.arm_position, self.arm_period):
             self.state = IDLE
             self.missed_arm = True
-            emitted.append(self.status_record())
+            emitted.append(self.idle_record())
             return emitted, True
 
         secondary = self.regs[INIT_SECONDARY]
@@ -100,9 +102,8 @@ class Channel:
         self.generation = (self.generation + 1) & 0xF
         emitted = []
         if self.state != IDLE:
-            carrier_rate, code_rate = self.current_rates()
             self.state = IDLE
-            emitted.append(self.status_record(carrier_rate=carrier_rate, code_rate=code_rate))
+            emitted.append(self.idle_record())
         self.lane = None
         self.clear_interval()
         return emitted
@@ -119,7 +120,7 @@ class Channel:
 
     def start(self, period):
         self.state = TRACK
-        return self.status_record(period=period)
+        return self.status_record(self.init_carrier, self.init_code, period=period)
 
     def epoch(self, dump, code_nominal):
         """Sequencer work for one full-period dump; returns records."""
@@ -156,11 +157,12 @@ class Channel:
             carrier_rate, code_rate, _, _ = self.loop.job(sums, self.coefficients(),
                                                           code_nominal, config)
             self.lane.set_pending(carrier_rate, code_rate)
+            # a job count at or past a lowered interval reports at once
             self.jobs += 1
             interval = self.regs[STATUS_INTERVAL] & 0xFFFF
-            if interval and self.jobs >= interval:
+            if not interval:
                 self.jobs = 0
-                emitted.append(self.status_record(period=dump.period,
-                                                  carrier_rate=carrier_rate & MASK32,
-                                                  code_rate=code_rate))
+            elif self.jobs >= interval:
+                self.jobs = 0
+                emitted.append(self.status_record(carrier_rate, code_rate, period=dump.period))
         return emitted

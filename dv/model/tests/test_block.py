@@ -1,6 +1,7 @@
+import numpy as np
 import pytest
 
-from dgnmodel import NotBuiltError, regs
+from dgnmodel import ModelError, NotBuiltError, regs
 from dgnmodel.regs import make_config
 
 from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code,
@@ -9,16 +10,43 @@ from scenario import (by_type, channel_read, channel_write, new_block, push, set
 LOOK_AHEAD = 4
 
 
+RESET_VALUES = {
+    regs.ID: 0x4447_4E01,
+    regs.CAPABILITY: 0x0000_0210,
+    regs.DATA_TAPS: 0x18ED_1B00,
+    regs.PILOT_TAPS: 0x18ED_1B00,
+    regs.CODE_LENGTH: 0x1FFE_27F6,
+    regs.SEC_DATA: 0x0A00_02B0,
+    regs.SEC_PILOT: 0x1407_2B20,
+    regs.CODE_NOMINAL: 0x4000_0000,
+    regs.FIFO_THRESHOLD: 0x0000_0200,
+}
+
+
 def test_reset_values():
     dgn = new_block()
-    assert dgn.read(regs.ID) == (0x4447_4E01, False)
-    assert dgn.read(regs.CAPABILITY) == (0x210, False)
-    assert dgn.read(regs.CODE_NOMINAL) == (0x4000_0000, False)
-    assert dgn.read(regs.FIFO_THRESHOLD) == (512, False)
-    for address in (regs.CODE_LENGTH, regs.IRQ_STATUS, regs.FIFO_LEVEL, regs.SAMPLE_POS,
-                    regs.PERIOD_COUNT, regs.RECORD_DROPS, regs.BLANK_CONFIG):
-        assert dgn.read(address) == (0, False)
+    for address, value in RESET_VALUES.items():
+        assert dgn.read(address) == (value, False), hex(address)
+    for address in (regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.FIFO_LEVEL, regs.SAMPLE_POS,
+                    regs.PERIOD_COUNT, regs.RECORD_DROPS, regs.SAMPLE_DROPS,
+                    regs.DUMP_LOSSES, regs.BLANK_CONFIG, regs.BLANK_COUNT, regs.HIST_WINDOW,
+                    regs.HIST_I0, regs.HIST_Q0 + 32):
+        assert dgn.read(address) == (0, False), hex(address)
+    for offset in regs.CHANNEL_STORAGE:
+        assert channel_read(dgn, 15, offset) == (0, False), hex(offset)
     assert channel_read(dgn, 15, regs.CHANNEL_STATUS) == (0, False)
+
+
+def test_reset_code_is_l5():
+    dgn = new_block()
+    code = dgn.code_setup()
+    assert (code.data_taps, code.pilot_taps) == (0x18ED_1B00, 0x18ED_1B00)
+    assert (code.length, code.short_cycle) == (10230, 8190)
+    assert (code.sec_data, code.sec_data_length) == (0x2B0, 10)
+    assert (code.sec_pilot, code.sec_pilot_length) == (0x72B20, 20)
+    push(dgn, 40920 + 8 + LOOK_AHEAD)
+    assert dgn.read(regs.SAMPLE_POS) == (7, False)
+    assert dgn.read(regs.PERIOD_COUNT) == (1, False)
 
 
 @pytest.mark.parametrize("address", [0x008, 0x00C, 0x028, 0x038, 0x04C, 0x064, 0x0FC, 0x10C,
@@ -225,15 +253,99 @@ def test_blanker_off_changes_nothing():
     assert dgn.read(regs.BLANK_COUNT) == (0, False)
 
 
-def test_front_end_reset_drops_held_samples():
+@pytest.mark.parametrize("before, after, blanked", [(0, 5, 3), (5, 0, 2)])
+def test_threshold_applies_from_the_next_framed_sample(before, after, blanked):
+    dgn = new_block()
+    dgn.write(regs.BLANK_CONFIG, before)
+    for k in range(10):
+        dgn.sample(6 if k == 8 else 1, 0)
+    # samples 6 to 9 are still in the look-ahead when the write lands
+    dgn.write(regs.BLANK_CONFIG, after)
+    push(dgn, 5)
+    assert dgn.read(regs.BLANK_COUNT) == (blanked, False)
+
+
+def test_hist_window_write_restarts_the_running_counts():
+    dgn = new_block()
+    dgn.write(regs.HIST_WINDOW, 10)
+    push(dgn, 14, i=1, q=2)
+    push(dgn, 6, i=3, q=0)
+    assert dgn.read(regs.HIST_I0 + 4) == (10, False)
+    dgn.write(regs.HIST_WINDOW, 10)
+    push(dgn, 9, i=5, q=5)
+    assert dgn.read(regs.HIST_I0 + 4) == (10, False)
+    assert dgn.read(regs.HIST_Q0 + 8) == (10, False)
+    push(dgn, 1, i=5, q=5)
+    # the new window holds the four look-ahead samples and six after the write
+    assert [dgn.read(regs.HIST_I0 + 4 * k)[0] for k in range(9)] == [0, 0, 0, 4, 0, 6, 0, 0, 0]
+    assert [dgn.read(regs.HIST_Q0 + 4 * k)[0] for k in range(9)] == [4, 0, 0, 0, 0, 6, 0, 0, 0]
+
+
+def test_hist_window_zero_keeps_the_last_window():
+    dgn = new_block()
+    dgn.write(regs.HIST_WINDOW, 8)
+    push(dgn, 12, i=-2, q=7)
+    dgn.write(regs.HIST_WINDOW, 0)
+    push(dgn, 30, i=0, q=0)
+    assert dgn.read(regs.HIST_I0 + 8) == (8, False)
+    assert dgn.read(regs.HIST_Q0 + 28) == (8, False)
+    assert dgn.read(regs.HIST_I0) == (0, False)
+
+
+def test_front_end_reset_keeps_held_samples():
     dgn = new_block()
     setup_code(dgn, length=16)
     push(dgn, 10)
     dgn.fe_reset()
+    # samples 6 to 9 stay in the look-ahead until later samples push them out
     assert dgn.read(regs.SAMPLE_POS) == (5, False)
     push(dgn, 6)
-    assert dgn.read(regs.SAMPLE_POS) == (7, False)
+    assert dgn.read(regs.SAMPLE_POS) == (11, False)
     assert dgn.read(regs.IRQ_STATUS)[0] == 1 << regs.IRQ_SAMPLE_GAP
+
+
+def test_front_end_reset_changes_no_channel_or_blanking():
+    rng = np.random.default_rng(5)
+    i = rng.integers(-8, 8, 700)
+    q = rng.integers(-8, 8, 700)
+    results = []
+    for cut in (None, 300, 301):
+        dgn = new_block()
+        setup_code(dgn, length=20, data_taps=0x0123_0456, pilot_taps=0x0AB1_0CD3)
+        dgn.write(regs.BLANK_CONFIG, 8 | 2 << 8)
+        dgn.write(regs.HIST_WINDOW, 90)
+        start_channel(dgn, 2, make_config(spacing=6, tp=2), carrier_rate=0x0123_4567,
+                      code_rate=0x4000_1234, data_states=0x1A5A_0F0F)
+        for k in range(700):
+            if k == cut:
+                dgn.fe_reset()
+            dgn.sample(int(i[k]), int(q[k]), k in (299, 302, 450))
+        lines = [r.expect_line() for r in dgn.records()]
+        reads = [dgn.read(address)[0] for address in (regs.BLANK_COUNT, regs.SAMPLE_POS,
+                                                      regs.HIST_I0, regs.HIST_Q0 + 28)]
+        results.append((lines, reads))
+    assert len(by_type_lines(results[0][0], regs.RECORD_CORRELATION)) == 4
+    assert len(by_type_lines(results[0][0], regs.RECORD_OBSERVABLES)) == 3
+    assert results[1] == results[0]
+    assert results[2] == results[0]
+
+
+def by_type_lines(lines, record_type):
+    return [line for line in lines if line.startswith("%x " % record_type)]
+
+
+def test_front_end_reset_look_ahead_sees_later_samples():
+    dgn = new_block()
+    dgn.write(regs.BLANK_CONFIG, 5)
+    dgn.write(regs.HIST_WINDOW, 16)
+    push(dgn, 10)
+    dgn.fe_reset()
+    # the trigger after the reset zeroes the four held samples before it
+    dgn.sample(6, 0)
+    push(dgn, 9)
+    assert dgn.read(regs.BLANK_COUNT) == (5, False)
+    assert dgn.read(regs.HIST_I0) == (5, False)
+    assert dgn.read(regs.HIST_I0 + 4) == (11, False)
 
 
 def test_core_reset_clears_everything():
@@ -242,7 +354,7 @@ def test_core_reset_clears_everything():
     start_channel(dgn, 0, make_config())
     push(dgn, 100)
     dgn.core_reset()
-    assert dgn.read(regs.CODE_LENGTH) == (0, False)
+    assert dgn.read(regs.CODE_LENGTH) == (0x1FFE_27F6, False)
     assert dgn.read(regs.SAMPLE_POS) == (0, False)
     assert dgn.read(regs.FIFO_LEVEL) == (0, False)
     assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0, False)
@@ -260,6 +372,12 @@ def test_units_not_built_raise():
         channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
     channel_write(dgn, 0, regs.CONFIG, make_config(track_mode=1))
     with pytest.raises(NotBuiltError):
+        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
+
+
+def test_handoff_with_the_reset_config_is_undefined():
+    dgn = new_block()
+    with pytest.raises(ModelError):
         channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
 
 
