@@ -468,7 +468,9 @@ Handoff while the channel runs                 The channel stops first, then arm
                                                one Armed status record.
 Commands to one channel back to back           They are carried out in order. An APB
                                                write to COMMAND completes when the command
-                                               has been taken.
+                                               has been taken. Its outcome (state,
+                                               generation, missed arm) shows in
+                                               CHANNEL_STATUS within 1,000 core clocks.
 =============================================  ===========================================
 
 Loop processor
@@ -637,8 +639,10 @@ Word    Contents
 ======  ===================================================================
 
 A status record is written on every state change, and after every
-STATUS_INTERVAL-th loop job of a channel (STATUS_INTERVAL is read at each
-job). The records of one channel, in order, for a handoff that starts on
+STATUS_INTERVAL-th loop job of a channel. A channel counts its loop jobs
+since its last periodic record, and a job that brings the count to
+STATUS_INTERVAL or more writes a record and restarts the count. While
+STATUS_INTERVAL is 0 the count stays at 0. The records of one channel, in order, for a handoff that starts on
 time in track are: Armed, with the initial rates; Track, with the initial
 rates and the period of the first sample; then the periodic records, whose
 period is that of the interval's last epoch and whose rates are those
