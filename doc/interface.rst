@@ -201,7 +201,7 @@ Offsets are within the channel's window.
 =================  ======  ====  =====================================================
 Register           Offset  Type  Fields
 =================  ======  ====  =====================================================
-COMMAND            0x00    WO    [1:0] 1 handoff, 2 stop; 0 and 3 are illegal
+COMMAND            0x00    WO    [1:0] 1 handoff, 2 stop, 3 mode change; 0 is illegal
 CONFIG             0x04    RW    see below
 STATUS_INTERVAL    0x08    RW    [15:0] intervals between status records, 0 off
 ARM_TIME           0x0C    RW    [15:0] sample position, [31:16] period (low bits)
@@ -214,7 +214,13 @@ INIT_SECONDARY     0x24    RW    [4:0] data index, [12:8] pilot index at the sta
 RATE_CARRIER       0x28    RW    [31:0] carrier rate to apply, staged
 RATE_CODE          0x2C    WO    [31:0] code rate; the write applies both rates
 CHANNEL_STATUS     0x30    RO    [2:0] state, [7:4] generation, [8] lock,
-                                 [9] missed arm, [10] loop late
+                                 [9] missed arm, [10] loop late, [11] inverted,
+                                 [12] pilot synchronized, [13] data synchronized
+PULLIN_CONFIG      0x34    RW    [7:0] FLL periods, [15:8] Costas periods,
+                                 [17:16] fallback, [23:20] synchronization tries
+SYNC_CONFIG        0x38    RW    [7:0] windows W (1 to 255), [15:8] margin in 1/16,
+                                 [19:16] shift
+SYNC_THRESHOLD     0x3C    RW    [31:0] energy threshold
 CARRIER_COEF0      0x40    RW    [31:0] carrier filter coefficient c0, signed
 CARRIER_COEF1      0x44    RW    c1
 CARRIER_COEF2      0x48    RW    c2
@@ -224,9 +230,15 @@ CODE_COEF2         0x54    RW    k2 (reserved for a third-order code loop, unuse
 CARRIER_AIDING     0x58    RW    [31:0] carrier rate aiding, signed, staged
 CODE_AIDING        0x5C    RW    [31:0] code rate aiding, signed, staged
 AIDING_COMMIT      0x60    WO    write any value: staged aiding becomes active
-CUSUM_DRIFT        0x64    RW    [23:0] CUSUM drift, unsigned angle
-CUSUM_THRESHOLD    0x68    RW    [23:0] CUSUM threshold, unsigned angle
-LOCK_CONFIG        0x6C    RW    [15:0] lock threshold, [23:16] hits, [31:24] misses
+CUSUM_DRIFT        0x64    RW    [23:0] CUSUM drift in 2^-24 cycles
+CUSUM_THRESHOLD    0x68    RW    [30:0] CUSUM threshold in 2^-24 cycles
+LOCK_CONFIG        0x6C    RW    [11:0] phase lock threshold in 2^-12, [17:12] hits,
+                                 [23:18] misses, [31:24] C/N0 minimum in dB-Hz
+FLL_COEF           0x70    RW    [31:0] FLL gain f0, signed
+PULLIN_COEF0       0x74    RW    [31:0] Costas filter coefficient p0, signed
+PULLIN_COEF1       0x78    RW    p1
+CN0_CONFIG         0x7C    RW    [7:0] intervals per estimate (0 off), [11:8] shift,
+                                 [31:16] offset in 2^-4 dB, signed
 =================  ======  ====  =====================================================
 
 CONFIG fields:
@@ -244,10 +256,13 @@ Bits     Field            Meaning
 [22]     CARRIER_AIDED    1 adds the carrier rate over 115 to the code rate
 [23]     CARRIER_ORDER3   1 third-order carrier filter, 0 second-order
 [24]     CODE_ORDER2      1 second-order code filter, 0 first-order
+[25]     SYMBOLS          1 emits a soft symbol record every data symbol in track
 =======  ===============  ============================================================
 
 A CONFIG value with an illegal SPACING, TP or TRACK_MODE returns an error
-and is not written. CONFIG, the INIT registers, ARM_TIME and the LFSR
+and is not written. PULLIN_CONFIG's fallback is 0 pull-in again, 1 code
+only, 2 aided reacquisition through the engine, 3 stop. A value of 2 is
+refused with an error while CAPABILITY[16] is 0. CONFIG, the INIT registers, ARM_TIME and the LFSR
 states are read when a handoff is carried out. Changing them later has no
 effect on a running channel until its next handoff. The filter
 coefficients are read by every loop job and can change at any time.
@@ -407,7 +422,8 @@ cycles or fraction.
 While the sequencer has a channel in pull-in, the channel also dumps at
 the sample on which the chip index becomes L/2 (rounded down). Such a dump
 carries the same secondary chips and indices as the full-period dump that
-follows it, and its sums cover the first half of the period. Secondary
+follows it. Its sums cover the first half of the period, and it clears
+them, so the full-period dump then covers the second half. Secondary
 indices, symbols and rates do not change at a half dump.
 
 A lane delivers every dump to the sequencer within a small part of a
@@ -568,6 +584,148 @@ otherwise. The active aiding values are kept across handoffs. An
 AIDING_COMMIT copies both staged values to the active ones, and a job that
 starts after the commit completes on APB uses them.
 
+Dual carrier with CUSUM
+~~~~~~~~~~~~~~~~~~~~~~~
+
+TRACK_MODE 1 combines the pilot's four-quadrant error with the data's
+two-quadrant error, which jumps by half a cycle whenever the carrier
+error crosses a quarter cycle. A CUSUM step test on the difference finds
+those jumps and corrects them. All angles are in 2^-24 cycles, and
+wrap(v) maps v into [-2^23, 2^23) modulo 2^24.
+
+1. ep = atan2(PPQ, PPI), as for TRACK_MODE 0.
+2. The data prompt is folded into the right half plane: (x, y) = (DPI,
+   DPQ) when DPI >= 0 and (-DPI, -DPQ) otherwise, and ea = atan2(y, x).
+3. ed = wrap(ea + h), where h is the channel's correction, 0 or 2^23.
+4. dd = wrap(ed - ep). With drift D = CUSUM_DRIFT and threshold H =
+   CUSUM_THRESHOLD, gp = max(0, gp + dd - D) and gn = max(0, gn - dd - D),
+   each clamped to 2^31 - 1.
+5. If gp >= H or gn >= H, h is toggled between 0 and 2^23, gp = gn = 0,
+   and ed and dd are formed again with the new h.
+6. ec = (ep + ed) >>> 1 when abs(dd) < 2^21, and ec = ep otherwise, so
+   the pilot alone steers the carrier while the data disagrees.
+
+ec then drives the carrier filter as in TRACK_MODE 0, and the code loop is
+unchanged. gp, gn and h are cleared at every handoff and fallback.
+
+Pull-in
+~~~~~~~
+
+A handoff with START_PULLIN set starts the channel in Pull-in. The lane
+then dumps at the half period too (see Epoch), and the half dump clears
+the sums, so each period gives a first half and a second half with the
+same secondary chip and data symbol. No secondary chip is wiped in
+pull-in. Each period ends with one loop job of the channel, a FLL job for
+the first FLL periods (PULLIN_CONFIG[7:0]) and a Costas job for the next
+Costas periods (PULLIN_CONFIG[15:8]). The channel then goes to NH sync
+and the half dumps stop.
+
+A FLL job uses the prompt sums of the two halves, (PI1, PQ1, DI1, DQ1)
+and (PI2, PQ2, DI2, DQ2). They are shifted right by the smallest s >= 0
+for which all eight lie in [-16384, 16383]. Then
+
+  cross = (PI1 PQ2 - PI2 PQ1) + (DI1 DQ2 - DI2 DQ1)
+  dot   = (PI1 PI2 + PQ1 PQ2) + (DI1 DI2 + DQ1 DQ2)
+
+and ef = atan2(cross, dot) is the carrier phase gained over half a period,
+four-quadrant, so the range is plus or minus one cycle per period. The
+carrier integrator becomes w1c = sat32(w1c + ((f0 ef) >>> 32)) with f0
+= FLL_COEF, and the carrier rate is sat32(carrier aiding + w1c).
+
+A Costas job takes the full-period pilot prompt folded as in step 2 of
+the CUSUM above, ec = atan2(y, x), and runs a second-order filter with
+p0 = PULLIN_COEF0 and p1 = PULLIN_COEF1: w1c = sat32(w1c + ((p1 ec) >>>
+32)) and the carrier rate is sat32(carrier aiding + sat32(w1c + ((p0 ec)
+>>> 32))).
+
+FLL and Costas jobs run the code loop as a TRACK job does, on the twelve
+full-period sums (first half plus second half) with no secondary chip
+wiped, which the dot-product discriminator does not need. w2c is left
+unchanged.
+
+NH sync
+~~~~~~~
+
+In NH sync each period gives one Costas job, as in pull-in but on
+full-period dumps, and its dump feeds the secondary code search of both
+components. Periods are counted from k = 0, the first full period in NH
+sync. For the pilot, with length Lp, hypothesis j (0 to Lp - 1) states
+that period k has pilot index (j + k) mod Lp. Its running sum adds the
+period's PPI times the value of that index's chip. At the period where
+its index is Lp - 1 the hypothesis closes a window: the sum is shifted
+right by SYNC_CONFIG[19:16], clamped to [-32768, 32767], squared, added
+to the hypothesis's energy (clamped to 2^32 - 1) and cleared. A
+hypothesis's first close only clears its sum, so every energy holds
+whole windows. The data search does the same on DPI with the data code
+and its length Ld.
+
+After (W + 1) L periods, where W is SYNC_CONFIG[7:0] and L the
+component's length, every hypothesis holds W windows and the component
+decides. The best hypothesis has the largest energy (the lowest j among
+equals), the second best the largest of the others. The best is
+accepted when its energy is at least SYNC_THRESHOLD and 16 times its
+energy is at least the margin (SYNC_CONFIG[15:8]) times the second
+energy. Otherwise every hypothesis is cleared, k restarts at 0 and the
+component tries again. A component that fails its tries
+(PULLIN_CONFIG[23:20]) counts as a loss of lock.
+
+When a component is accepted in the period with count k, its index in
+the period after the next epoch is (j + k + 2) mod L. The sequencer
+sends that index to the lane, which takes it at the channel's next epoch
+in place of the usual advance. An index that reaches the lane after that
+epoch is taken at the following one, advanced by one more period, and
+sets LOOP_LATE. For the pilot, the channel is inverted
+when the last window of the accepted hypothesis had a negative sum, and
+every later pilot and data sum of the channel is negated before use.
+Once both components are accepted and their indices have taken effect,
+the channel goes to Track in TRACK_MODE, and the first interval follows
+the alignment rule of Coherent sums. The symbol count counts wraps of
+the corrected data index.
+
+Lock and C/N0
+~~~~~~~~~~~~~
+
+Every TRACK job measures phase lock on its pilot prompt, shifted by s as
+for the code discriminator: with a = PPI^2 and b = PPQ^2, the job is a
+hit when (a - b) 2^12 >= T (a + b), where T = LOCK_CONFIG[11:0], and
+the latest C/N0 is at least LOCK_CONFIG[31:24] dB-Hz (C/N0 / 16 rounded
+down). An unlocked channel locks after LOCK_CONFIG[17:12] hits in a row,
+and a locked one loses lock after LOCK_CONFIG[23:18] misses in a row.
+
+The C/N0 estimate uses the moments of the pilot prompt power over N =
+CN0_CONFIG[7:0] jobs. Each job adds P = u^2 + v^2, where u and v are PPI
+and PPQ shifted right by CN0_CONFIG[11:8] and clamped to [-2048, 2047],
+to S2 and P^2 to S4. After N jobs, D = 2 S2^2 - N S4. When D <= 0 the
+estimate is 0. Otherwise r = floor(sqrt(D)) and e = S2 - r. When e <= 0
+the estimate is 65535. Otherwise
+
+  estimate = clamp to [0, 65535] of (((lg(r) - lg(e)) x 49321) >>> 18)
+             + CN0_CONFIG[31:16]
+
+in 2^-4 dB-Hz, and S2 and S4 restart. lg(v) for v >= 1 is 256 p + G[m],
+where p is the position of the leading one, m the six bits below it
+(padded with zeros), and G[m] = round(256 log2(1 + m/64)). The offset
+holds -10 log10 of the interval length in seconds, computed by the host.
+
+A lock change, like a state change, writes a status record and sets
+LOCK_CHANGE.
+
+Fallback and mode change
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel in Track that loses lock, or whose synchronization fails, takes
+its fallback (PULLIN_CONFIG[17:16]): pull-in again from its current rates
+(0), code-only tracking on the aided carrier (1), aided reacquisition
+through the engine (2), or a stop (3). A fallback advances the
+generation like a handoff, clears the coherent sums, the hypotheses and
+the CUSUM, keeps the loop integrators and the lane's phases, and writes
+a status record with the new state. A COMMAND of 3 (mode change) makes a
+running channel read CONFIG again, as at a handoff, and move as a
+fallback does: to pull-in when START_PULLIN is set, and otherwise to
+Track in the new TRACK_MODE with its secondary indices as they are. A
+mode change of a channel that is not running has no effect and writes no
+record.
+
 Records
 -------
 
@@ -602,10 +760,13 @@ Word    Contents
         DPI, DPQ, DLI, DLQ
 ======  ===================================================================
 
-Soft symbol record, TYPE 2, LENGTH 2, one per data symbol after symbol
-sync: word 1 is [31:16] period of the symbol's last epoch and [15:0] the
-symbol count; word 2 is the symbol's data prompt in-phase sum over its ten
-periods with the secondary code wiped, signed.
+Soft symbol record, TYPE 2, LENGTH 2, one per data symbol of a channel in
+Track with SYMBOLS set: word 1 is [31:16] period of the symbol's last
+epoch and [15:0] the number of soft symbol records of the channel since
+its last handoff or fallback, before this one; word 2 is the sum of DPI
+times the data chip value (negated for an inverted channel) over the
+symbol's Ld periods, data index 0 to Ld - 1, signed. Only whole symbols
+seen in Track are reported.
 
 Observables record, TYPE 3, LENGTH 6, one per channel active on the TIC
 sample, in channel order:
