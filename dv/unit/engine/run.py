@@ -1,0 +1,52 @@
+#!/usr/bin/env python3
+"""Builds the engine cases for a seed and runs the engine testbench on the simulator."""
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+REPOSITORY = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+CASES = ["dual", "pilot", "extreme", "budget", "overrun"]
+
+
+def run_case(simulator, folder, case, seed):
+    folder.mkdir(parents=True, exist_ok=True)
+    subprocess.run([sys.executable, str(HERE / "engine_stim.py"), str(folder), "--case", case,
+                    "--seed", str(seed)], check=True)
+    command = shlex.split(simulator) + [
+        "-f", "dv/unit/engine/engine.f", "--top", "dgn_acq_core_tb", "+case=%s" % folder]
+    result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
+    (folder / "sim.log").write_text(result.stdout + result.stderr)
+    passed = result.returncode == 0 and "engine: 1 passed, 0 failed" in result.stdout
+    summary = [line for line in result.stdout.splitlines() if line.startswith("engine:")]
+    print("%s engine %s seed %d %s" % ("PASS" if passed else "FAIL", case, seed,
+                                       summary[0] if summary else "(no summary)"))
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", choices=CASES, action="append")
+    parser.add_argument("--build", type=Path, default=REPOSITORY / "build" / "engine")
+    arguments = parser.parse_args()
+
+    simulator = os.environ.get("DGN_SIM")
+    if not simulator:
+        print("FAIL engine: DGN_SIM is not set")
+        return 1
+
+    failures = 0
+    for case in arguments.case or CASES:
+        folder = (arguments.build / ("%s_seed%d" % (case, arguments.seed))).resolve()
+        if not run_case(simulator, folder, case, arguments.seed):
+            failures += 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,311 @@
+module dgn_acq_drain #(
+    parameter TAPS    = 64,
+    parameter LANES   = 20,
+    parameter ROW_W   = 4,
+    parameter SUM_W   = 19,
+    parameter PAIR_W  = 5,
+    parameter PAIRS   = 19,
+    parameter TAG_W   = 8,
+    parameter ENERGY_W = 32
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_bank_valid,
+    output wire                   s_bank_ready,
+    input  wire                   s_bank,
+    input  wire [     PAIR_W-1:0] s_pair,
+    input  wire                   s_first_term,
+    input  wire                   s_last_term,
+    input  wire                   s_pilot_only,
+    input  wire [            3:0] s_scale,
+    input  wire [      TAG_W-1:0] s_tag,
+    output wire                   busy,
+    output wire                   walking,
+    output wire                   sums_read,
+    output wire                   sums_bank,
+    output wire [      ROW_W-1:0] sums_row,
+    input  wire [LANES*SUM_W-1:0] sums_data,
+    input  wire [    2*SUM_W-1:0] sums_totals,
+    output reg                    m_cell_valid,
+    output reg  [     PAIR_W-1:0] m_cell_pair,
+    output reg  [            5:0] m_cell_offset,
+    output reg  [      TAG_W-1:0] m_cell_tag,
+    output reg  [   ENERGY_W-1:0] m_cell_energy,
+    output reg                    m_cell_last
+);
+
+  localparam TAPS_PER_ROW = LANES / 4;
+  localparam SCALED_W = 16;
+  localparam SQUARE_W = 2 * SCALED_W - 2;
+  localparam WORD_ADDR_W = PAIR_W + 5;
+  localparam integer TAP_NUMBER = TAPS - 1;
+  localparam integer SLOT_NUMBER = TAPS_PER_ROW - 1;
+  localparam [5:0] TAP_LAST = TAP_NUMBER[5:0];
+  localparam [2:0] SLOT_LAST = SLOT_NUMBER[2:0];
+  localparam [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
+
+  // walk of one bank, two clocks a cell
+  reg               active_reg;
+  reg               bank_reg;
+  reg  [PAIR_W-1:0] pair_reg;
+  reg               first_term_reg;
+  reg               last_term_reg;
+  reg               pilot_only_reg;
+  reg  [       3:0] scale_reg;
+  reg  [ TAG_W-1:0] tag_reg;
+  reg  [       5:0] tap_reg;
+  reg  [ ROW_W-1:0] row_reg;
+  reg  [       2:0] slot_reg;
+  reg               half_reg;
+
+  wire              last_step = half_reg && (tap_reg == TAP_LAST);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 1'b0;
+      tap_reg    <= 6'd0;
+      row_reg    <= {ROW_W{1'b0}};
+      slot_reg   <= 3'd0;
+      half_reg   <= 1'b0;
+    end else if (!active_reg) begin
+      if (s_bank_valid && s_bank_ready) begin
+        active_reg <= 1'b1;
+        tap_reg    <= 6'd0;
+        row_reg    <= {ROW_W{1'b0}};
+        slot_reg   <= 3'd0;
+        half_reg   <= 1'b0;
+      end
+    end else begin
+      half_reg <= !half_reg;
+      if (half_reg) begin
+        tap_reg <= tap_reg + 1'b1;
+        if (slot_reg == SLOT_LAST) begin
+          slot_reg <= 3'd0;
+          row_reg  <= row_reg + 1'b1;
+        end else begin
+          slot_reg <= slot_reg + 1'b1;
+        end
+      end
+      if (last_step) active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_bank_valid && s_bank_ready) begin
+      bank_reg       <= s_bank;
+      pair_reg       <= s_pair;
+      first_term_reg <= s_first_term;
+      last_term_reg  <= s_last_term;
+      pilot_only_reg <= s_pilot_only;
+      scale_reg      <= s_scale;
+      tag_reg        <= s_tag;
+    end
+  end
+
+  // the row is read again for every half cell, so no row register is needed
+  assign sums_read = active_reg;
+  assign sums_bank = bank_reg;
+  assign sums_row  = row_reg;
+
+  reg       read_valid_reg;
+  reg       read_half_reg;
+  reg       read_last_reg;
+  reg [2:0] read_slot_reg;
+  reg [5:0] read_tap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) read_valid_reg <= 1'b0;
+    else read_valid_reg <= active_reg;
+  end
+
+  always @(posedge clk) begin
+    read_half_reg <= half_reg;
+    read_last_reg <= last_step;
+    read_slot_reg <= slot_reg;
+    read_tap_reg  <= tap_reg;
+  end
+
+  // gated sums to correlations: 2 A - W, with W from the totals or, for the
+  // pilot alone, from the data entries of the same tap
+  wire [4*SUM_W-1:0] slot_sums[0:TAPS_PER_ROW-1];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < TAPS_PER_ROW; slot = slot + 1) begin : g_slot
+      assign slot_sums[slot] = sums_data[slot*4*SUM_W+:4*SUM_W];
+    end
+  endgenerate
+
+  wire        [4*SUM_W-1:0] tap_sums = slot_sums[read_slot_reg];
+  wire signed [  SUM_W-1:0] gated_di = $signed(tap_sums[0*SUM_W+:SUM_W]);
+  wire signed [  SUM_W-1:0] gated_dq = $signed(tap_sums[1*SUM_W+:SUM_W]);
+  wire signed [  SUM_W-1:0] gated_pi = $signed(tap_sums[2*SUM_W+:SUM_W]);
+  wire signed [  SUM_W-1:0] gated_pq = $signed(tap_sums[3*SUM_W+:SUM_W]);
+  wire signed [  SUM_W-1:0] total_i = $signed(sums_totals[0+:SUM_W]);
+  wire signed [  SUM_W-1:0] total_q = $signed(sums_totals[SUM_W+:SUM_W]);
+  wire signed [  SUM_W-1:0] window_i = pilot_only_reg ? gated_di : total_i;
+  wire signed [  SUM_W-1:0] window_q = pilot_only_reg ? gated_dq : total_q;
+
+  wire signed [    SUM_W:0] data_i = $signed({gated_di, 1'b0} - {window_i[SUM_W-1], window_i});
+  wire signed [    SUM_W:0] data_q = $signed({gated_dq, 1'b0} - {window_q[SUM_W-1], window_q});
+  wire signed [    SUM_W:0] pilot_i = $signed({gated_pi, 1'b0} - {window_q[SUM_W-1], window_q});
+  wire signed [    SUM_W:0] pilot_q = $signed({window_i[SUM_W-1], window_i} - {gated_pq, 1'b0});
+
+  wire signed [    SUM_W:0] first_value = read_half_reg ? pilot_i : data_i;
+  wire signed [    SUM_W:0] second_value = read_half_reg ? pilot_q : data_q;
+  wire                      value_zero = !read_half_reg && pilot_only_reg;
+
+  function [SCALED_W-1:0] scale_clamp;
+    input signed [SUM_W:0] value;
+    input [3:0] shift;
+    reg signed [SUM_W:0] shifted;
+    begin
+      shifted = value >>> shift;
+      if (shifted > $signed({{(SUM_W + 1 - SCALED_W) {1'b0}}, SCALED_MAX}))
+        scale_clamp = SCALED_MAX;
+      else if (shifted < -$signed({{(SUM_W + 1 - SCALED_W) {1'b0}}, SCALED_MAX}))
+        scale_clamp = -SCALED_MAX;
+      else scale_clamp = shifted[SCALED_W-1:0];
+    end
+  endfunction
+
+  reg                scaled_valid_reg;
+  reg                scaled_half_reg;
+  reg                scaled_last_reg;
+  reg [         5:0] scaled_tap_reg;
+  reg [SCALED_W-1:0] scaled_first_reg;
+  reg [SCALED_W-1:0] scaled_second_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) scaled_valid_reg <= 1'b0;
+    else scaled_valid_reg <= read_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    scaled_half_reg   <= read_half_reg;
+    scaled_last_reg   <= read_last_reg;
+    scaled_tap_reg    <= read_tap_reg;
+    scaled_first_reg  <= value_zero ? {SCALED_W{1'b0}} : scale_clamp(first_value, scale_reg);
+    scaled_second_reg <= value_zero ? {SCALED_W{1'b0}} : scale_clamp(second_value, scale_reg);
+  end
+
+  // squares
+  reg                          square_valid_reg;
+  reg                          square_half_reg;
+  reg                          square_last_reg;
+  reg         [           5:0] square_tap_reg;
+  reg         [  SQUARE_W-1:0] square_first_reg;
+  reg         [  SQUARE_W-1:0] square_second_reg;
+
+  wire signed [  SCALED_W-1:0] first_signed = $signed(scaled_first_reg);
+  wire signed [  SCALED_W-1:0] second_signed = $signed(scaled_second_reg);
+  // the clamp keeps every square below 2^30
+  wire        [           1:0] unused_first_top;
+  wire        [           1:0] unused_second_top;
+  wire signed [2*SCALED_W-1:0] first_product = first_signed * first_signed;
+  wire signed [2*SCALED_W-1:0] second_product = second_signed * second_signed;
+
+  always @(posedge clk) begin
+    if (!rst_n) square_valid_reg <= 1'b0;
+    else square_valid_reg <= scaled_valid_reg;
+  end
+
+  assign unused_first_top  = first_product[2*SCALED_W-1:SQUARE_W];
+  assign unused_second_top = second_product[2*SCALED_W-1:SQUARE_W];
+
+  always @(posedge clk) begin
+    square_half_reg   <= scaled_half_reg;
+    square_last_reg   <= scaled_last_reg;
+    square_tap_reg    <= scaled_tap_reg;
+    square_first_reg  <= first_product[SQUARE_W-1:0];
+    square_second_reg <= second_product[SQUARE_W-1:0];
+  end
+
+  // term energy over the two halves of a cell
+  reg term_valid_reg;
+  reg term_last_reg;
+  reg [5:0] term_tap_reg;
+  reg [ENERGY_W-1:0] data_energy_reg;
+  reg [ENERGY_W-1:0] term_reg;
+
+  wire [      ENERGY_W-1:0] half_energy = {{(ENERGY_W - SQUARE_W) {1'b0}}, square_first_reg} +
+      {{(ENERGY_W - SQUARE_W) {1'b0}}, square_second_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) term_valid_reg <= 1'b0;
+    else term_valid_reg <= square_valid_reg && square_half_reg;
+  end
+
+  always @(posedge clk) begin
+    if (square_valid_reg && !square_half_reg) data_energy_reg <= half_energy;
+    term_last_reg <= square_last_reg;
+    term_tap_reg  <= square_tap_reg;
+    term_reg      <= data_energy_reg + half_energy;
+  end
+
+  // accumulator memory, two cells a word, cells k and k + 32 together so
+  // that back-to-back cells never share a row
+  wire [            5:0] term_offset = ~term_tap_reg;
+  wire [WORD_ADDR_W-1:0] term_word = {pair_reg, term_offset[4:0]};
+
+  reg                    add_valid_reg;
+  reg                    add_last_reg;
+  reg  [            5:0] add_offset_reg;
+  reg  [   ENERGY_W-1:0] add_term_reg;
+  wire [ 2*ENERGY_W-1:0] memory_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) add_valid_reg <= 1'b0;
+    else add_valid_reg <= term_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    add_last_reg   <= term_last_reg;
+    add_offset_reg <= term_offset;
+    add_term_reg   <= term_reg;
+  end
+
+  wire [ENERGY_W-1:0] old_energy = add_offset_reg[5] ? memory_data[ENERGY_W+:ENERGY_W] :
+      memory_data[0+:ENERGY_W];
+  wire [ENERGY_W:0] energy_sum = {1'b0, old_energy} + {1'b0, add_term_reg};
+  wire [ENERGY_W-1:0] energy = first_term_reg ? add_term_reg :
+      (energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0]);
+  wire [WORD_ADDR_W-1:0] add_word = {pair_reg, add_offset_reg[4:0]};
+
+  dgn_ram_1r1w #(
+      .DEPTH (PAIRS * 32),
+      .WIDTH (2 * ENERGY_W),
+      .ADDR_W(WORD_ADDR_W)
+  ) u_cells (
+      .clk(clk),
+      .rd_en(term_valid_reg && !first_term_reg),
+      .rd_addr(term_word),
+      .rd_data(memory_data),
+      .wr_en(add_valid_reg),
+      .wr_addr(add_word),
+      .wr_data({energy, energy}),
+      .wr_mask(add_offset_reg[5] ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
+                                   {{ENERGY_W{1'b0}}, {ENERGY_W{1'b1}}})
+  );
+
+  // cell energies after the group's last term
+  always @(posedge clk) begin
+    if (!rst_n) m_cell_valid <= 1'b0;
+    else m_cell_valid <= add_valid_reg && last_term_reg;
+  end
+
+  always @(posedge clk) begin
+    m_cell_pair   <= pair_reg;
+    m_cell_offset <= add_offset_reg;
+    m_cell_tag    <= tag_reg;
+    m_cell_energy <= energy;
+    m_cell_last   <= add_last_reg;
+  end
+
+  assign s_bank_ready = !busy;
+  assign walking = active_reg;
+
+  assign busy = active_reg || read_valid_reg || scaled_valid_reg || square_valid_reg ||
+      term_valid_reg || add_valid_reg;
+
+endmodule

@@ -1,0 +1,243 @@
+module dgn_acq_taps #(
+    parameter TAPS      = 64,
+    parameter VALUE_W   = 5,
+    parameter PARTIAL_W = 8,
+    parameter SUM_W     = 19,
+    parameter LANES     = 20,
+    parameter ROWS      = 13,
+    parameter ROW_W     = 4
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_tap_valid,
+    input  wire                      s_tap_first,
+    input  wire                      s_tap_last,
+    input  wire                      s_tap_data_chip,
+    input  wire                      s_tap_pilot_chip,
+    input  wire                      s_tap_pilot_only,
+    input  wire [TAPS*2*VALUE_W-1:0] s_tap_samples,
+    output reg                       done_valid,
+    output reg                       done_bank,
+    output wire                      busy,
+    input  wire                      drain_read,
+    input  wire                      drain_bank,
+    input  wire [         ROW_W-1:0] drain_row,
+    output wire [   LANES*SUM_W-1:0] drain_data,
+    output wire [       2*SUM_W-1:0] drain_totals
+);
+
+  localparam SUMS = 4 * TAPS;
+  localparam ROW_BITS = LANES * SUM_W;
+  localparam [ROW_W-1:0] ROW_LAST = ROWS - 1;
+  localparam [PARTIAL_W-1:0] POLARITY = {(PARTIAL_W + 1) / 2{2'b01}};
+
+  // spill rotation, one row of sixteen partials a clock
+  reg  [ROW_W-1:0] row_reg;
+  reg              active_reg;
+  reg              first_pass_reg;
+  reg              flushing_reg;
+  reg  [ROW_W-1:0] flush_count_reg;
+  reg              clearing_reg;
+  reg              bank_reg;
+
+  wire             flush_end = flushing_reg && (flush_count_reg == ROW_LAST);
+
+  wire             spill = s_tap_valid || flushing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_reg         <= {ROW_W{1'b0}};
+      active_reg      <= 1'b0;
+      first_pass_reg  <= 1'b0;
+      flushing_reg    <= 1'b1;
+      flush_count_reg <= {ROW_W{1'b0}};
+      clearing_reg    <= 1'b1;
+      bank_reg        <= 1'b1;
+    end else begin
+      if (s_tap_first) begin
+        row_reg        <= {{(ROW_W - 1) {1'b0}}, 1'b1};
+        active_reg     <= 1'b1;
+        first_pass_reg <= 1'b1;
+        bank_reg       <= !bank_reg;
+      end else if (spill) begin
+        if (row_reg == ROW_LAST) begin
+          row_reg        <= {ROW_W{1'b0}};
+          first_pass_reg <= 1'b0;
+        end else begin
+          row_reg <= row_reg + 1'b1;
+        end
+      end
+
+      // every row spills once more after the last product
+      if (s_tap_last) begin
+        flushing_reg    <= 1'b1;
+        flush_count_reg <= {ROW_W{1'b0}};
+      end else if (flushing_reg) begin
+        flush_count_reg <= flush_count_reg + 1'b1;
+        if (flush_end) begin
+          flushing_reg <= 1'b0;
+          clearing_reg <= 1'b0;
+          active_reg   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [ROW_W-1:0] spill_row = s_tap_first ? {ROW_W{1'b0}} : row_reg;
+  wire spill_first = s_tap_first || first_pass_reg;
+  wire spill_bank = s_tap_first ? !bank_reg : bank_reg;
+
+  // partial counters hold gated sums, so a code chip of -1 adds nothing and
+  // the drain forms 2 A - W; no reset here, the clearing pass zeroes them
+  reg [PARTIAL_W-1:0] partial_reg[0:SUMS-1];
+  wire [LANES*PARTIAL_W-1:0] spill_data;
+
+  wire data_gate = s_tap_valid && (s_tap_pilot_only || !s_tap_data_chip);
+  wire pilot_gate = s_tap_valid && !s_tap_pilot_chip;
+
+  genvar sum;
+  generate
+    for (sum = 0; sum < SUMS; sum = sum + 1) begin : g_sum
+      localparam TAP = sum / 4;
+      localparam PART = sum % 4;
+      localparam integer ROW_NUMBER = sum / LANES;
+      localparam [ROW_W-1:0] ROW = ROW_NUMBER[ROW_W-1:0];
+
+      wire [VALUE_W-1:0] sample_i = s_tap_samples[TAP*2*VALUE_W+:VALUE_W];
+      wire [VALUE_W-1:0] sample_q = s_tap_samples[TAP*2*VALUE_W+VALUE_W+:VALUE_W];
+      wire [VALUE_W-1:0] value = (PART == 0 || PART == 3) ? sample_i : sample_q;
+      wire gate = (PART < 2) ? data_gate : pilot_gate;
+      wire [VALUE_W-1:0] gated = value & {VALUE_W{gate}};
+      wire [PARTIAL_W-1:0] addend = {{(PARTIAL_W - VALUE_W) {gated[VALUE_W-1]}}, gated};
+      wire restart = spill && (spill_row == ROW);
+
+      wire [PARTIAL_W-1:0] current = partial_reg[sum] ^ POLARITY;
+      wire [PARTIAL_W-1:0] next = (restart ? {PARTIAL_W{1'b0}} : current) + addend;
+
+      always @(posedge clk) begin
+        partial_reg[sum] <= next ^ POLARITY;
+      end
+    end
+  endgenerate
+
+  // window sums of the newest tap
+  reg  [  SUM_W-1:0] total_i_reg;
+  reg  [  SUM_W-1:0] total_q_reg;
+
+  wire [VALUE_W-1:0] newest_i = s_tap_samples[0+:VALUE_W];
+  wire [VALUE_W-1:0] newest_q = s_tap_samples[VALUE_W+:VALUE_W];
+
+  always @(posedge clk) begin
+    if (s_tap_first) begin
+      total_i_reg <= {{(SUM_W - VALUE_W) {newest_i[VALUE_W-1]}}, newest_i};
+      total_q_reg <= {{(SUM_W - VALUE_W) {newest_q[VALUE_W-1]}}, newest_q};
+    end else if (s_tap_valid) begin
+      total_i_reg <= total_i_reg + {{(SUM_W - VALUE_W) {newest_i[VALUE_W-1]}}, newest_i};
+      total_q_reg <= total_q_reg + {{(SUM_W - VALUE_W) {newest_q[VALUE_W-1]}}, newest_q};
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_select
+      wire [PARTIAL_W-1:0] column[0:(1<<ROW_W)-1];
+      genvar row;
+
+      for (row = 0; row < (1 << ROW_W); row = row + 1) begin : g_row
+        if (row < ROWS && row * LANES + lane < SUMS) begin : g_used
+          assign column[row] = partial_reg[row*LANES+lane] ^ POLARITY;
+        end else begin : g_spare
+          assign column[row] = {PARTIAL_W{1'b0}};
+        end
+      end
+
+      assign spill_data[lane*PARTIAL_W+:PARTIAL_W] = column[spill_row];
+    end
+  endgenerate
+
+  // read, add and write back the spilled row
+  reg                        spill_valid_reg;
+  reg                        spill_first_reg;
+  reg                        spill_bank_reg;
+  reg                        spill_end_reg;
+  reg  [          ROW_W-1:0] spill_row_reg;
+  reg  [LANES*PARTIAL_W-1:0] spill_data_reg;
+
+  wire [       ROW_BITS-1:0] bank_data                             [0:1];
+  wire [       ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
+  wire [       ROW_BITS-1:0] spill_sum;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_add
+      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W];
+      wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {part[PARTIAL_W-1]}}, part};
+      assign spill_sum[lane*SUM_W+:SUM_W] = spill_first_reg ? extended :
+          spill_old[lane*SUM_W+:SUM_W] + extended;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spill_valid_reg <= 1'b0;
+      spill_end_reg   <= 1'b0;
+      done_valid      <= 1'b0;
+      done_bank       <= 1'b0;
+    end else begin
+      spill_valid_reg <= spill && !clearing_reg;
+      spill_end_reg   <= flush_end && !clearing_reg;
+      done_valid      <= spill_end_reg;
+      if (spill_end_reg) done_bank <= spill_bank_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    spill_first_reg <= spill_first;
+    spill_bank_reg  <= spill_bank;
+    spill_row_reg   <= spill_row;
+    spill_data_reg  <= spill_data;
+  end
+
+  assign busy = active_reg || spill_valid_reg;
+
+  // two tap-sum banks, the drain reads the one the spills have left
+  reg drain_bank_reg;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire spill_read = spill && !clearing_reg && !spill_first && (spill_bank == bank);
+      wire other_read = drain_read && (drain_bank == bank);
+
+      dgn_ram_1r1w #(
+          .DEPTH (ROWS),
+          .WIDTH (ROW_BITS),
+          .ADDR_W(ROW_W)
+      ) u_sums (
+          .clk    (clk),
+          .rd_en  (spill_read || other_read),
+          .rd_addr(spill_read ? spill_row : drain_row),
+          .rd_data(bank_data[bank]),
+          .wr_en  (spill_valid_reg && (spill_bank_reg == bank)),
+          .wr_addr(spill_row_reg),
+          .wr_data(spill_sum),
+          .wr_mask({ROW_BITS{1'b1}})
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) drain_bank_reg <= 1'b0;
+    else if (drain_read) drain_bank_reg <= drain_bank;
+  end
+
+  assign drain_data = bank_data[drain_bank_reg];
+
+  reg [2*SUM_W-1:0] totals_reg[0:1];
+
+  always @(posedge clk) begin
+    if (spill_end_reg) totals_reg[spill_bank_reg] <= {total_q_reg, total_i_reg};
+  end
+
+  assign drain_totals = totals_reg[drain_bank_reg];
+
+endmodule
