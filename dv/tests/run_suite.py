@@ -11,6 +11,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 LOGS = ROOT / "build" / "suite"
 LANE_SEEDS = (1, 2, 3)
+ENGINE_SEEDS = (1, 2, 3)
 TIMEOUT_S = 1500
 
 
@@ -19,6 +20,8 @@ def test_list():
                                 "dv/model/tests"]}
     for seed in LANE_SEEDS:
         tests[f"lane_seed{seed}"] = [sys.executable, "dv/unit/lane/run.py", "--seed", str(seed)]
+    for seed in ENGINE_SEEDS:
+        tests[f"engine_seed{seed}"] = [sys.executable, "dv/unit/engine/run.py", "--seed", str(seed)]
     for path in sorted(CASES.glob("*.py")):
         if path.stem != "common":
             tests[path.stem] = [sys.executable, "dv/tests/run_case.py", path.stem]
