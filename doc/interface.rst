@@ -297,16 +297,18 @@ JOB_BIN_STEP        0x204   RW    [15:0] bin step in Hz
 JOB_BLOCKS          0x208   RW    [9:0] first block, [25:16] block count
 JOB_COUNTS          0x20C   RW    [4:0] R, [15:8] M, [22:16] K
 JOB_THRESHOLD       0x210   RW    [31:0] detection threshold
-JOB_CONTROL         0x214   RW    [1:0] mode, [4] stop on detection, [5] auto handoff,
+JOB_CONTROL         0x214   RW    [1:0] mode (0 dual-component search, 1 pilot
+                                  reacquisition), [4] stop on detection, [5] auto handoff,
                                   [11:8] channel, [20:16] NH phase, [27:24] scale shift
 JOB_DATA_STATES     0x218   RW    as INIT_DATA_STATES
 JOB_PILOT_STATES    0x21C   RW    as INIT_PILOT_STATES
 JOB_REFERENCE       0x220   RW    [31:0] period count at which the NH phase and the
                                   first block hold
+CAPTURE_THRESHOLD   0x224   RW    [4:0] requantization threshold, reset 4
 JOB_PUSH            0x230   WO    write any value: push the staged job
 JOB_CANCEL          0x234   WO    write any value: cancel the running and queued jobs
 JOB_STATUS          0x238   RO    [3:0] queue level, [8] busy, [9] skip seen,
-                                  [10] refused seen
+                                  [10] refused seen; bits 9 and 10 clear on JOB_CANCEL
 ==================  ======  ====  ==================================================
 
 These windows belong to the acquisition engine, the blanker and the
@@ -821,7 +823,9 @@ Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number and
 [4] detected, word 2 the period count at the start of the last group,
 word 3 the noise floor, word 4 the number of captures, and words 5 to 12
 four peaks in decreasing energy, each as [31:16] bin and [15:0] offset in
-half chips, then the energy. Missing peaks are all zero.
+half chips, then the energy. A peak's bin is its number within the job (0
+to the bin count - 1), and its offset is the half-chip offset at the
+job's reference period. Missing peaks are all zero.
 
 Output FIFO
 ~~~~~~~~~~~
@@ -851,6 +855,11 @@ and the last complete window stays readable.
 
 Acquisition
 -----------
+
+The capture adds pairs of samples, giving two samples per chip, and
+requantizes I and Q to +-1 or +-3: a sum whose magnitude reaches
+CAPTURE_THRESHOLD becomes +-3, any other +-1, with the sum's sign (zero
+counts as positive).
 
 A search job covers bins (first bin, step, count) and 32-chip offset
 blocks (first block, count) of the code period captured at two samples per

@@ -5,7 +5,8 @@ The block is verified at the top level by replaying sample streams and host
 operations through dgn_top and comparing every record of the output FIFO
 with the reference model in dv/model/dgnmodel. The model and the cases are
 written from doc/interface.rst alone. Invariants are carried by bound
-checkers in dv/checkers, which run in every simulation.
+checkers in dv/checkers, which run in every simulation. The lane is also
+verified on its own by a unit testbench, and the model has its own tests.
 
 Flow
 ----
@@ -245,21 +246,153 @@ is 4,092 samples.
 Case                     Checks
 =======================  ====================================================
 registers                reset values, read-write registers, read-only,
-                         write-only and unmapped addresses, illegal values
+                         write-only and unmapped addresses, illegal values,
+                         and writes with PSTRB other than 4'b1111, which
+                         must error and change no register, counter, status
+                         bit or channel. Missed-arm handoffs overfill the
+                         output FIFO first, so the case runs with
+                         allow_drops.
 one_channel_track        one channel tracking with closed loops, its
                          correlation, status and observables records
-sixteen_channels         all sixteen channels running together
-missed_arm               handoffs whose arm time has passed, MISSED_ARM and
-                         the Idle status record
+sixteen_channels         all sixteen channels running together, half in open
+                         loop with rate writes and half in closed loop
+missed_arm               handoffs whose arm time has passed by one period,
+                         by 32,767 periods or within the period, MISSED_ARM
+                         and the Idle status record, and arm times 32,768
+                         periods behind or later in the period, which wait
 handoff_stop_inflight    handoff and stop while a dump or loop job of the
                          channel is in flight
-rate_epoch_tic           a RATE_CODE write, an epoch and a TIC meeting
-tic_overrun              a TIC before the previous one is read out
+rate_epoch_tic           TICs on and beside epoch samples, with RATE_CODE
+                         writes landing just before and just after the
+                         frame of the epoch sample
+tic_overrun              a TIC three samples after the previous one while
+                         sixteen channels are read out, TIC_OVERRUN, and a
+                         later TIC that is taken again
 fifo_full                a full output FIFO, dropped records and
                          RECORD_DROPS, with allow_drops
-core_reset_midtraffic    a core reset while channels run
-fe_reset_midtraffic      a front-end reset while channels run, SAMPLE_GAP
+core_reset_midtraffic    a core reset while channels run, the registers
+                         after it, and counters and channels that restart
+                         from zero and a new handoff
+fe_reset_midtraffic      a front-end reset with the port quiet while
+                         channels run, SAMPLE_GAP, and channels and signal
+                         that continue where they stopped
+fe_reset_flowing         samples that run straight into a front-end reset,
+                         with every expected word masked to the bits on
+                         which all counts of samples lost in the crossing
+                         agree
+apb_no_samples           reads, rate writes, a stop and a handoff while no
+                         sample reaches the core, once with the front end
+                         held in reset and once with the port idle
+blanking_histogram       blanking of pulse pairs and of strong tone bursts
+                         beside a weak tone that passes, the hold,
+                         BLANK_COUNT and both histograms, with blanking on,
+                         off and on again
+random_channels          one to sixteen channels on a random code of 300 to
+                         1,023 chips with random taps, secondary codes and
+                         loop settings, rate writes, stops, restarts and
+                         TICs, under a random reader mode (seed 5)
+random_channels_seed7    the same with seed 7
 =======================  ====================================================
+
+dv/tests/cases/common.py is not a case. It holds the register names and
+the Case class that the scripts share.
+
+Lane unit testbench
+-------------------
+
+dv/unit/lane/dgn_lane_tb.sv drives one dgn_lane through its frame bus,
+control port and loop rate port, with random ready on its dump, event and
+TIC ports. lane_stim.py builds the scenario for a seed with the lane model
+of dgnmodel and writes the stimulus and the expected items into a case
+folder, whose files are described in dv/unit/lane/README.rst. run.py runs
+both and prints ``PASS lane seed N`` or ``FAIL lane seed N``:
+
+.. code-block:: sh
+
+   python3 dv/unit/lane/run.py --seed 1 [--build DIR]
+
+The scenario contains eight channels on a 100-chip code whose period count
+wraps through zero. It has silent stretches on the frame bus with
+operations inside them, rates on both ports, a stale generation on both
+ports, a late loop rate, a handoff of a running channel, an arm time that
+has passed, a stop with a dump held, and dumps held over two epochs of
+every channel. Every operation is placed so that its outcome does not
+depend on where it lands within 12 frames, and an operation that takes
+longer fails the run.
+
+===============  ============================================================
+Item             Check
+===============  ============================================================
+dumps            every field, per channel in order, with the exceptions for
+                 held dumps below
+events           type and generation, per channel in order
+TIC items        channel, active and last flags in order, and every field of
+                 an active channel
+overrun events   as many as the dumps missing, and none while dumps are not
+                 held
+late events      as many as the model expects
+dump port        valid and payload held until ready
+===============  ============================================================
+
+The model delivers every dump, and the testbench holds dumps by keeping
+ready low. A dump can be lost only when its delivery is held past the
+channel's next epoch, and which of the held dumps is lost depends on the
+lane's buffering. The delivered dumps of a channel must therefore be an
+in-order subsequence of the model's. A dump may be missing only if it was
+made during a hold that spans two or more epochs of its channel, and such
+a hold must deliver at least one of them, because the last was not held
+past an epoch. A stop during a hold cancels the held dump of the channel,
+which must then never arrive.
+
+Model self-tests
+----------------
+
+The model's tests in dv/model/tests run under pytest. They compare the
+model with hand-worked values and with rules of the specification, and
+the fast path with the per-sample reference on random scenarios.
+
+.. code-block:: sh
+
+   python3 -m pytest -q -p no:cacheprovider dv/model/tests
+
+===============  ============================================================
+File             Checks
+===============  ============================================================
+test_block.py    reset values, access errors, illegal values, reserved bits,
+                 counters, records of handoff, track and stop, missed arm,
+                 generations, interval alignment, FIFO overflow, blanker,
+                 histogram, front-end and core reset
+test_code.py     LFSR steps and short cycle, chip values, the L5 secondary
+                 codes and the balance of a full-length code
+test_lane.py     dumps of a constant input, the late chip before the first
+                 boundary, TIC fields, a TIC with an epoch and a rate change
+                 on one sample, loop results one epoch later, and the fast
+                 path against the per-sample reference
+test_loop.py     the CORDIC atan2 and divide, the normalizing shift, the code
+                 discriminator, saturation, carrier aiding, the filters and
+                 the code rate clamp
+test_records.py  the header and the correlation, observables and status
+                 layouts
+test_signal.py   the test signal generator: quantization, tone frequency,
+                 noise level, code and carrier Doppler, handoff alignment
+                 and pull-in of the closed loops
+test_status.py   status records at rate writes, stops, handoffs and missed
+                 arms, STATUS_INTERVAL read at every job, and the first
+                 interval
+test_stream.py   the mapping of stream lines to samples: TIC placement, the
+                 front-end reset and its crossing loss, and the core reset
+===============  ============================================================
+
+Test suite
+----------
+
+``make test`` runs dv/tests/run_suite.py, which runs the model self-tests,
+the lane testbench with seeds 1, 2 and 3, and every case, each with its
+log in build/suite. It prints one line per test and ends with ``tests: N
+passed, N failed``. ``--only NAME`` runs one test, and ``--jobs N`` sets
+how many run at once. A test that fails and is listed in
+dv/tests/known_failures.txt, with its reason, is reported as a known
+failure and does not fail the suite.
 
 Simulation speed
 ----------------

@@ -1,11 +1,26 @@
-from common import (ARM_TIME, CAPABILITY, CARRIER_COEF2, CHANNEL_STATUS, CODE_LENGTH,
-                    CODE_NOMINAL, COMMAND, CONFIG, DATA_TAPS, DUMP_LOSSES, FIFO_DATA,
-                    FIFO_LEVEL, FIFO_THRESHOLD, ID, IRQ_ENABLE, IRQ_STATUS, LOCK_CONFIG,
+from common import (ARM_TIME, BLANK_CONFIG, CAPABILITY, CARRIER_COEF0, CARRIER_COEF2,
+                    CHANNEL_STATUS, CODE_LENGTH, CODE_NOMINAL, COMMAND, CONFIG, DATA_TAPS,
+                    DUMP_LOSSES, FIFO_DATA, FIFO_LEVEL, FIFO_THRESHOLD, HANDOFF,
+                    INIT_CARRIER_RATE, ID, IRQ_ENABLE, IRQ_STATUS, LOCK_CONFIG, MASK32,
                     PERIOD_COUNT, RATE_CODE, RECORD_DROPS, SAMPLE_DROPS, SAMPLE_POS, SEC_DATA,
-                    SEC_PILOT, STATUS_INTERVAL, AIDING_COMMIT, INIT_SECONDARY, Case,
+                    SEC_PILOT, STATUS_INTERVAL, STOP, AIDING_COMMIT, INIT_SECONDARY, Case,
                     channel_register, config_value)
 
-case = Case(reader="always")
+case = Case(reader="always", allow_drops=1)
+
+
+def write_strobe(address, data, strobe):
+    """A write with PSTRB other than 4'b1111 must error and change nothing."""
+    case.sync()
+    before = case.model.read(address)
+    if not case.model.write(address, data & MASK32, strobe):
+        raise AssertionError("model accepts write %03x with strobe %x" % (address, strobe))
+    if case.model.read(address) != before:
+        raise AssertionError("model changed %03x on a write with strobe %x" % (address, strobe))
+    case._op("WE %03x %08x %x" % (address, data & MASK32, strobe))
+    case._collect()
+
+
 case.idle(30)
 case.reader(False)
 
@@ -81,6 +96,53 @@ case.read(FIFO_LEVEL)
 case.write(IRQ_STATUS, 0xFFFFFFFF, expect_error=False)
 case.read(IRQ_STATUS)
 case.read(IRQ_ENABLE)
+
+# partial strobes: error and no effect
+STROBES = (0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x7, 0xE)
+for address, value in ((DATA_TAPS, 0x1C21_0B35), (CODE_NOMINAL, 0x3FFF_0123),
+                       (FIFO_THRESHOLD, 0x0000_0155), (IRQ_ENABLE, 0x0000_2A5A),
+                       (CODE_LENGTH, 1023 | 1000 << 16), (BLANK_CONFIG, 0x0012_3405)):
+    case.write(address, value, expect_error=False)
+    for strobe in STROBES:
+        write_strobe(address, ~value, strobe)
+    case.read(address)
+for offset, value in ((CONFIG, config_value(spacing=6, tp=10, records=1)),
+                      (ARM_TIME, 0x0003_0100), (INIT_CARRIER_RATE, 0x8000_7FFF),
+                      (CARRIER_COEF0, 0x0123_4567), (LOCK_CONFIG, 0x0A05_1000)):
+    case.write_channel(6, offset, value, expect_error=False)
+    for strobe in STROBES:
+        write_strobe(channel_register(6, offset), ~value, strobe)
+    case.read_channel(6, offset)
+
+# missed arms fill the output fifo with status records until records are dropped, so
+# RECORD_DROPS and several status bits are set
+case.write_channel(6, ARM_TIME, 0xFFFF_0000, expect_error=False)
+for _ in range(110):
+    case.write_channel(6, COMMAND, HANDOFF, expect_error=False)
+case.wait(500)
+case.sync()
+if not case.model.host.record_drops:
+    raise AssertionError("the missed arms drop no record")
+
+# counters and status bits keep their values
+for address in (RECORD_DROPS, SAMPLE_DROPS, DUMP_LOSSES, IRQ_STATUS):
+    for strobe in (0x0, 0x1, 0xE):
+        write_strobe(address, MASK32, strobe)
+    case.read(address)
+
+# commands with partial strobes are not carried out, so the generation stays
+for command in (HANDOFF, STOP):
+    for strobe in (0x0, 0x1, 0xE):
+        write_strobe(channel_register(6, COMMAND), command, strobe)
+    case.read_channel(6, CHANNEL_STATUS)
+for offset in (RATE_CODE, AIDING_COMMIT):
+    write_strobe(channel_register(6, offset), 0x4000_0000, 0x7)
+
+# errors for other reasons stay errors under a partial strobe
+for address in (ID, FIFO_LEVEL, 0x008, 0x7FC, channel_register(6, CHANNEL_STATUS)):
+    write_strobe(address, 0, 0x3)
+write_strobe(CODE_LENGTH, 15 | 1 << 16, 0x1)
+case.read(CODE_LENGTH)
 
 case.reader(True)
 case.idle(2000)

@@ -5,6 +5,7 @@ module dgn_lane_tb;
   localparam int CHANNELS = `DGN_LANE_CHANNELS;
   localparam int FRAME_CLOCKS = `DGN_FRAME_CLOCKS;
   localparam int MAX_ITEMS = 16384;
+  localparam int MAX_HOLDS = 16;
   localparam int DRAIN_CLOCKS = 4000;
 
   // dump as compared: generation, half, sums, chips, indices, position, period
@@ -186,8 +187,14 @@ module dgn_lane_tb;
   // expected items
   logic [DUMP_W-1:0] expected_dump[MAX_ITEMS];
   int expected_dump_channel[MAX_ITEMS];
+  int expected_dump_hold[MAX_ITEMS];
   int expected_dumps;
   int dump_next[CHANNELS];
+
+  // dumps that may be lost, per hold and channel
+  int hold_dumps_expected[MAX_HOLDS][CHANNELS];
+  int hold_dumps_missing[MAX_HOLDS][CHANNELS];
+  int dumps_missing;
 
   logic [`DGN_LANE_EVENT_W-1:0] expected_event[MAX_ITEMS];
   logic [`DGN_GEN_W-1:0] expected_event_generation[MAX_ITEMS];
@@ -201,9 +208,9 @@ module dgn_lane_tb;
   int expected_tics;
   int tic_next;
 
-  int expected_overruns;
   int expected_lates;
   int overruns;
+  int stray_overruns;
   int lates;
 
   int failures;
@@ -246,6 +253,7 @@ module dgn_lane_tb;
     logic [`DGN_SEC_INDEX_W-1:0] pilot_index;
     logic [`DGN_POSITION_W-1:0] position;
     logic [`DGN_PERIOD_LOW_W-1:0] period;
+    int hold;
     logic [`DGN_LANE_EVENT_W-1:0] kind;
     logic active;
     logic last;
@@ -272,8 +280,7 @@ module dgn_lane_tb;
             sec_pilot_length
         ) != 10)
       $fatal(1, "bad setup.hex");
-    if ($fscanf(fd, "%d %d", expected_overruns, expected_lates) != 2)
-      $fatal(1, "bad setup.hex counts");
+    if ($fscanf(fd, "%d", expected_lates) != 1) $fatal(1, "bad setup.hex late count");
     $fclose(fd);
 
     fd = $fopen({case_dir, "/dumps.hex"}, "r");
@@ -281,7 +288,7 @@ module dgn_lane_tb;
     expected_dumps = 0;
     while ($fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h %h",
+        "%h %h %h %h %h %h %h %h %h %h %h",
         channel,
         generation,
         half,
@@ -291,10 +298,14 @@ module dgn_lane_tb;
         data_index,
         pilot_index,
         position,
-        period
-    ) == 10) begin
+        period,
+        hold
+    ) == 11) begin
       if (expected_dumps == MAX_ITEMS) $fatal(1, "too many dumps");
+      if (hold < 0 || hold >= MAX_HOLDS) $fatal(1, "hold %0d out of range in dumps.hex", hold);
       expected_dump_channel[expected_dumps] = channel;
+      expected_dump_hold[expected_dumps] = hold;
+      if (hold != 0) hold_dumps_expected[hold][channel]++;
       expected_dump[expected_dumps] = {
         generation, half, sums, data_chip, pilot_chip, data_index, pilot_index, position, period
       };
@@ -503,6 +514,8 @@ module dgn_lane_tb;
       @(posedge clk);
       if (rst_n && dump_valid && dump_ready) begin : take_dump
         int index;
+        int first;
+        int found;
         logic [DUMP_W-1:0] seen;
         seen = {
           dump_generation,
@@ -515,23 +528,41 @@ module dgn_lane_tb;
           dump_position,
           dump_period
         };
+
+        // the next expected dump, or a later one past dumps that may be lost
+        first = -1;
+        found = -1;
         index = dump_next[dump_channel];
-        while (index < expected_dumps && expected_dump_channel[index] != int'(dump_channel))
-        index++;
-        if (index >= expected_dumps) begin
+        while (index < expected_dumps && found < 0) begin
+          if (expected_dump_channel[index] == int'(dump_channel)) begin
+            if (first < 0) first = index;
+            if (seen === expected_dump[index]) found = index;
+            else if (expected_dump_hold[index] == 0) break;
+          end
+          index++;
+        end
+
+        if (first < 0) begin
           fail($sformatf("unexpected dump on channel %0d: %h", dump_channel, seen));
-          dump_next[dump_channel] = index;
+          dump_next[dump_channel] = expected_dumps;
+        end else if (found < 0) begin
+          fail($sformatf(
+               "dump %0d of channel %0d\n  seen     %h\n  expected %h",
+               first,
+               dump_channel,
+               seen,
+               expected_dump[first]
+               ));
+          dump_next[dump_channel] = first + 1;
         end else begin
-          if (seen !== expected_dump[index])
-            fail($sformatf(
-                 "dump %0d of channel %0d\n  seen     %h\n  expected %h",
-                 index,
-                 dump_channel,
-                 seen,
-                 expected_dump[index]
-                 ));
-          else dumps_matched++;
-          dump_next[dump_channel] = index + 1;
+          for (int skipped = first; skipped < found; skipped++) begin
+            if (expected_dump_channel[skipped] == int'(dump_channel)) begin
+              dumps_missing++;
+              hold_dumps_missing[expected_dump_hold[skipped]][dump_channel]++;
+            end
+          end
+          dumps_matched++;
+          dump_next[dump_channel] = found + 1;
         end
       end
     end
@@ -543,8 +574,10 @@ module dgn_lane_tb;
       if (rst_n && event_valid && event_ready) begin : take_event
         int index;
         index = event_next[event_channel];
-        while (index < expected_events && expected_event_channel[index] != int'(event_channel))
-        index++;
+        while (index < expected_events &&
+               expected_event_channel[index] != int'(event_channel)) begin
+          index++;
+        end
         if (index >= expected_events) begin
           fail($sformatf(
                "unexpected event %0d on channel %0d generation %0d",
@@ -651,12 +684,15 @@ module dgn_lane_tb;
     end
   end
 
+  // a dump can only be lost while delivery is held
   always @(posedge clk) begin
     if (!rst_n) begin
       overruns <= 0;
+      stray_overruns <= 0;
       lates <= 0;
     end else begin
       if (overrun_event) overruns <= overruns + 1;
+      if (overrun_event && !hold_dumps) stray_overruns <= stray_overruns + 1;
       if (late_event) lates <= lates + 1;
     end
   end
@@ -700,9 +736,14 @@ module dgn_lane_tb;
     frames_done = 1'b0;
     ops_done_all = 1'b0;
     tic_next = 0;
+    dumps_missing = 0;
     for (int c = 0; c < CHANNELS; c++) begin
       dump_next[c]  = 0;
       event_next[c] = 0;
+      for (int hold = 0; hold < MAX_HOLDS; hold++) begin
+        hold_dumps_expected[hold][c] = 0;
+        hold_dumps_missing[hold][c]  = 0;
+      end
     end
 
     load_expected();
@@ -733,23 +774,43 @@ module dgn_lane_tb;
 
     // everything expected has arrived
     for (int c = 0; c < CHANNELS; c++) begin
-      for (int index = dump_next[c]; index < expected_dumps; index++)
-      if (expected_dump_channel[index] == c)
-        fail($sformatf("expected dump %0d of channel %0d never arrived", index, c));
-      for (int index = event_next[c]; index < expected_events; index++)
-      if (expected_event_channel[index] == c)
-        fail($sformatf("expected event %0d of channel %0d never arrived", index, c));
+      for (int index = dump_next[c]; index < expected_dumps; index++) begin
+        if (expected_dump_channel[index] == c && expected_dump_hold[index] == 0)
+          fail($sformatf("expected dump %0d of channel %0d never arrived", index, c));
+        else if (expected_dump_channel[index] == c) begin
+          dumps_missing++;
+          hold_dumps_missing[expected_dump_hold[index]][c]++;
+        end
+      end
+      for (int index = event_next[c]; index < expected_events; index++) begin
+        if (expected_event_channel[index] == c)
+          fail($sformatf("expected event %0d of channel %0d never arrived", index, c));
+      end
     end
     if (tic_next != expected_tics)
       fail($sformatf("%0d of %0d tic items arrived", tic_next, expected_tics));
-    if (overruns != expected_overruns)
-      fail($sformatf("%0d overrun events, expected %0d", overruns, expected_overruns));
+
+    // a hold over n epochs of a channel loses at most n - 1 of their dumps
+    for (int hold = 1; hold < MAX_HOLDS; hold++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (hold_dumps_expected[hold][c] != 0 &&
+            hold_dumps_missing[hold][c] >= hold_dumps_expected[hold][c])
+          fail($sformatf(
+               "hold %0d lost all %0d dumps of channel %0d", hold, hold_dumps_expected[hold][c], c
+               ));
+      end
+    end
+    if (overruns != dumps_missing)
+      fail($sformatf("%0d overrun events, %0d dumps missing", overruns, dumps_missing));
+    if (stray_overruns != 0)
+      fail($sformatf("%0d overrun events while dumps were not held", stray_overruns));
     if (lates != expected_lates)
       fail($sformatf("%0d late events, expected %0d", lates, expected_lates));
     if (expected_dumps == 0) fail("the stimulus expects no dumps");
 
     $display("lane: %0d frames, %0d operations, %0d dumps, %0d events, %0d tic items matched",
              frames_driven, ops_done, dumps_matched, events_matched, tics_matched);
+    $display("lane: %0d held dumps lost, %0d overrun events", dumps_missing, overruns);
     if (failures != 0) begin
       $display("lane: 0 passed, 1 failed (%0d mismatches)", failures);
       $fatal(1, "lane unit test failed");

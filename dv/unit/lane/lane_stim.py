@@ -55,7 +55,7 @@ class Block:
 
 def arm_passed(period, position, arm_period, arm_position):
     difference = (period - arm_period) & 0xFFFF
-    return 1 <= difference <= 32767 or (difference == 0 and position > arm_position)
+    return 1 <= difference <= 32767 or (difference == 0 and position >= arm_position)
 
 
 class Channel:
@@ -162,10 +162,9 @@ class LaneScenario:
         self.dumps = []
         self.events = []
         self.tic_items = {}
-        self.overruns = 0
         self.lates = 0
-        self.holding = False
-        self.pending = {}
+        self.holds = 0
+        self.held = None
 
         total = len(self.samples_i)
         ops = sorted(self.ops, key=lambda op: op[3])
@@ -203,20 +202,21 @@ class LaneScenario:
         channel = lane.owner
         channel.latest_epoch = dump.period
         channel.latest_epoch_sample = k
-        if self.holding and self.pending.get(channel.index):
-            self.overruns += 1
-            return
-        self.pending[channel.index] = self.holding
-        self.dumps.append((channel.index, dump))
+        entry = [channel.index, dump, 0]
+        self.dumps.append(entry)
+        if self.held is not None:
+            self.held.setdefault(channel.index, []).append(entry)
 
     def tic(self, lane, k, fields):
         self.tic_items.setdefault(k, {})[lane.owner.index] = fields
 
     def _apply(self, kind, fields, at_sample):
         if kind == KIND_HOLD:
-            self.holding = bool(fields["hold"])
-            if not self.holding:
-                self.pending = {}
+            if fields["hold"] and self.held is None:
+                self.holds += 1
+                self.held = {}
+            elif not fields["hold"] and self.held is not None:
+                self._close_hold()
             return
         channel = self.channels[fields["channel"]]
         if kind == KIND_LOOP:
@@ -228,11 +228,12 @@ class LaneScenario:
             return
 
         op = fields["op"]
+        if op in (OP_ARM, OP_STOP):
+            self._cancel_held(channel.index, op)
         if op == OP_ARM:
             channel.generation = fields["generation"]
             channel.lane = None
             channel.armed = None
-            self.pending.pop(channel.index, None)
             period, position = divmod(self.first_sample + at_sample - 1, SAMPLES)
             arm_period = fields["arm"] >> 16
             arm_position = fields["arm"] & 0xFFFF
@@ -253,18 +254,32 @@ class LaneScenario:
         elif op == OP_STOP:
             channel.lane = None
             channel.armed = None
-            if self.pending.get(channel.index):
-                self._cancel_pending(channel.index)
-            self.pending.pop(channel.index, None)
         elif op == OP_RATE:
             if channel.lane is not None and fields["generation"] == channel.generation:
                 channel.lane.set_pending(fields["carrier"], fields["code"])
 
-    def _cancel_pending(self, index):
-        for position in range(len(self.dumps) - 1, -1, -1):
-            if self.dumps[position][0] == index:
-                del self.dumps[position]
-                return
+    def _close_hold(self):
+        """Marks the held dumps that may be lost with the number of the hold.
+
+        A dump can only be lost when delivery is held past the channel's next
+        epoch, so a channel with a single epoch in the hold loses nothing.
+        """
+        for entries in self.held.values():
+            if len(entries) > 1:
+                for entry in entries:
+                    entry[2] = self.holds
+        self.held = None
+
+    def _cancel_held(self, index, op):
+        """A stop cancels the channel's held dump. After a possible loss, or on a handoff,
+        the outcome is left open, so the scenario may not place the command there."""
+        if self.held is None or not self.held.get(index):
+            return
+        entries = self.held.pop(index)
+        if op == OP_ARM or len(entries) > 1:
+            raise ValueError("command to channel %d meets held dumps whose fate is open" % index)
+        for entry in entries:
+            self.dumps.remove(entry)
 
     def _arm_sample(self, at_sample, arm_period, arm_position):
         k = at_sample
@@ -322,7 +337,7 @@ class LaneScenario:
                 code.data_taps & 0x1FFF, code.data_taps >> 16, code.pilot_taps & 0x1FFF,
                 code.pilot_taps >> 16, code.length, code.short_cycle, code.sec_data,
                 code.sec_data_length, code.sec_pilot, code.sec_pilot_length))
-            out.write("%d %d\n" % (self.overruns, self.lates))
+            out.write("%d\n" % self.lates)
 
         with open(folder / "frames.hex", "w") as out:
             for line, valid in enumerate(self.lines):
@@ -353,14 +368,14 @@ class LaneScenario:
                     out.write("%d %d %d %x\n" % (line, deadline, kind, fields["hold"]))
 
         with open(folder / "dumps.hex", "w") as out:
-            for index, dump in self.dumps:
+            for index, dump, hold in self.dumps:
                 packed = 0
                 for slot, value in enumerate(dump.sums):
                     packed |= (value & 0x3FFFFF) << (22 * slot)
-                out.write("%x %x %x %066x %x %x %x %x %x %x\n" % (
+                out.write("%x %x %x %066x %x %x %x %x %x %x %x\n" % (
                     index, dump.generation, int(dump.half), packed,
                     int(dump.data_chip < 0), int(dump.pilot_chip < 0), dump.data_index,
-                    dump.pilot_index, dump.position, dump.period & 0xFFFF))
+                    dump.pilot_index, dump.position, dump.period & 0xFFFF, hold))
 
         with open(folder / "events.hex", "w") as out:
             for kind, index, generation in self.events:
@@ -479,9 +494,10 @@ def main():
     arguments = parser.parse_args()
     scenario = build(arguments.seed)
     scenario.write(arguments.folder)
-    print("lane stimulus: %d lines, %d operations, %d dumps, %d events, %d tic frames" % (
-        len(scenario.lines), len(scenario.ops), len(scenario.dumps), len(scenario.events),
-        len(scenario.tic_items)))
+    print("lane stimulus: %d lines, %d operations, %d dumps (%d may be lost), %d events, "
+          "%d tic frames" % (len(scenario.lines), len(scenario.ops), len(scenario.dumps),
+                             sum(1 for entry in scenario.dumps if entry[2]),
+                             len(scenario.events), len(scenario.tic_items)))
 
 
 if __name__ == "__main__":
