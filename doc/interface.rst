@@ -692,10 +692,16 @@ for the code discriminator: with a = PPI^2 and b = PPQ^2, the job is a
 hit when (a - b) 2^12 >= T (a + b), where T = LOCK_CONFIG[11:0], and
 the latest C/N0 is at least LOCK_CONFIG[31:24] dB-Hz (C/N0 / 16 rounded
 down). An unlocked channel locks after LOCK_CONFIG[17:12] hits in a row,
-and a locked one loses lock after LOCK_CONFIG[23:18] misses in a row.
+and a locked one loses lock after LOCK_CONFIG[23:18] misses in a row; a
+count of 0 acts as 1. The job updates the C/N0 estimate first and then
+tests lock against it.
 
 The C/N0 estimate uses the moments of the pilot prompt power over N =
-CN0_CONFIG[7:0] jobs. Each job adds P = u^2 + v^2, where u and v are PPI
+CN0_CONFIG[7:0] TRACK jobs (FLL and Costas jobs neither add to it nor
+change it). A handoff sets the estimate to 0 and clears S2, S4 and the
+job count; a fallback or mode change clears S2, S4 and the count and
+keeps the estimate. While N is 0 no estimate is made and the sums stay
+cleared. Each job adds P = u^2 + v^2, where u and v are PPI
 and PPQ shifted right by CN0_CONFIG[11:8] and clamped to [-2048, 2047],
 to S2 and P^2 to S4. After N jobs, D = 2 S2^2 - N S4. When D <= 0 the
 estimate is 0. Otherwise r = floor(sqrt(D)) and e = S2 - r. When e <= 0
