@@ -1,0 +1,376 @@
+`include "dgn_defs.vh"
+
+// testbench variables start from their declared values
+/* verilator lint_off PROCASSINIT */
+
+module dgn_loop_tb;
+
+  localparam int JobFields = 30;
+  localparam int JobClocks = 4000;
+  localparam int CfgClocks = 64;
+
+  // ops.txt kinds
+  localparam int OpWrite = 0;
+  localparam int OpRead = 1;
+  localparam int OpNominal = 2;
+  localparam int OpJob = 3;
+  localparam int OpIdle = 4;
+
+  // fields of a job line
+  localparam int FieldType = 0;
+  localparam int FieldChannel = 1;
+  localparam int FieldGeneration = 2;
+  localparam int FieldFlags = 3;
+  localparam int FieldPeriod = 4;
+  localparam int FieldSums = 5;
+  localparam int FieldHalf = 17;
+  localparam int FieldInitCarrier = 21;
+  localparam int FieldInitCode = 22;
+  localparam int FieldOutputs = 23;
+  localparam int FieldCarrier = 24;
+  localparam int FieldCode = 25;
+  localparam int FieldLock = 26;
+  localparam int FieldLockChange = 27;
+  localparam int FieldCn0 = 28;
+  localparam int FieldChecks = 29;
+
+  // compare mask of a job line
+  localparam int CheckRates = 0;
+  localparam int CheckLock = 1;
+  localparam int CheckCn0 = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [`DGN_RATE_W-1:0] code_nominal = 32'h4000_0000;
+
+  logic s_cfg_valid = 1'b0;
+  logic s_cfg_write = 1'b0;
+  logic [`DGN_ADDR_W-1:0] s_cfg_addr = '0;
+  logic [`DGN_DATA_W-1:0] s_cfg_wdata = '0;
+  logic s_cfg_ack;
+  logic s_cfg_error;
+  logic [`DGN_DATA_W-1:0] s_cfg_rdata;
+
+  logic s_job_valid = 1'b0;
+  logic s_job_ready;
+  logic [`DGN_JOB_TYPE_W-1:0] s_job_type = '0;
+  logic [`DGN_CHANNEL_W-1:0] s_job_channel = '0;
+  logic [`DGN_GEN_W-1:0] s_job_generation = '0;
+  logic [`DGN_JOB_FLAGS_W-1:0] s_job_flags = '0;
+  logic [`DGN_PERIOD_LOW_W-1:0] s_job_period = '0;
+  logic [`DGN_COHERENT_SUMS_W-1:0] s_job_sums = '0;
+  logic [`DGN_HALF_SUMS_W-1:0] s_job_half_sums = '0;
+  logic [`DGN_RATE_W-1:0] s_job_init_carrier = '0;
+  logic [`DGN_RATE_W-1:0] s_job_init_code = '0;
+
+  logic m_rate_valid;
+  logic m_rate_ready = 1'b0;
+  logic [`DGN_CHANNEL_W-1:0] m_rate_channel;
+  logic [`DGN_GEN_W-1:0] m_rate_generation;
+  logic [`DGN_RATE_W-1:0] m_rate_carrier;
+  logic [`DGN_RATE_W-1:0] m_rate_code;
+  logic [`DGN_PERIOD_LOW_W-1:0] m_rate_period;
+
+  logic m_result_valid;
+  logic m_result_ready = 1'b0;
+  logic [`DGN_CHANNEL_W-1:0] m_result_channel;
+  logic [`DGN_GEN_W-1:0] m_result_generation;
+  logic [`DGN_RATE_W-1:0] m_result_carrier_rate;
+  logic [`DGN_RATE_W-1:0] m_result_code_rate;
+  logic [`DGN_PERIOD_LOW_W-1:0] m_result_period;
+  logic m_result_lock;
+  logic m_result_lock_change;
+  logic [`DGN_CN0_W-1:0] m_result_cn0;
+
+  always #1 clk = ~clk;
+
+  dgn_loop_proc dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .code_nominal         (code_nominal),
+      .s_cfg_valid          (s_cfg_valid),
+      .s_cfg_write          (s_cfg_write),
+      .s_cfg_addr           (s_cfg_addr),
+      .s_cfg_wdata          (s_cfg_wdata),
+      .s_cfg_ack            (s_cfg_ack),
+      .s_cfg_error          (s_cfg_error),
+      .s_cfg_rdata          (s_cfg_rdata),
+      .s_job_valid          (s_job_valid),
+      .s_job_ready          (s_job_ready),
+      .s_job_type           (s_job_type),
+      .s_job_channel        (s_job_channel),
+      .s_job_generation     (s_job_generation),
+      .s_job_flags          (s_job_flags),
+      .s_job_period         (s_job_period),
+      .s_job_sums           (s_job_sums),
+      .s_job_half_sums      (s_job_half_sums),
+      .s_job_init_carrier   (s_job_init_carrier),
+      .s_job_init_code      (s_job_init_code),
+      .m_rate_valid         (m_rate_valid),
+      .m_rate_ready         (m_rate_ready),
+      .m_rate_channel       (m_rate_channel),
+      .m_rate_generation    (m_rate_generation),
+      .m_rate_carrier       (m_rate_carrier),
+      .m_rate_code          (m_rate_code),
+      .m_rate_period        (m_rate_period),
+      .m_result_valid       (m_result_valid),
+      .m_result_ready       (m_result_ready),
+      .m_result_channel     (m_result_channel),
+      .m_result_generation  (m_result_generation),
+      .m_result_carrier_rate(m_result_carrier_rate),
+      .m_result_code_rate   (m_result_code_rate),
+      .m_result_period      (m_result_period),
+      .m_result_lock        (m_result_lock),
+      .m_result_lock_change (m_result_lock_change),
+      .m_result_cn0         (m_result_cn0)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int jobs = 0;
+  int line_number = 0;
+  int ready_percent = 100;
+  longint unsigned cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("loop: line %0d: %s", line_number, message);
+  endtask
+
+  // every field is compared at 64 bits
+  /* verilator lint_off WIDTHEXPAND */
+  task automatic compare(input string name, input longint unsigned actual,
+                         input longint unsigned expected);
+    checks++;
+    if (actual != expected) fail($sformatf("%s is %0h, expected %0h", name, actual, expected));
+  endtask
+
+  // random backpressure on both output ports
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    m_rate_ready <= $urandom_range(99) < ready_percent;
+    m_result_ready <= $urandom_range(99) < ready_percent;
+  end
+
+  // output monitor
+  int rate_fires = 0;
+  int result_fires = 0;
+  longint unsigned rate_cycle = 0;
+  longint unsigned result_cycle = 0;
+  bit job_open = 1'b0;
+  logic [`DGN_CHANNEL_W-1:0] rate_channel_seen;
+  logic [`DGN_GEN_W-1:0] rate_generation_seen;
+  logic [`DGN_RATE_W-1:0] rate_carrier_seen;
+  logic [`DGN_RATE_W-1:0] rate_code_seen;
+  logic [`DGN_PERIOD_LOW_W-1:0] rate_period_seen;
+  logic [`DGN_CHANNEL_W-1:0] result_channel_seen;
+  logic [`DGN_GEN_W-1:0] result_generation_seen;
+  logic [`DGN_RATE_W-1:0] result_carrier_seen;
+  logic [`DGN_RATE_W-1:0] result_code_seen;
+  logic [`DGN_PERIOD_LOW_W-1:0] result_period_seen;
+  logic result_lock_seen;
+  logic result_lock_change_seen;
+  logic [`DGN_CN0_W-1:0] result_cn0_seen;
+  logic [127:0] rate_held;
+  logic [127:0] result_held;
+  bit rate_stalled = 1'b0;
+  bit result_stalled = 1'b0;
+
+  wire [127:0] rate_payload = {
+    40'd0, m_rate_channel, m_rate_generation, m_rate_carrier, m_rate_code, m_rate_period
+  };
+  wire [127:0] result_payload = {
+    22'd0,
+    m_result_channel,
+    m_result_generation,
+    m_result_carrier_rate,
+    m_result_code_rate,
+    m_result_period,
+    m_result_lock,
+    m_result_lock_change,
+    m_result_cn0
+  };
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rate_stalled && (!m_rate_valid || rate_payload != rate_held))
+        fail("rate write changed while stalled");
+      if (result_stalled && (!m_result_valid || result_payload != result_held))
+        fail("result changed while stalled");
+      rate_stalled <= m_rate_valid && !m_rate_ready;
+      result_stalled <= m_result_valid && !m_result_ready;
+      rate_held <= rate_payload;
+      result_held <= result_payload;
+
+      if (m_rate_valid && m_rate_ready) begin
+        if (!job_open) fail("rate write without a job");
+        rate_fires <= rate_fires + 1;
+        rate_cycle <= cycle;
+        rate_channel_seen <= m_rate_channel;
+        rate_generation_seen <= m_rate_generation;
+        rate_carrier_seen <= m_rate_carrier;
+        rate_code_seen <= m_rate_code;
+        rate_period_seen <= m_rate_period;
+      end
+      if (m_result_valid && m_result_ready) begin
+        if (!job_open) fail("result without a job");
+        result_fires <= result_fires + 1;
+        result_cycle <= cycle;
+        result_channel_seen <= m_result_channel;
+        result_generation_seen <= m_result_generation;
+        result_carrier_seen <= m_result_carrier_rate;
+        result_code_seen <= m_result_code_rate;
+        result_period_seen <= m_result_period;
+        result_lock_seen <= m_result_lock;
+        result_lock_change_seen <= m_result_lock_change;
+        result_cn0_seen <= m_result_cn0;
+      end
+    end
+  end
+
+  // configuration access
+  task automatic cfg_access(input bit write, input logic [31:0] addr, input logic [31:0] data,
+                            input bit error_expected);
+    int clocks = 0;
+    @(negedge clk);
+    s_cfg_valid = 1'b1;
+    s_cfg_write = write;
+    s_cfg_addr  = addr[`DGN_ADDR_W-1:0];
+    s_cfg_wdata = write ? data : $urandom;
+    forever begin
+      @(posedge clk);
+      clocks++;
+      if (s_cfg_ack) break;
+      if (clocks > CfgClocks) begin
+        fail($sformatf("no answer to the access at %03h", addr));
+        break;
+      end
+    end
+    compare("access error", s_cfg_error, error_expected);
+    if (!write && !error_expected) compare($sformatf("read of %03h", addr), s_cfg_rdata, data);
+    @(negedge clk);
+    s_cfg_valid = 1'b0;
+  endtask
+
+  task automatic run_job(input logic [31:0] field[JobFields]);
+    int clocks = 0;
+    @(negedge clk);
+    s_job_valid = 1'b1;
+    s_job_type = field[FieldType][`DGN_JOB_TYPE_W-1:0];
+    s_job_channel = field[FieldChannel][`DGN_CHANNEL_W-1:0];
+    s_job_generation = field[FieldGeneration][`DGN_GEN_W-1:0];
+    s_job_flags = field[FieldFlags][`DGN_JOB_FLAGS_W-1:0];
+    s_job_period = field[FieldPeriod][`DGN_PERIOD_LOW_W-1:0];
+    for (int k = 0; k < `DGN_SUMS; k++)
+      s_job_sums[k*`DGN_COHERENT_W+:`DGN_COHERENT_W] = field[FieldSums+k];
+    for (int k = 0; k < 4; k++) s_job_half_sums[k*32+:32] = field[FieldHalf+k];
+    s_job_init_carrier = field[FieldInitCarrier];
+    s_job_init_code = field[FieldInitCode];
+    rate_fires = 0;
+    result_fires = 0;
+    job_open = 1'b1;
+    forever begin
+      @(posedge clk);
+      clocks++;
+      if (s_job_ready) break;
+      if (clocks > JobClocks) begin
+        fail("job did not finish");
+        break;
+      end
+    end
+    @(negedge clk);
+    s_job_valid = 1'b0;
+    job_open = 1'b0;
+    jobs++;
+
+    if (field[FieldOutputs] == 0) begin
+      compare("rate writes", rate_fires, 0);
+      compare("results", result_fires, 0);
+      return;
+    end
+    compare("rate writes", rate_fires, 1);
+    compare("results", result_fires, 1);
+    if (rate_fires != 1 || result_fires != 1) return;
+    checks++;
+    if (result_cycle <= rate_cycle) fail("result came before its rate write");
+    compare("rate channel", rate_channel_seen, field[FieldChannel]);
+    compare("rate generation", rate_generation_seen, field[FieldGeneration]);
+    compare("rate period", rate_period_seen, field[FieldPeriod]);
+    compare("result channel", result_channel_seen, field[FieldChannel]);
+    compare("result generation", result_generation_seen, field[FieldGeneration]);
+    compare("result period", result_period_seen, field[FieldPeriod]);
+    if (field[FieldChecks][CheckRates]) begin
+      compare("carrier rate", rate_carrier_seen, field[FieldCarrier]);
+      compare("code rate", rate_code_seen, field[FieldCode]);
+      compare("result carrier rate", result_carrier_seen, field[FieldCarrier]);
+      compare("result code rate", result_code_seen, field[FieldCode]);
+    end
+    if (field[FieldChecks][CheckLock]) begin
+      compare("lock", result_lock_seen, field[FieldLock]);
+      compare("lock change", result_lock_change_seen, field[FieldLockChange]);
+    end
+    if (field[FieldChecks][CheckCn0]) compare("c/n0", result_cn0_seen, field[FieldCn0]);
+  endtask
+
+  /* verilator lint_on WIDTHEXPAND */
+
+  initial begin
+    string folder;
+    int seed;
+    int file;
+    int kind;
+    int count;
+    logic [31:0] field[JobFields];
+
+    if (!$value$plusargs("case=%s", folder)) $fatal(1, "loop: +case=FOLDER is missing");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    file = $fopen({folder, "/ops.txt"}, "r");
+    if (file == 0) $fatal(1, "loop: cannot open %s/ops.txt", folder);
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    while ($fscanf(
+        file, "%h", kind
+    ) == 1) begin
+      line_number++;
+      if (line_number % 300 == 0) ready_percent = (ready_percent == 100) ? 30 : 100;
+      repeat ($urandom_range(2)) @(posedge clk);
+      case (kind)
+        OpWrite, OpRead: begin
+          count = $fscanf(file, "%h %h %h", field[0], field[1], field[2]);
+          if (count != 3) $fatal(1, "loop: line %0d is short", line_number);
+          cfg_access(kind == OpWrite, field[0], field[1], field[2][0]);
+        end
+        OpNominal: begin
+          if ($fscanf(file, "%h", field[0]) != 1) $fatal(1, "loop: line %0d is short", line_number);
+          @(negedge clk);
+          code_nominal = field[0];
+        end
+        OpJob: begin
+          for (int k = 0; k < JobFields; k++)
+          if ($fscanf(file, "%h", field[k]) != 1) $fatal(1, "loop: line %0d is short", line_number);
+          run_job(field);
+        end
+        OpIdle: begin
+          if ($fscanf(file, "%h", field[0]) != 1) $fatal(1, "loop: line %0d is short", line_number);
+          repeat (field[0]) @(posedge clk);
+        end
+        default: $fatal(1, "loop: line %0d has kind %0d", line_number, kind);
+      endcase
+    end
+    $fclose(file);
+    repeat (10) @(posedge clk);
+
+    if (jobs == 0) fail("no jobs in the case");
+    $display("loop: %0d lines, %0d jobs, %0d checks, %0d errors", line_number, jobs, checks,
+             errors);
+    if (errors == 0) $display("loop: PASS");
+    else $error("loop: FAIL");
+    $finish;
+  end
+
+endmodule
