@@ -2,7 +2,7 @@ include tools/tools.mk
 
 TOP         := dgn_top
 RTL_LIST    := rtl/dgn.f
-ENGINE_TOP  := dgn_acq_core
+ENGINE_TOP  := dgn_acq_engine
 ENGINE_LIST := rtl/dgn_acq.f
 MACRO_LIST  := rtl/macros.f
 MACRO_FILES := $(shell grep -v '^\s*\#' $(MACRO_LIST) 2>/dev/null)

@@ -137,19 +137,160 @@ overlapped, occupies the replay unit for 2L + 80 clocks when the previous
 drain has finished, so R replays fit a period when
 R (2L + 63 + 64) <= 40 L, which is the rule the job start applies.
 
-Job parameters
---------------
+Scheduler
+---------
 
-The scheduler, which is not built yet, forms each request from the job
-with this arithmetic. Bin b of a job has the
-frequency F = first + b step in hertz. Its rate is (F x 53,740) >>> 8 and
-its carrier cycles per period C = rate x 2L. Its code Doppler in 2^-32 half
-chips per period is (C x 37,347,542) >>> 31, and a positive Doppler moves
-the code start to earlier addresses. With t the periods elapsed from
-JOB_REFERENCE, the unwrapped code start of block k is 64 k minus t times
-the code Doppler. Its floor modulo 2L is the start address, and the number
-of 2L wraps w is subtracted from the secondary index NH + t. The start
-phase is t C modulo 2^32.
+dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
+the first block to the last, and packs R pairs into a group across bin
+boundaries. Pair slot s of a group accumulates in pair slot s of the
+accumulator memory. Each group is replayed on M consecutive captures, one
+term a period, and the next group starts with the period after the last
+term, so a job of G groups uses G M captures when nothing is skipped. The
+first group uses the period after the one in which the job starts.
+
+The schedule counter holds the periods from the job's first period up to
+and including the period of the current term. The value latched when the
+last request of a group is taken is the capture count of the peak record.
+
+A request is offered once its period has begun on the frame bus, so the
+core holds it while that period is captured. The next request is formed
+while the core works on the one before. Its arithmetic is serial (one
+shift-and-add multiplier with a 33-bit adder, and a shift-subtract
+reduction), and takes about 75 clocks, plus 71 clocks when the bin differs
+from the previous request's. At L = 16 and R = 4 this keeps up with the
+core, as the short case below shows.
+
+Job start
+~~~~~~~~~
+
+At its start a job is refused, with a job_refused_event pulse and
+JOB_STATUS bit 10 set, when R (2L + 127) > 40 L, or when R is 0 or above
+19, M, the bin count or the block count is 0, K is above 1 or the mode is
+2 or 3. A refused job writes no record.
+
+Request arithmetic
+~~~~~~~~~~~~~~~~~~
+
+Bin b has the frequency F = first + b step in hertz. For a request on the
+capture of period p, with t = (p - JOB_REFERENCE) modulo 2^32:
+
+==================  ===============================================================
+Quantity            Value
+==================  ===============================================================
+rate                ((F x 53,740) >>> 8), low 32 bits, signed
+C                   (rate x 2L) modulo 2^32
+D                   ((rate x 2L x 37,347,542) >>> 31), low 32 bits, signed
+phase               (t C) modulo 2^32
+start               floor(64 k - t D / 2^32), k the block number
+address             start modulo 2L
+wraps w             floor(start / 2L)
+NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
+==================  ===============================================================
+
+D is the code Doppler in 2^-32 half chips per period, so the start of
+every bin moves by D each period and keeps its fraction through t D. The
+first secondary chip of the replay is chip n of the pilot secondary code
+and the second is chip (n - 1) modulo Lp. The pairs read after the wrap
+of the capture address come from the code period before the one that
+starts at the address, which is why the index steps back by one there.
+The start is reduced modulo 2L Lp by a shift-subtract pass over its 35
+bits, which gives both the address and w modulo Lp without a divider.
+
+Skips
+~~~~~
+
+When the core skips a request, search_skip_event pulses, JOB_STATUS bit 9
+is set and the group restarts from its first term with the period after
+the skipped request's. Every cell of the group therefore still gets
+exactly M terms. When the skip falls in the last term, the slots before it
+have already delivered their cells, so in the restarted last term their
+cells are marked ignored and the peak list takes each cell once.
+
+The core tag carries two flags beside the bin and block:
+
+=======  ==========================================================
+Bits     Meaning
+=======  ==========================================================
+[9:0]    block number k
+[17:10]  bin number within the job
+[18]     ignore, a slot of a restarted last term that already ended
+[19]     group end, the last pair of the group's last term
+=======  ==========================================================
+
+Peak list
+---------
+
+dgn_acq_peaks takes every cell presented after a last term. A cell whose
+offset 64 k + j (j the offset within the block) reaches 2L is a
+duplicate, and it and every ignored cell are left out. Every other cell
+adds its energy to the noise-floor sum and counts once, and enters the
+four-entry peak list when its energy is above JOB_THRESHOLD. The list is
+kept in decreasing energy, and a cell enters behind entries of equal
+energy, so the earlier cell wins a tie.
+
+At the last cell of a group the list is checked. When it holds a peak and
+the job has stop on detection, the job stops. The scheduler withdraws its
+offered request, waits until the core is idle and discards the cells of
+the group that had already started. Otherwise the job ends after its last
+group.
+
+At the end of a job the floor (the sum divided by the number of cells,
+rounded down, 0 for no cell) is formed by a 32-step shift-subtract
+division, the record is streamed on m_rec with last on its final word and
+the sequence field zero, and search_done_event pulses when the last word
+is taken. The record is the peak list record of the interface
+specification with these contents:
+
+======  ===============================================================
+Word    Contents
+======  ===============================================================
+1       [3:0] job number (pushes since reset, modulo 16), [4] detected
+2       first period of the last group taken into the list
+3       noise floor
+4       captures used, the schedule count of that group
+5-12    four peaks, [31:16] bin and [15:0] offset, then the energy
+======  ===============================================================
+
+Job queue and registers
+-----------------------
+
+dgn_acq_jobs answers the 0x200 window of the configuration bus within
+three clocks. The staging registers and up to 15 queued jobs are kept in a
+32-row register file (dgn_ram_1r1w, rows 0 to 15 the queue, row 16 the
+staging registers), which is built from macros. Reserved bits are not
+stored and read as zero.
+
+==================  ===================================================================
+Access              Outcome
+==================  ===================================================================
+staging write       the row 16 field is written under its mask
+JOB_PUSH            row 16 is copied behind the queue with the job number; an error
+                    when 15 jobs wait
+JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and the
+                    running job stops as on detection, without a record or
+                    search_done_event
+CAPTURE_THRESHOLD   a flop, reset 4, used by the capture from the next pair
+JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] and [10]
+other offsets       error, as are reads of JOB_PUSH and JOB_CANCEL and writes of
+                    JOB_STATUS
+==================  ===================================================================
+
+A job leaves the queue when the scheduler is idle. Because a later job
+starts only after the core is idle, and the first term of every group
+writes its cells and every first spill writes its tap sums, nothing of a
+cancelled or stopped job is read by a later one. A cancel that meets the
+record of a finishing job lets the record complete.
+
+Sequencer jobs
+~~~~~~~~~~~~~~
+
+Sequencer jobs, auto handoff and coherent sums over K > 1 periods are not
+built. The channel and auto handoff fields are stored and read back but
+have no effect. The intended port is a second job source into
+dgn_acq_jobs (valid, ready, the job fields, the channel and its
+generation), taken ahead of the host queue, and a result port (valid,
+channel, generation, the four peaks) that the sequencer drops when the
+generation is stale.
 
 Ports
 -----
@@ -170,7 +311,7 @@ pilot_taps_a, _b        in     13
 code_length             in     14
 short_cycle             in     14
 sec_pilot               in     20
-sec_pilot_length        in     5
+sec_pilot_length        in     5      the engine uses the pilot secondary code
 s_cfg_valid             in     1      configuration bus slave, 0x200 window
 s_cfg_write             in     1
 s_cfg_addr              in     12
@@ -202,7 +343,7 @@ s_replay_first_term     in     1      first term of the group
 s_replay_last_term      in     1      last term of the group
 s_replay_pilot_only     in     1      pilot-only mode with secondary wipe
 s_replay_scale          in     4      correlation shift
-s_replay_tag            in     18     bin [17:10] and block [9:0]
+s_replay_tag            in     20     flags [19:18], bin [17:10] and block [9:0]
 s_replay_address        in     15     start address
 s_replay_rate           in     32     carrier rate
 s_replay_phase          in     32     carrier phase at address zero
@@ -214,45 +355,47 @@ skip_event              out    1      a request was skipped
 idle                    out    1      nothing in flight
 m_cell_valid            out    1      one cell after the last term
 m_cell_pair, _offset    out    5, 6   pair slot and offset within the block
-m_cell_tag              out    18     the request's tag
+m_cell_tag              out    20     the request's tag
 m_cell_energy           out    32     accumulated energy
 m_cell_last             out    1      last cell of the replay
 ======================  =====  =====  ==================================================
 
-Job fields
-----------
-
-The job fields are the registers of the search window in the interface
-specification. JOB_CONTROL mode 0 is the dual search and mode 1 the
-pilot-only search with the secondary code wiped. The capture threshold is a
-global setting of the engine.
-
-The peak list record follows the interface specification. A peak's bin is
-the bin number within the job and its offset is 64 k plus the cell offset
-at JOB_REFERENCE, in half chips. Cells whose offset reaches 2L are
-duplicates and are left out of the peaks and the noise floor.
+JOB_CONTROL mode 0 is the dual search and mode 1 the pilot-only search
+with the secondary code wiped.
 
 Verification and area
 ---------------------
 
-The unit testbench in dv/unit/engine drives dgn_acq_core with frames and
-replay requests and compares against a NumPy implementation of this
-document. Each case checks every capture word read, the first replay's
-correlations, every cell energy after the last term, the number of terms
-written to each cell, and the skip count.
+The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
+the core with frames and replay requests. dgn_acq_engine_tb drives the
+engine through the configuration bus, with random back-pressure on the
+record port, and compares the record with engine_model.py, a NumPy
+implementation of this document. Both check every access's answer within
+48 clocks. The engine cases force a skip through the core's budget check
+where the table says so.
 
-=========  =====  ==  ==  ============================  ===============
-Case       L      R   M   Mode                          Skips expected
-=========  =====  ==  ==  ============================  ===============
-dual       64     3   2   dual                          none
-pilot      100    2   3   pilot only, scale 2           none
-extreme    100    2   2   pilot only, full-scale input  none
-budget     16     4   2   dual, R at the budget limit   none
-overrun    16     5   2   dual, R over the budget       at least one
-=========  =====  ==  ==  ============================  ===============
+==============  =====  ==  ==  ========================================================
+Case            L      R   M   Checks
+==============  =====  ==  ==  ========================================================
+dual            64     3   2   core: capture words, correlations, cells, terms per cell
+pilot           100    2   3   core, pilot only, scale 2
+extreme         100    2   2   core, pilot only, full-scale input
+budget          16     4   2   core, R at the budget limit, no skip
+overrun         16     5   2   core, R over the budget, at least one skip
+job-window      1,207  19  10  3 groups across bin boundaries, 19 replays (1,216
+                               cells) in each of the 30 periods, 30 captures, record
+job-pilot       64     3   2   a refused job first, then a pilot-only job with t = 37,
+                               register read-back, record
+job-restart     64     3   3   a skip in the last term, restart and ignored cells
+job-stop        64     2   2   stop on detection after the first group, t = 100,000
+job-short       16     4   2   one block a bin, so every request changes bin, no skip
+==============  =====  ==  ==  ========================================================
 
-Synthesis for ASAP7 at the slow corner with a 2,444 ps clock gives these
-standard-cell counts, macros excluded:
+JOB_CANCEL during a job and a push to a full queue are not yet covered by
+a case.
+
+Synthesis of each module alone for ASAP7 at the slow corner with a
+2,444 ps clock gives these standard-cell counts, macros excluded:
 
 ==============================  ======  ======
 Part                            Cells   Budget
@@ -261,14 +404,14 @@ dgn_acq_capture                  1,161
 dgn_acq_replay                   2,595
 dgn_acq_taps                    11,460  13,000
 dgn_acq_drain                    2,081
-dgn_acq_core (all four)         17,025  17,500
+dgn_acq_core (all four)         17,025
+dgn_acq_sched                    4,466
+dgn_acq_jobs                       616
+dgn_acq_peaks                    1,720
+dgn_acq_engine (all)            23,662  17,500
 ==============================  ======  ======
 
-Each figure comes from synthesizing that module alone, which meets the
-clock with 44 ps or more to spare. The core leaves 475 cells of the
-engine's budget for the scheduler, the job queue and its registers, and the
-peak list.
-
-The scheduler, the job queue with its registers and the peak list are not
-built, so dgn_acq_engine does not exist yet and the engine is not part of
-dgn_top.
+The engine meets the clock with 48 ps to spare by the layout estimate, and
+exceeds its cell budget by 6,162 cells. The scheduler's registers (975,
+mostly the job fields, the request and the serial multiplier) and the
+peak list's four entries with their comparators are the largest parts.

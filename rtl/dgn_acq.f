@@ -7,3 +7,7 @@ rtl/dgn_acq_replay.v
 rtl/dgn_acq_taps.v
 rtl/dgn_acq_drain.v
 rtl/dgn_acq_core.v
+rtl/dgn_acq_jobs.v
+rtl/dgn_acq_sched.v
+rtl/dgn_acq_peaks.v
+rtl/dgn_acq_engine.v

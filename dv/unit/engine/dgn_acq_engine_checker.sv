@@ -20,10 +20,11 @@ module dgn_acq_engine_checker (
     input logic        spill_bank
 );
 
-  // request held until taken
+  // the core keeps no state of a request that is not taken, so a request can
+  // be withdrawn, but not changed while it is offered
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    replay_valid && !replay_ready |=> replay_valid && $stable(
+    replay_valid && !replay_ready |=> !replay_valid || $stable(
       replay_period
   ) && $stable(
       replay_address

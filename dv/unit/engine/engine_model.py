@@ -118,3 +118,168 @@ def accumulate(old, term, first):
     if first:
         return term
     return min(ENERGY_MAX, old + term)
+
+
+# scheduler arithmetic
+
+MASK32 = (1 << 32) - 1
+CARRIER_PER_HERTZ = 53740
+CODE_PER_CARRIER = 37347542
+PAIRS_MAX = 19
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+def budget_fits(length, pairs):
+    return pairs * (2 * length + 63 + 64) <= 40 * length
+
+
+def job_refused(job, length):
+    legal = (1 <= job["pairs"] <= PAIRS_MAX and job["terms"] >= 1 and job["bin_count"] >= 1
+             and job["block_count"] >= 1 and job["coherent"] <= 1 and job["mode"] <= 1)
+    return not legal or not budget_fits(length, job["pairs"])
+
+
+def bin_values(job, length, bin_number):
+    """Carrier rate, cycles per period (low 32 bits) and code Doppler of a bin."""
+    first = job["first_bin"] - (1 << 16) if job["first_bin"] >> 15 else job["first_bin"]
+    frequency = first + bin_number * job["bin_step"]
+    rate = signed32((frequency * CARRIER_PER_HERTZ) >> 8)
+    cycles = (rate * 2 * length) & MASK32
+    doppler = signed32((rate * 2 * length * CODE_PER_CARRIER) >> 31)
+    return rate, cycles, doppler
+
+
+def replay_start(job, length, pilot_length, sec_pilot, period, bin_number, block):
+    """Start address, phase and secondary chips of one replay."""
+    rate, cycles, doppler = bin_values(job, length, bin_number)
+    pilot_length = max(pilot_length, 1)
+    elapsed = (period - job["reference"]) & MASK32
+    half = 2 * length
+    # floor of the unwrapped start 64 k - t D / 2^32
+    start = 64 * block + ((-(elapsed * doppler)) >> 32)
+    address = start % half
+    wraps = start // half
+    index = (job["nh_phase"] + elapsed - wraps) % pilot_length
+    before = (index - 1) % pilot_length
+    return {
+        "rate": rate & MASK32,
+        "phase": (elapsed * cycles) & MASK32,
+        "address": address,
+        "sec_first": (sec_pilot >> index) & 1,
+        "sec_second": (sec_pilot >> before) & 1,
+    }
+
+
+def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
+    """Replay requests of a job in the order they are offered.
+
+    skip_at holds the offer numbers that the core skips. A skip restarts the
+    group in the next period, and cells of the restarted group's last term
+    whose slot already finished are marked ignored.
+    """
+    pairs = [(b, (job["first_block"] + j) & 1023)
+             for b in range(job["bin_count"]) for j in range(job["block_count"])]
+    groups = [pairs[index:index + job["pairs"]] for index in range(0, len(pairs), job["pairs"])]
+    requests = []
+    group_info = []
+    offers = 0
+    period = first_period
+    for group_number, group in enumerate(groups):
+        committed = 0
+        term = 0
+        while term < job["terms"]:
+            restarted = False
+            for slot, (bin_number, block) in enumerate(group):
+                last = term == job["terms"] - 1
+                request = {
+                    "period": period, "slot": slot, "first": term == 0, "last": last,
+                    "bin": bin_number, "block": block,
+                    "ignore": last and slot < committed,
+                    "group_end": last and slot == len(group) - 1,
+                    "group": group_number,
+                    "skipped": offers in skip_at,
+                }
+                request.update(replay_start(job, length, pilot_length, sec_pilot, period,
+                                            bin_number, block))
+                requests.append(request)
+                offers += 1
+                if request["skipped"]:
+                    if last and slot > committed:
+                        committed = slot
+                    period += 1
+                    term = 0
+                    restarted = True
+                    break
+            if restarted:
+                continue
+            if term == job["terms"] - 1:
+                group_info.append({"period": period - term, "captures": period - first_period + 1})
+            term += 1
+            period += 1
+    return requests, group_info
+
+
+def job_cells(job, length, short_cycle, taps, captures, requests):
+    """Cells in the order the core presents them after each last term."""
+    codes = (chip_bits(length, short_cycle, taps[0], taps[1],
+                       job["data_states"] & 0x1FFF, job["data_states"] >> 13),
+             chip_bits(length, short_cycle, taps[2], taps[3],
+                       job["pilot_states"] & 0x1FFF, job["pilot_states"] >> 13))
+    pilot_only = job["mode"] == 1
+    accumulators = {}
+    cells = []
+    for request in requests:
+        if request["skipped"]:
+            continue
+        replay_request = dict(request, pilot_only=pilot_only)
+        sums = replay(captures[request["period"]], length, replay_request, codes)
+        terms = energies(sums, job["scale"], pilot_only)
+        slot = request["slot"]
+        for tap in range(TAPS):
+            key = (slot, tap)
+            accumulators[key] = accumulate(accumulators.get(key, 0), terms[tap], request["first"])
+        if request["last"]:
+            for tap in range(TAPS):
+                cells.append({
+                    "bin": request["bin"], "block": request["block"], "offset": TAPS - 1 - tap,
+                    "energy": accumulators[(slot, tap)], "ignore": request["ignore"],
+                    "group_end": request["group_end"] and tap == TAPS - 1,
+                    "group": request["group"],
+                })
+    return cells
+
+
+def peak_record(job, length, cells, group_info, number):
+    """The peak list record, header first, sequence field zero."""
+    peaks = []
+    total = 0
+    count = 0
+    stopped_group = None
+    for cell in cells:
+        offset = 64 * cell["block"] + cell["offset"]
+        if not cell["ignore"] and offset < 2 * length:
+            total += cell["energy"]
+            count += 1
+            if cell["energy"] > job["threshold"]:
+                place = sum(1 for peak in peaks if peak[0] >= cell["energy"])
+                peaks.insert(place, (cell["energy"], cell["bin"], offset))
+                peaks = peaks[:4]
+        if cell["group_end"] and job["stop"] and peaks:
+            stopped_group = cell["group"]
+            break
+    info = group_info[stopped_group] if stopped_group is not None else group_info[-1]
+    floor = total // count if count else 0
+    words = [(5 << 28) | (31 << 23) | (12 << 16),
+             (int(bool(peaks)) << 4) | (number & 15), info["period"] & MASK32, floor,
+             info["captures"]]
+    for index in range(4):
+        if index < len(peaks):
+            energy, bin_number, offset = peaks[index]
+            words.extend([(bin_number << 16) | offset, energy])
+        else:
+            words.extend([0, 0])
+    return words, stopped_group

@@ -10,15 +10,23 @@ from pathlib import Path
 
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-CASES = ["dual", "pilot", "extreme", "budget", "overrun"]
+CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun"]
+JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window"]
+CASES = CORE_CASES + JOB_CASES
 
 
 def run_case(simulator, folder, case, seed):
     folder.mkdir(parents=True, exist_ok=True)
-    subprocess.run([sys.executable, str(HERE / "engine_stim.py"), str(folder), "--case", case,
+    if case in JOB_CASES:
+        stimulus, files, top = "job_stim.py", "job.f", "dgn_acq_engine_tb"
+        case_name = case[len("job-"):]
+    else:
+        stimulus, files, top = "engine_stim.py", "engine.f", "dgn_acq_core_tb"
+        case_name = case
+    subprocess.run([sys.executable, str(HERE / stimulus), str(folder), "--case", case_name,
                     "--seed", str(seed)], check=True)
     command = shlex.split(simulator) + [
-        "-f", "dv/unit/engine/engine.f", "--top", "dgn_acq_core_tb", "+case=%s" % folder]
+        "-f", "dv/unit/engine/" + files, "--top", top, "+case=%s" % folder]
     result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
     (folder / "sim.log").write_text(result.stdout + result.stderr)
     passed = result.returncode == 0 and "engine: 1 passed, 0 failed" in result.stdout

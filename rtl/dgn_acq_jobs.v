@@ -1,0 +1,325 @@
+`include "dgn_defs.vh"
+
+module dgn_acq_jobs (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_cfg_valid,
+    input  wire                        s_cfg_write,
+    input  wire [     `DGN_ADDR_W-1:0] s_cfg_addr,
+    input  wire [     `DGN_DATA_W-1:0] s_cfg_wdata,
+    output reg                         s_cfg_ack,
+    output reg                         s_cfg_error,
+    output reg  [     `DGN_DATA_W-1:0] s_cfg_rdata,
+    output reg  [                 4:0] capture_threshold,
+    output reg                         cancel,
+    input  wire                        busy,
+    input  wire                        skip_seen,
+    input  wire                        refused_seen,
+    output wire                        job_start,
+    output wire [                15:0] job_first_bin,
+    output wire [                 7:0] job_bin_count,
+    output wire [                15:0] job_bin_step,
+    output wire [                 9:0] job_first_block,
+    output wire [                 9:0] job_block_count,
+    output wire [                 4:0] job_pairs,
+    output wire [                 7:0] job_terms,
+    output wire [                 6:0] job_coherent,
+    output wire [                31:0] job_threshold,
+    output wire [                 1:0] job_mode,
+    output wire                        job_stop_enable,
+    output wire [`DGN_SEC_INDEX_W-1:0] job_nh_phase,
+    output wire [                 3:0] job_scale,
+    output wire [   2*`DGN_LFSR_W-1:0] job_data_states,
+    output wire [   2*`DGN_LFSR_W-1:0] job_pilot_states,
+    output wire [   `DGN_PERIOD_W-1:0] job_reference,
+    output wire [                 3:0] job_number
+);
+
+  // register offsets within the search window
+  localparam [7:0] OFFSET_BINS = 8'h00;
+  localparam [7:0] OFFSET_STEP = 8'h04;
+  localparam [7:0] OFFSET_BLOCKS = 8'h08;
+  localparam [7:0] OFFSET_COUNTS = 8'h0C;
+  localparam [7:0] OFFSET_THRESHOLD = 8'h10;
+  localparam [7:0] OFFSET_CONTROL = 8'h14;
+  localparam [7:0] OFFSET_DATA = 8'h18;
+  localparam [7:0] OFFSET_PILOT = 8'h1C;
+  localparam [7:0] OFFSET_REFERENCE = 8'h20;
+  localparam [7:0] OFFSET_CAPTURE = 8'h24;
+  localparam [7:0] OFFSET_PUSH = 8'h30;
+  localparam [7:0] OFFSET_CANCEL = 8'h34;
+  localparam [7:0] OFFSET_STATUS = 8'h38;
+  localparam [4:0] CAPTURE_RESET = 5'd4;
+
+  // packed job row
+  localparam AT_BINS = 0;
+  localparam AT_STEP = 24;
+  localparam AT_BLOCKS = 40;
+  localparam AT_COUNTS = 60;
+  localparam AT_THRESHOLD = 80;
+  localparam AT_CONTROL = 112;
+  localparam AT_DATA = 129;
+  localparam AT_PILOT = 155;
+  localparam AT_REFERENCE = 181;
+  localparam AT_NUMBER = 213;
+  localparam JOB_W = 217;
+
+  // rows 0 to 15 hold the queue, row 16 the staging registers
+  localparam ROW_W = 5;
+  localparam [ROW_W-1:0] ROW_STAGING = 5'd16;
+  localparam [3:0] LEVEL_FULL = 4'd15;
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_READ = 3'd1;
+  localparam [2:0] STATE_PUSH = 3'd2;
+  localparam [2:0] STATE_START = 3'd3;
+
+  reg  [      2:0] state_reg;
+  reg  [      3:0] head_reg;
+  reg  [      3:0] tail_reg;
+  reg  [      3:0] level_reg;
+  reg  [      3:0] number_reg;
+  reg              skip_seen_reg;
+  reg              refused_seen_reg;
+  reg  [      7:0] read_offset_reg;
+
+  wire [JOB_W-1:0] row_data;
+  reg              read_enable;
+  reg  [ROW_W-1:0] read_row;
+  reg              write_enable;
+  reg  [ROW_W-1:0] write_row;
+  reg  [JOB_W-1:0] write_data;
+  reg  [JOB_W-1:0] write_mask;
+
+  dgn_ram_1r1w #(
+      .DEPTH (32),
+      .WIDTH (JOB_W),
+      .ADDR_W(ROW_W)
+  ) u_rows (
+      .clk    (clk),
+      .rd_en  (read_enable),
+      .rd_addr(read_row),
+      .rd_data(row_data),
+      .wr_en  (write_enable),
+      .wr_addr(write_row),
+      .wr_data(write_data),
+      .wr_mask(write_mask)
+  );
+
+  // decode
+  wire window = (s_cfg_addr[`DGN_ADDR_W-1:8] == 4'h2);
+  wire [7:0] offset = s_cfg_addr[7:0];
+  wire staged = window && (offset <= OFFSET_REFERENCE) && (offset[1:0] == 2'b00);
+  wire take = s_cfg_valid && !s_cfg_ack && (state_reg == STATE_IDLE);
+  wire hit_capture = window && (offset == OFFSET_CAPTURE);
+  wire hit_push = window && (offset == OFFSET_PUSH);
+  wire hit_cancel = window && (offset == OFFSET_CANCEL);
+  wire hit_status = window && (offset == OFFSET_STATUS);
+  wire full = (level_reg == LEVEL_FULL);
+  wire launch = !take && (state_reg == STATE_IDLE) && !busy && !cancel && (level_reg != 4'd0);
+
+  // staging field of a register write, placed in the row
+  reg [JOB_W-1:0] field_data;
+  reg [JOB_W-1:0] field_mask;
+  wire [`DGN_DATA_W-1:0] w = s_cfg_wdata;
+
+  always @(*) begin
+    field_data = {JOB_W{1'b0}};
+    field_mask = {JOB_W{1'b0}};
+    case (offset)
+      OFFSET_BINS: begin
+        field_data[AT_BINS+:24] = w[23:0];
+        field_mask[AT_BINS+:24] = {24{1'b1}};
+      end
+      OFFSET_STEP: begin
+        field_data[AT_STEP+:16] = w[15:0];
+        field_mask[AT_STEP+:16] = {16{1'b1}};
+      end
+      OFFSET_BLOCKS: begin
+        field_data[AT_BLOCKS+:20] = {w[25:16], w[9:0]};
+        field_mask[AT_BLOCKS+:20] = {20{1'b1}};
+      end
+      OFFSET_COUNTS: begin
+        field_data[AT_COUNTS+:20] = {w[22:16], w[15:8], w[4:0]};
+        field_mask[AT_COUNTS+:20] = {20{1'b1}};
+      end
+      OFFSET_THRESHOLD: begin
+        field_data[AT_THRESHOLD+:32] = w;
+        field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
+      end
+      OFFSET_CONTROL: begin
+        field_data[AT_CONTROL+:17] = {w[27:24], w[20:16], w[11:8], w[5], w[4], w[1:0]};
+        field_mask[AT_CONTROL+:17] = {17{1'b1}};
+      end
+      OFFSET_DATA: begin
+        field_data[AT_DATA+:26] = {w[28:16], w[12:0]};
+        field_mask[AT_DATA+:26] = {26{1'b1}};
+      end
+      OFFSET_PILOT: begin
+        field_data[AT_PILOT+:26] = {w[28:16], w[12:0]};
+        field_mask[AT_PILOT+:26] = {26{1'b1}};
+      end
+      default: begin
+        field_data[AT_REFERENCE+:32] = w;
+        field_mask[AT_REFERENCE+:32] = {32{1'b1}};
+      end
+    endcase
+  end
+
+  // staging register as read back
+  reg [`DGN_DATA_W-1:0] staged_value;
+
+  always @(*) begin
+    case (read_offset_reg)
+      OFFSET_BINS: staged_value = {8'd0, row_data[AT_BINS+:24]};
+      OFFSET_STEP: staged_value = {16'd0, row_data[AT_STEP+:16]};
+      OFFSET_BLOCKS:
+      staged_value = {6'd0, row_data[AT_BLOCKS+10+:10], 6'd0, row_data[AT_BLOCKS+:10]};
+      OFFSET_COUNTS:
+      staged_value = {
+        9'd0, row_data[AT_COUNTS+13+:7], row_data[AT_COUNTS+5+:8], 3'd0, row_data[AT_COUNTS+:5]
+      };
+      OFFSET_THRESHOLD: staged_value = row_data[AT_THRESHOLD+:32];
+      OFFSET_CONTROL:
+      staged_value = {
+        4'd0,
+        row_data[AT_CONTROL+13+:4],
+        3'd0,
+        row_data[AT_CONTROL+8+:5],
+        4'd0,
+        row_data[AT_CONTROL+4+:4],
+        2'd0,
+        row_data[AT_CONTROL+3],
+        row_data[AT_CONTROL+2],
+        2'd0,
+        row_data[AT_CONTROL+:2]
+      };
+      OFFSET_DATA: staged_value = {3'd0, row_data[AT_DATA+13+:13], 3'd0, row_data[AT_DATA+:13]};
+      OFFSET_PILOT: staged_value = {3'd0, row_data[AT_PILOT+13+:13], 3'd0, row_data[AT_PILOT+:13]};
+      default: staged_value = row_data[AT_REFERENCE+:32];
+    endcase
+  end
+
+  // memory ports
+  always @(*) begin
+    read_enable  = 1'b0;
+    read_row     = ROW_STAGING;
+    write_enable = 1'b0;
+    write_row    = ROW_STAGING;
+    write_data   = field_data;
+    write_mask   = field_mask;
+    if (take && staged && !s_cfg_write) read_enable = 1'b1;
+    if (take && hit_push && s_cfg_write && !full) read_enable = 1'b1;
+    if (take && staged && s_cfg_write) write_enable = 1'b1;
+    if (launch) begin
+      read_enable = 1'b1;
+      read_row    = {1'b0, head_reg};
+    end
+    if (state_reg == STATE_PUSH) begin
+      write_enable = 1'b1;
+      write_row    = {1'b0, tail_reg};
+      write_data   = {number_reg, row_data[AT_NUMBER-1:0]};
+      write_mask   = {JOB_W{1'b1}};
+    end
+  end
+
+  wire error = s_cfg_write ? !(staged || hit_capture || (hit_push && !full) || hit_cancel) :
+      !(staged || hit_capture || hit_status);
+  wire [`DGN_DATA_W-1:0] status = {21'd0, refused_seen_reg, skip_seen_reg, busy, 4'd0, level_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= STATE_IDLE;
+      head_reg          <= 4'd0;
+      tail_reg          <= 4'd0;
+      level_reg         <= 4'd0;
+      number_reg        <= 4'd0;
+      skip_seen_reg     <= 1'b0;
+      refused_seen_reg  <= 1'b0;
+      capture_threshold <= CAPTURE_RESET;
+      cancel            <= 1'b0;
+      s_cfg_ack         <= 1'b0;
+      s_cfg_error       <= 1'b0;
+      s_cfg_rdata       <= {`DGN_DATA_W{1'b0}};
+      read_offset_reg   <= 8'd0;
+    end else begin
+      s_cfg_ack   <= 1'b0;
+      s_cfg_error <= 1'b0;
+      s_cfg_rdata <= {`DGN_DATA_W{1'b0}};
+      cancel      <= 1'b0;
+      if (skip_seen) skip_seen_reg <= 1'b1;
+      if (refused_seen) refused_seen_reg <= 1'b1;
+
+      case (state_reg)
+        STATE_IDLE: begin
+          if (take) begin
+            read_offset_reg <= offset;
+            if (staged && !s_cfg_write) begin
+              state_reg <= STATE_READ;
+            end else if (hit_push && s_cfg_write && !full) begin
+              state_reg <= STATE_PUSH;
+            end else begin
+              s_cfg_ack   <= 1'b1;
+              s_cfg_error <= error;
+              if (!s_cfg_write && hit_capture) s_cfg_rdata <= {27'd0, capture_threshold};
+              if (!s_cfg_write && hit_status) s_cfg_rdata <= status;
+              if (s_cfg_write && hit_capture) capture_threshold <= s_cfg_wdata[4:0];
+              if (s_cfg_write && hit_cancel) begin
+                cancel           <= 1'b1;
+                head_reg         <= tail_reg;
+                level_reg        <= 4'd0;
+                skip_seen_reg    <= skip_seen;
+                refused_seen_reg <= refused_seen;
+              end
+            end
+          end else if (launch) begin
+            state_reg <= STATE_START;
+          end
+        end
+
+        STATE_READ: begin
+          s_cfg_ack   <= 1'b1;
+          s_cfg_rdata <= staged_value;
+          state_reg   <= STATE_IDLE;
+        end
+
+        STATE_PUSH: begin
+          s_cfg_ack  <= 1'b1;
+          tail_reg   <= tail_reg + 1'b1;
+          level_reg  <= level_reg + 1'b1;
+          number_reg <= number_reg + 1'b1;
+          state_reg  <= STATE_IDLE;
+        end
+
+        STATE_START: begin
+          head_reg  <= head_reg + 1'b1;
+          level_reg <= level_reg - 1'b1;
+          state_reg <= STATE_IDLE;
+        end
+
+        default: state_reg <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // the job leaves the queue as it is read
+  assign job_start        = (state_reg == STATE_START);
+  assign job_first_bin    = row_data[AT_BINS+:16];
+  assign job_bin_count    = row_data[AT_BINS+16+:8];
+  assign job_bin_step     = row_data[AT_STEP+:16];
+  assign job_first_block  = row_data[AT_BLOCKS+:10];
+  assign job_block_count  = row_data[AT_BLOCKS+10+:10];
+  assign job_pairs        = row_data[AT_COUNTS+:5];
+  assign job_terms        = row_data[AT_COUNTS+5+:8];
+  assign job_coherent     = row_data[AT_COUNTS+13+:7];
+  assign job_threshold    = row_data[AT_THRESHOLD+:32];
+  assign job_mode         = row_data[AT_CONTROL+:2];
+  assign job_stop_enable  = row_data[AT_CONTROL+2];
+  assign job_nh_phase     = row_data[AT_CONTROL+8+:5];
+  assign job_scale        = row_data[AT_CONTROL+13+:4];
+  assign job_data_states  = row_data[AT_DATA+:26];
+  assign job_pilot_states = row_data[AT_PILOT+:26];
+  assign job_reference    = row_data[AT_REFERENCE+:32];
+  assign job_number       = row_data[AT_NUMBER+:4];
+
+endmodule

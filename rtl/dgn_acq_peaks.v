@@ -1,0 +1,208 @@
+`include "dgn_defs.vh"
+
+module dgn_acq_peaks #(
+    parameter TAG_W    = 20,
+    parameter ENERGY_W = 32
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [  `DGN_CHIP_W-1:0] code_length,
+    input  wire                     job_start,
+    input  wire [             31:0] job_threshold,
+    input  wire                     job_stop_enable,
+    input  wire [              3:0] job_number,
+    input  wire                     cancel,
+    input  wire                     running,
+    input  wire                     s_cell_valid,
+    input  wire [              5:0] s_cell_offset,
+    input  wire [        TAG_W-1:0] s_cell_tag,
+    input  wire [     ENERGY_W-1:0] s_cell_energy,
+    input  wire                     s_cell_last,
+    output reg                      stop,
+    input  wire                     record_start,
+    input  wire [`DGN_PERIOD_W-1:0] group_period,
+    input  wire [`DGN_PERIOD_W-1:0] captures,
+    output reg                      record_done,
+    output wire                     m_rec_valid,
+    input  wire                     m_rec_ready,
+    output wire [  `DGN_DATA_W-1:0] m_rec_data,
+    output wire                     m_rec_last
+);
+
+  localparam PEAKS = 4;
+  localparam COUNT_W = 24;
+  localparam [3:0] WORD_LAST = 4'd12;
+
+  // job settings held for the record
+  reg [31:0] threshold_reg;
+  reg stop_enable_reg;
+  reg [3:0] number_reg;
+  reg closed_reg;
+
+  // cell in
+  wire [15:0] offset = {s_cell_tag[9:0], s_cell_offset};
+  wire duplicate = (offset >= {1'b0, code_length, 1'b0});
+  wire ignore = s_cell_tag[TAG_W-2];
+  wire group_end = s_cell_tag[TAG_W-1] && s_cell_last;
+  wire take = s_cell_valid && running && !closed_reg && !ignore && !duplicate;
+
+  // top four, highest first, an empty entry holds zero energy
+  reg [ENERGY_W-1:0] energy_reg[0:PEAKS-1];
+  reg [23:0] place_reg[0:PEAKS-1];
+  wire [PEAKS-1:0] keeps;
+
+  genvar peak;
+  generate
+    for (peak = 0; peak < PEAKS; peak = peak + 1) begin : g_compare
+      assign keeps[peak] = (energy_reg[peak] >= s_cell_energy);
+    end
+  endgenerate
+
+  wire    [    PEAKS:0] prior = {keeps, 1'b1};
+  wire                  enter = take && (s_cell_energy > threshold_reg);
+
+  // noise floor sum and count
+  reg     [       31:0] sum_low_reg;
+  reg                   carry_reg;
+  reg     [COUNT_W-1:0] sum_high_reg;
+  reg     [COUNT_W-1:0] cells_reg;
+  reg                   check_reg;
+
+  // floor division and record
+  reg     [        5:0] divide_reg;
+  reg                   sending_reg;
+  reg     [        3:0] word_reg;
+
+  wire    [  COUNT_W:0] remainder_double = {sum_high_reg, sum_low_reg[31]};
+  wire    [  COUNT_W:0] remainder_less = remainder_double - {1'b0, cells_reg};
+  wire                  dividing = (divide_reg != 6'd0);
+
+  integer               index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      closed_reg   <= 1'b1;
+      stop         <= 1'b0;
+      check_reg    <= 1'b0;
+      carry_reg    <= 1'b0;
+      sum_low_reg  <= 32'd0;
+      sum_high_reg <= {COUNT_W{1'b0}};
+      cells_reg    <= {COUNT_W{1'b0}};
+      divide_reg   <= 6'd0;
+      sending_reg  <= 1'b0;
+      word_reg     <= 4'd0;
+      record_done  <= 1'b0;
+      for (index = 0; index < PEAKS; index = index + 1) begin
+        energy_reg[index] <= {ENERGY_W{1'b0}};
+        place_reg[index]  <= 24'd0;
+      end
+    end else begin
+      stop        <= 1'b0;
+      record_done <= 1'b0;
+      check_reg   <= s_cell_valid && running && !closed_reg && group_end;
+
+      if (job_start) begin
+        threshold_reg   <= job_threshold;
+        stop_enable_reg <= job_stop_enable;
+        number_reg      <= job_number;
+        closed_reg      <= 1'b0;
+        carry_reg       <= 1'b0;
+        sum_low_reg     <= 32'd0;
+        sum_high_reg    <= {COUNT_W{1'b0}};
+        cells_reg       <= {COUNT_W{1'b0}};
+        for (index = 0; index < PEAKS; index = index + 1) begin
+          energy_reg[index] <= {ENERGY_W{1'b0}};
+          place_reg[index]  <= 24'd0;
+        end
+      end else begin
+        // insert behind every entry that is at least as high
+        if (enter) begin
+          for (index = 0; index < PEAKS; index = index + 1) begin
+            if (!keeps[index]) begin
+              if (prior[index]) begin
+                energy_reg[index] <= s_cell_energy;
+                place_reg[index]  <= {s_cell_tag[17:10], offset};
+              end else begin
+                energy_reg[index] <= energy_reg[(index==0)?0 : index-1];
+                place_reg[index]  <= place_reg[(index==0)?0 : index-1];
+              end
+            end
+          end
+        end
+
+        // the high word takes the carry a clock later
+        carry_reg <= 1'b0;
+        if (take) begin
+          {carry_reg, sum_low_reg} <= {1'b0, sum_low_reg} + {1'b0, s_cell_energy};
+          cells_reg <= cells_reg + 1'b1;
+        end
+        if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
+
+        // detection at the end of a group
+        if (check_reg && stop_enable_reg && energy_reg[0] != {ENERGY_W{1'b0}}) begin
+          stop       <= 1'b1;
+          closed_reg <= 1'b1;
+        end
+        if (cancel) closed_reg <= 1'b1;
+
+        // floor = sum / cells, one quotient bit a clock into the low word
+        if (record_start) begin
+          closed_reg <= 1'b1;
+          divide_reg <= 6'd32;
+        end
+        if (dividing) begin
+          divide_reg <= divide_reg - 1'b1;
+          if (cells_reg == {COUNT_W{1'b0}}) begin
+            sum_low_reg  <= 32'd0;
+            sum_high_reg <= {COUNT_W{1'b0}};
+          end else begin
+            sum_low_reg <= {sum_low_reg[30:0], !remainder_less[COUNT_W]};
+            sum_high_reg <= remainder_less[COUNT_W] ? remainder_double[COUNT_W-1:0] :
+                remainder_less[COUNT_W-1:0];
+          end
+          if (divide_reg == 6'd1) begin
+            sending_reg <= 1'b1;
+            word_reg    <= 4'd0;
+          end
+        end
+
+        if (sending_reg && m_rec_ready) begin
+          word_reg <= word_reg + 1'b1;
+          if (word_reg == WORD_LAST) begin
+            sending_reg <= 1'b0;
+            record_done <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // record words
+  reg [`DGN_DATA_W-1:0] word;
+
+  always @(*) begin
+    case (word_reg)
+      4'd0:
+      word = {
+        `DGN_RECORD_PEAKS, `DGN_SOURCE_HOST_JOB, `DGN_LENGTH_PEAKS, {`DGN_PERIOD_LOW_W{1'b0}}
+      };
+      4'd1: word = {27'd0, energy_reg[0] != {ENERGY_W{1'b0}}, number_reg};
+      4'd2: word = group_period;
+      4'd3: word = sum_low_reg;
+      4'd4: word = captures;
+      4'd5: word = {8'd0, place_reg[0]};
+      4'd6: word = energy_reg[0];
+      4'd7: word = {8'd0, place_reg[1]};
+      4'd8: word = energy_reg[1];
+      4'd9: word = {8'd0, place_reg[2]};
+      4'd10: word = energy_reg[2];
+      4'd11: word = {8'd0, place_reg[3]};
+      default: word = energy_reg[3];
+    endcase
+  end
+
+  assign m_rec_valid = sending_reg;
+  assign m_rec_data  = word;
+  assign m_rec_last  = sending_reg && (word_reg == WORD_LAST);
+
+endmodule

@@ -1,0 +1,569 @@
+`include "dgn_defs.vh"
+
+module dgn_acq_sched #(
+    parameter ADDRESS_W = 15,
+    parameter PAIR_W    = 5,
+    parameter TAG_W     = 20
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [      `DGN_CHIP_W-1:0] code_length,
+    input  wire [       `DGN_SEC_W-1:0] sec_pilot,
+    input  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+    input  wire                         s_frame_valid,
+    input  wire [    `DGN_PERIOD_W-1:0] s_frame_period,
+    input  wire                         job_start,
+    input  wire [                 15:0] job_first_bin,
+    input  wire [                  7:0] job_bin_count,
+    input  wire [                 15:0] job_bin_step,
+    input  wire [                  9:0] job_first_block,
+    input  wire [                  9:0] job_block_count,
+    input  wire [                  4:0] job_pairs,
+    input  wire [                  7:0] job_terms,
+    input  wire [                  6:0] job_coherent,
+    input  wire [                  1:0] job_mode,
+    input  wire [ `DGN_SEC_INDEX_W-1:0] job_nh_phase,
+    input  wire [    `DGN_PERIOD_W-1:0] job_reference,
+    input  wire [                  3:0] job_scale,
+    input  wire [    2*`DGN_LFSR_W-1:0] job_data_states,
+    input  wire [    2*`DGN_LFSR_W-1:0] job_pilot_states,
+    input  wire                         cancel,
+    input  wire                         stop,
+    output wire                         busy,
+    output reg                          refused_event,
+    output reg                          skip_seen_event,
+    output reg                          done_event,
+    output reg                          done_cancelled,
+    input  wire                         record_done,
+    output reg  [    `DGN_PERIOD_W-1:0] schedule_count,
+    output reg  [    `DGN_PERIOD_W-1:0] captures,
+    output reg  [    `DGN_PERIOD_W-1:0] group_period,
+    output wire                         m_replay_valid,
+    input  wire                         m_replay_ready,
+    output wire [    `DGN_PERIOD_W-1:0] m_replay_period,
+    output wire [           PAIR_W-1:0] m_replay_pair,
+    output wire                         m_replay_first_term,
+    output wire                         m_replay_last_term,
+    output wire                         m_replay_pilot_only,
+    output reg  [                  3:0] m_replay_scale,
+    output reg  [    2*`DGN_LFSR_W-1:0] m_replay_data_states,
+    output reg  [    2*`DGN_LFSR_W-1:0] m_replay_pilot_states,
+    output wire [            TAG_W-1:0] m_replay_tag,
+    output wire [        ADDRESS_W-1:0] m_replay_address,
+    output wire [      `DGN_RATE_W-1:0] m_replay_rate,
+    output wire [     `DGN_PHASE_W-1:0] m_replay_phase,
+    output reg                          m_replay_sec_first,
+    output reg                          m_replay_sec_second,
+    input  wire                         skip_event,
+    input  wire                         core_idle
+);
+
+  localparam LO_W = 40;
+  localparam HI_W = 33;
+  localparam MOD_W = 20;
+  localparam VALUE_W = 35;
+  localparam [4:0] MAX_PAIRS = 5'd19;
+  localparam [31:0] CARRIER_PER_HERTZ = 32'd53740;
+  localparam [31:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
+  localparam [5:0] VALUE_STEPS = VALUE_W - 1;
+  localparam [5:0] PERIOD_STEPS = 6'd32;
+
+  // states
+  localparam [4:0] STATE_IDLE = 5'd0;
+  localparam [4:0] STATE_CHECK = 5'd1;
+  localparam [4:0] STATE_VERDICT = 5'd2;
+  localparam [4:0] STATE_PRODUCT = 5'd3;
+  localparam [4:0] STATE_MODULUS = 5'd4;
+  localparam [4:0] STATE_PHASE_NH = 5'd5;
+  localparam [4:0] STATE_PAIR = 5'd6;
+  localparam [4:0] STATE_RATE = 5'd7;
+  localparam [4:0] STATE_CYCLES = 5'd8;
+  localparam [4:0] STATE_DOPPLER = 5'd9;
+  localparam [4:0] STATE_ELAPSED = 5'd10;
+  localparam [4:0] STATE_WRAP = 5'd11;
+  localparam [4:0] STATE_SPLIT = 5'd12;
+  localparam [4:0] STATE_INDEX = 5'd13;
+  localparam [4:0] STATE_WAIT = 5'd14;
+  localparam [4:0] STATE_OFFER = 5'd15;
+  localparam [4:0] STATE_TAKEN = 5'd16;
+  localparam [4:0] STATE_DRAIN = 5'd17;
+  localparam [4:0] STATE_RECORD = 5'd18;
+
+  reg [4:0] state_reg;
+
+  // job
+  reg [15:0] first_bin_reg;
+  reg [7:0] bin_count_reg;
+  reg [15:0] bin_step_reg;
+  reg [9:0] first_block_reg;
+  reg [9:0] block_count_reg;
+  reg [4:0] pairs_reg;
+  reg [7:0] terms_reg;
+  reg pilot_only_reg;
+  reg [`DGN_SEC_INDEX_W-1:0] nh_reg;
+  reg [`DGN_PERIOD_W-1:0] reference_reg;
+  reg cancelled_reg;
+  reg [6:0] coherent_reg;
+  reg mode_high_reg;
+
+  wire [`DGN_CHIP_W:0] samples = {code_length, 1'b0};
+  wire [`DGN_SEC_LENGTH_W-1:0] pilot_length = (sec_pilot_length == {`DGN_SEC_LENGTH_W{1'b0}}) ?
+      {{(`DGN_SEC_LENGTH_W - 1) {1'b0}}, 1'b1} : sec_pilot_length;
+
+  // latest frame period
+  reg [`DGN_PERIOD_W-1:0] frame_period_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) frame_period_reg <= {`DGN_PERIOD_W{1'b0}};
+    else if (s_frame_valid) frame_period_reg <= s_frame_period;
+  end
+
+  // serial multiplier, multiplier bits from lo[0], product shifted into lo
+  reg [HI_W-1:0] hi_reg;
+  reg [LO_W-1:0] lo_reg;
+  reg [31:0] multiplicand_reg;
+  reg [5:0] count_reg;
+  reg [31:0] phase_sum_reg;
+  reg [31:0] phase_addend_reg;
+
+  wire signed [HI_W:0] step_sum = $signed(
+      {hi_reg[HI_W-1], hi_reg}
+  ) + (lo_reg[0] ? $signed(
+      {{(HI_W - 31) {multiplicand_reg[31]}}, multiplicand_reg}
+  ) : $signed(
+      {(HI_W + 1) {1'b0}}
+  ));
+  wire count_done = (count_reg == 6'd1);
+
+  // results
+  reg [LO_W-1:0] scaled_code_reg;
+  reg [MOD_W-1:0] modulus_reg;
+  reg [31:0] rate_reg;
+  reg [31:0] cycles_reg;
+  reg [31:0] doppler_reg;
+  reg [7:0] cached_bin_reg;
+  reg cached_reg;
+
+  // walker: pair (bin, block), group start, slot and term
+  reg [7:0] bin_reg;
+  reg [9:0] block_reg;
+  reg [31:0] frequency_reg;
+  reg [7:0] group_bin_reg;
+  reg [9:0] group_block_reg;
+  reg [31:0] group_frequency_reg;
+  reg [PAIR_W-1:0] slot_reg;
+  reg [PAIR_W-1:0] committed_reg;
+  reg [7:0] term_reg;
+  reg [`DGN_PERIOD_W-1:0] period_reg;
+  reg [`DGN_PERIOD_W-1:0] first_period_reg;
+
+  wire [`DGN_PERIOD_W-1:0] elapsed = period_reg - reference_reg;
+
+  wire bin_last = (bin_reg == bin_count_reg - 1'b1);
+  wire block_last = (block_reg == block_count_reg - 1'b1);
+  wire pair_last = bin_last && block_last;
+  wire slot_last = (slot_reg == pairs_reg - 1'b1) || pair_last;
+  wire term_first = (term_reg == 8'd0);
+  wire term_last = (term_reg == terms_reg - 1'b1);
+  wire [9:0] block_number = first_block_reg + block_reg;
+
+  // code start reduction: value modulo 2L Lp, then address and wraps
+  reg [VALUE_W-1:0] value_reg;
+  reg [MOD_W-1:0] remainder_reg;
+  reg [31:0] elapsed_shift_reg;
+  reg [`DGN_SEC_LENGTH_W-1:0] elapsed_index_reg;
+  reg [MOD_W-1:0] divisor_reg;
+  reg [`DGN_SEC_LENGTH_W-1:0] wraps_reg;
+  reg [`DGN_SEC_INDEX_W-1:0] nh_phase_reg;
+  reg [ADDRESS_W-1:0] address_reg;
+
+  wire [MOD_W:0] remainder_double = {remainder_reg, value_reg[VALUE_W-2]};
+  wire [MOD_W:0] remainder_less = remainder_double - {1'b0, modulus_reg};
+  wire [`DGN_SEC_LENGTH_W:0] index_double = {elapsed_index_reg, elapsed_shift_reg[31]};
+  wire [`DGN_SEC_LENGTH_W:0] index_less = index_double - {1'b0, pilot_length};
+  wire [MOD_W:0] split_less = {1'b0, remainder_reg} - {1'b0, divisor_reg};
+
+  // secondary index of the replay: NH + t - w modulo Lp
+  wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_phase_reg} + {2'b00, elapsed_index_reg} -
+      {2'b00, wraps_reg};
+  wire [`DGN_SEC_LENGTH_W+1:0] index_wrapped = index_sum[`DGN_SEC_LENGTH_W+1] ?
+      index_sum + {2'b00, pilot_length} :
+      (index_sum >= {2'b00, pilot_length} ? index_sum - {2'b00, pilot_length} : index_sum);
+  wire [`DGN_SEC_LENGTH_W-1:0] index_now = index_wrapped[`DGN_SEC_LENGTH_W-1:0];
+  wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
+  wire [`DGN_SEC_LENGTH_W-1:0] index_before = (index_now == {`DGN_SEC_LENGTH_W{1'b0}}) ?
+      pilot_length - 1'b1 : index_now - 1'b1;
+
+  // the check R (2L + 63 + 64) <= 40 L
+  wire [MOD_W-1:0] period_clocks = {1'b0, code_length, 5'b00000} + {3'b000, code_length, 3'b000};
+  wire [MOD_W-1:0] check_product = {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
+  wire job_legal = (pairs_reg != 5'd0) && (pairs_reg <= MAX_PAIRS) && (terms_reg != 8'd0) &&
+      (bin_count_reg != 8'd0) && (block_count_reg != 10'd0) && (coherent_reg <= 7'd1) &&
+      !mode_high_reg;
+
+  // request timing: offered once its capture has begun
+  wire [`DGN_PERIOD_W-1:0] period_lead = frame_period_reg - period_reg;
+  wire period_open = !period_lead[`DGN_PERIOD_W-1];
+  wire [`DGN_PERIOD_W-2:0] unused_period_lead = period_lead[`DGN_PERIOD_W-2:0];
+
+  reg [2:0] quiet_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) quiet_reg <= 3'd0;
+    else if (!core_idle || state_reg != STATE_DRAIN) quiet_reg <= 3'd0;
+    else if (quiet_reg != 3'd7) quiet_reg <= quiet_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= STATE_IDLE;
+      cancelled_reg    <= 1'b0;
+      refused_event    <= 1'b0;
+      skip_seen_event  <= 1'b0;
+      done_event       <= 1'b0;
+      done_cancelled   <= 1'b0;
+      cached_reg       <= 1'b0;
+      count_reg        <= 6'd0;
+      schedule_count   <= {`DGN_PERIOD_W{1'b0}};
+      group_period     <= {`DGN_PERIOD_W{1'b0}};
+      captures         <= {`DGN_PERIOD_W{1'b0}};
+      first_period_reg <= {`DGN_PERIOD_W{1'b0}};
+      period_reg       <= {`DGN_PERIOD_W{1'b0}};
+      slot_reg         <= {PAIR_W{1'b0}};
+      committed_reg    <= {PAIR_W{1'b0}};
+      term_reg         <= 8'd0;
+      bin_reg          <= 8'd0;
+      block_reg        <= 10'd0;
+      pairs_reg        <= 5'd0;
+      terms_reg        <= 8'd0;
+      bin_count_reg    <= 8'd0;
+      block_count_reg  <= 10'd0;
+    end else begin
+      refused_event   <= 1'b0;
+      skip_seen_event <= 1'b0;
+      done_event      <= 1'b0;
+
+      if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
+
+      // multiplier step
+      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_SPLIT) begin
+        hi_reg <= step_sum[HI_W:1];
+        lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
+        if (state_reg == STATE_ELAPSED) begin
+          if (lo_reg[0]) phase_sum_reg <= phase_sum_reg + phase_addend_reg;
+          phase_addend_reg <= {phase_addend_reg[30:0], 1'b0};
+        end
+      end
+
+      case (state_reg)
+        STATE_IDLE: begin
+          cancelled_reg <= 1'b0;
+          if (job_start) begin
+            first_bin_reg         <= job_first_bin;
+            bin_count_reg         <= job_bin_count;
+            bin_step_reg          <= job_bin_step;
+            first_block_reg       <= job_first_block;
+            block_count_reg       <= job_block_count;
+            pairs_reg             <= job_pairs;
+            terms_reg             <= job_terms;
+            coherent_reg          <= job_coherent;
+            mode_high_reg         <= job_mode[1];
+            pilot_only_reg        <= job_mode[0];
+            nh_reg                <= job_nh_phase;
+            reference_reg         <= job_reference;
+            m_replay_scale        <= job_scale;
+            m_replay_data_states  <= job_data_states;
+            m_replay_pilot_states <= job_pilot_states;
+            cached_reg            <= 1'b0;
+            state_reg             <= STATE_CHECK;
+          end
+        end
+
+        // R (2L + 127) against 40 L
+        STATE_CHECK: begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - 5) {1'b0}}, pairs_reg};
+          multiplicand_reg <= {17'd0, samples} + 32'd127;
+          count_reg        <= 6'd5;
+          state_reg        <= STATE_VERDICT;
+        end
+
+        STATE_VERDICT: begin
+          if (count_reg == 6'd0) begin
+            if (!job_legal || check_product > period_clocks) begin
+              refused_event <= 1'b1;
+              state_reg     <= STATE_IDLE;
+            end else begin
+              hi_reg           <= {HI_W{1'b0}};
+              lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+              multiplicand_reg <= CODE_PER_CARRIER;
+              count_reg        <= 6'd14;
+              state_reg        <= STATE_PRODUCT;
+            end
+          end
+        end
+
+        // L x 2^32 / 115, then 2L Lp
+        STATE_PRODUCT: begin
+          if (count_reg == 6'd0) begin
+            scaled_code_reg  <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= {{(LO_W - `DGN_SEC_LENGTH_W) {1'b0}}, pilot_length};
+            multiplicand_reg <= {17'd0, samples};
+            count_reg        <= 6'd5;
+            state_reg        <= STATE_MODULUS;
+          end
+        end
+
+        STATE_MODULUS: begin
+          if (count_reg == 6'd0) begin
+            modulus_reg <= {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
+            state_reg   <= STATE_PHASE_NH;
+          end
+        end
+
+        // NH phase reduced below Lp; the first group starts with the next period
+        STATE_PHASE_NH: begin
+          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) begin
+            nh_reg <= nh_reg - pilot_length;
+          end else begin
+            nh_phase_reg        <= nh_reg;
+            bin_reg             <= 8'd0;
+            block_reg           <= 10'd0;
+            frequency_reg       <= {{16{first_bin_reg[15]}}, first_bin_reg};
+            group_bin_reg       <= 8'd0;
+            group_block_reg     <= 10'd0;
+            group_frequency_reg <= {{16{first_bin_reg[15]}}, first_bin_reg};
+            slot_reg            <= {PAIR_W{1'b0}};
+            committed_reg       <= {PAIR_W{1'b0}};
+            term_reg            <= 8'd0;
+            period_reg          <= frame_period_reg + 1'b1;
+            first_period_reg    <= frame_period_reg + 1'b1;
+            schedule_count      <= 32'd1;
+            group_period        <= frame_period_reg + 1'b1;
+            captures            <= 32'd0;
+            state_reg           <= STATE_PAIR;
+          end
+        end
+
+        // bin values once per change of bin
+        STATE_PAIR: begin
+          if (cached_reg && cached_bin_reg == bin_reg) begin
+            hi_reg            <= {HI_W{1'b0}};
+            lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
+            multiplicand_reg  <= doppler_reg;
+            phase_sum_reg     <= 32'd0;
+            phase_addend_reg  <= cycles_reg;
+            elapsed_shift_reg <= elapsed;
+            count_reg         <= PERIOD_STEPS;
+            state_reg         <= STATE_ELAPSED;
+          end else begin
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
+            multiplicand_reg <= frequency_reg;
+            count_reg        <= 6'd16;
+            state_reg        <= STATE_RATE;
+          end
+        end
+
+        STATE_RATE: begin
+          if (count_reg == 6'd0) begin
+            rate_reg         <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
+            multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+            count_reg        <= 6'd15;
+            state_reg        <= STATE_CYCLES;
+          end
+        end
+
+        STATE_CYCLES: begin
+          if (count_reg == 6'd0) begin
+            cycles_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+            hi_reg     <= {HI_W{1'b0}};
+            lo_reg     <= scaled_code_reg;
+            count_reg  <= 6'd40;
+            state_reg  <= STATE_DOPPLER;
+          end
+        end
+
+        STATE_DOPPLER: begin
+          if (count_reg == 6'd0) begin
+            doppler_reg       <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
+            cached_bin_reg    <= bin_reg;
+            cached_reg        <= 1'b1;
+            hi_reg            <= {HI_W{1'b0}};
+            lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
+            multiplicand_reg  <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
+            phase_sum_reg     <= 32'd0;
+            phase_addend_reg  <= cycles_reg;
+            elapsed_shift_reg <= elapsed;
+            count_reg         <= PERIOD_STEPS;
+            state_reg         <= STATE_ELAPSED;
+          end
+        end
+
+        // t D and t C together, t = period - reference
+        STATE_ELAPSED: begin
+          if (count_reg == 6'd0) state_reg <= STATE_WRAP;
+        end
+
+        // floor of 64 k - t D / 2^32, reduced modulo 2L Lp, and t modulo Lp
+        STATE_WRAP: begin
+          if (count_reg == 6'd0) begin
+            value_reg <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
+                {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
+                {{(VALUE_W - 1) {1'b0}}, (lo_reg[LO_W-1:8] != 32'd0)};
+            elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
+            count_reg <= VALUE_STEPS + 1'b1;
+          end else if (count_reg == VALUE_STEPS + 1'b1) begin
+            remainder_reg <= value_reg[VALUE_W-1] ? modulus_reg - 1'b1 : {MOD_W{1'b0}};
+          end else begin
+            value_reg <= {value_reg[VALUE_W-2:0], 1'b0};
+            remainder_reg <= remainder_less[MOD_W] ? remainder_double[MOD_W-1:0] :
+                remainder_less[MOD_W-1:0];
+            if (count_reg <= PERIOD_STEPS) begin
+              elapsed_shift_reg <= {elapsed_shift_reg[30:0], 1'b0};
+              elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
+                  index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
+            end
+            if (count_done) begin
+              divisor_reg <= {1'b0, samples, 4'd0};
+              wraps_reg   <= {`DGN_SEC_LENGTH_W{1'b0}};
+              count_reg   <= 6'd5;
+              state_reg   <= STATE_SPLIT;
+            end
+          end
+        end
+
+        // address and wraps modulo Lp
+        STATE_SPLIT: begin
+          divisor_reg <= {1'b0, divisor_reg[MOD_W-1:1]};
+          wraps_reg   <= {wraps_reg[`DGN_SEC_LENGTH_W-2:0], !split_less[MOD_W]};
+          if (!split_less[MOD_W]) remainder_reg <= split_less[MOD_W-1:0];
+          if (count_done) state_reg <= STATE_INDEX;
+        end
+
+        STATE_INDEX: begin
+          address_reg         <= remainder_reg[ADDRESS_W-1:0];
+          m_replay_sec_first  <= sec_pilot[index_now];
+          m_replay_sec_second <= sec_pilot[index_before];
+          state_reg           <= STATE_WAIT;
+        end
+
+        STATE_WAIT: begin
+          if (period_open) state_reg <= STATE_OFFER;
+        end
+
+        STATE_OFFER: begin
+          if (m_replay_ready) begin
+            if (term_last && slot_last) begin
+              group_period <= period_reg - {24'd0, terms_reg} + 1'b1;
+              captures     <= schedule_count;
+            end
+            state_reg <= STATE_TAKEN;
+          end
+        end
+
+        // the skip of the request just taken shows in this clock
+        STATE_TAKEN: begin
+          if (skip_event) begin
+            skip_seen_event <= 1'b1;
+            if (term_last && slot_reg > committed_reg) committed_reg <= slot_reg;
+            bin_reg        <= group_bin_reg;
+            block_reg      <= group_block_reg;
+            frequency_reg  <= group_frequency_reg;
+            slot_reg       <= {PAIR_W{1'b0}};
+            term_reg       <= 8'd0;
+            period_reg     <= period_reg + 1'b1;
+            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            state_reg      <= STATE_PAIR;
+          end else if (!slot_last) begin
+            slot_reg  <= slot_reg + 1'b1;
+            state_reg <= STATE_PAIR;
+            if (block_last) begin
+              block_reg     <= 10'd0;
+              bin_reg       <= bin_reg + 1'b1;
+              frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+            end else begin
+              block_reg <= block_reg + 1'b1;
+            end
+          end else if (!term_last) begin
+            bin_reg        <= group_bin_reg;
+            block_reg      <= group_block_reg;
+            frequency_reg  <= group_frequency_reg;
+            slot_reg       <= {PAIR_W{1'b0}};
+            term_reg       <= term_reg + 1'b1;
+            period_reg     <= period_reg + 1'b1;
+            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            state_reg      <= STATE_PAIR;
+          end else if (pair_last) begin
+            state_reg <= STATE_DRAIN;
+          end else begin
+            if (block_last) begin
+              block_reg           <= 10'd0;
+              bin_reg             <= bin_reg + 1'b1;
+              frequency_reg       <= frequency_reg + {16'd0, bin_step_reg};
+              group_block_reg     <= 10'd0;
+              group_bin_reg       <= bin_reg + 1'b1;
+              group_frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+            end else begin
+              block_reg           <= block_reg + 1'b1;
+              group_block_reg     <= block_reg + 1'b1;
+              group_bin_reg       <= bin_reg;
+              group_frequency_reg <= frequency_reg;
+            end
+            slot_reg       <= {PAIR_W{1'b0}};
+            committed_reg  <= {PAIR_W{1'b0}};
+            term_reg       <= 8'd0;
+            period_reg     <= period_reg + 1'b1;
+            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            state_reg      <= STATE_PAIR;
+          end
+        end
+
+        // the last cells leave the core before the record
+        STATE_DRAIN: begin
+          if (quiet_reg == 3'd7) begin
+            done_event     <= 1'b1;
+            done_cancelled <= cancelled_reg;
+            state_reg      <= cancelled_reg ? STATE_IDLE : STATE_RECORD;
+          end
+        end
+
+        STATE_RECORD: begin
+          if (record_done) state_reg <= STATE_IDLE;
+        end
+
+        default: state_reg <= STATE_IDLE;
+      endcase
+
+      // a cancel or a stop withdraws the request on offer and waits for the core
+      if ((cancel || stop) && state_reg != STATE_IDLE && state_reg != STATE_RECORD &&
+          !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
+        if (state_reg == STATE_CHECK || state_reg == STATE_VERDICT) begin
+          state_reg <= STATE_IDLE;
+        end else begin
+          state_reg <= STATE_DRAIN;
+          if (cancel) cancelled_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign busy = (state_reg != STATE_IDLE);
+
+  assign m_replay_valid = (state_reg == STATE_OFFER);
+  assign m_replay_period = period_reg;
+  assign m_replay_pair = slot_reg;
+  assign m_replay_first_term = term_first;
+  assign m_replay_last_term = term_last;
+  assign m_replay_pilot_only = pilot_only_reg;
+  assign m_replay_tag = {
+    term_last && slot_last, term_last && (slot_reg < committed_reg), bin_reg, block_number
+  };
+  assign m_replay_address = address_reg;
+  assign m_replay_rate = rate_reg;
+  assign m_replay_phase = phase_sum_reg;
+
+endmodule
