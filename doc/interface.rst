@@ -880,3 +880,14 @@ one per period. Within a replay the NH index steps at every crossing of
 the capture boundary, so an offset that drifts across the boundary keeps
 the right secondary chip. The peak list and the noise floor leave out the
 offsets past the code end.
+
+Jobs are numbered by the count of pushes modulo 16. A job starts on the
+capture that follows its start, and is refused at its start (JOB_REFUSED,
+no record) when R is 0, above 19 or above the period budget, when M, the
+bin count or the block count is 0, when K is above 1 in a dual-component
+search, or when its mode is 2 or 3. A cell enters the peak list only when
+its energy is strictly above JOB_THRESHOLD, and among equal energies the
+earlier cell stays. The job is detected when its peak list is not empty.
+Samples read after the capture wrap belong to the previous code period and
+take the previous secondary index. A cancelled job writes no record and
+sets no SEARCH_DONE. The queue holds up to 15 waiting jobs.
