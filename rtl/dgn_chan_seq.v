@@ -61,12 +61,13 @@ module dgn_chan_seq #(
     output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
     output wire [         `DGN_RATE_W-1:0] m_job_init_code,
 
-    input  wire                      s_result_valid,
-    output wire                      s_result_ready,
-    input  wire [`DGN_CHANNEL_W-1:0] s_result_channel,
-    input  wire [    `DGN_GEN_W-1:0] s_result_generation,
-    input  wire [   `DGN_RATE_W-1:0] s_result_carrier_rate,
-    input  wire [   `DGN_RATE_W-1:0] s_result_code_rate,
+    input  wire                         s_result_valid,
+    output wire                         s_result_ready,
+    input  wire [   `DGN_CHANNEL_W-1:0] s_result_channel,
+    input  wire [       `DGN_GEN_W-1:0] s_result_generation,
+    input  wire [      `DGN_RATE_W-1:0] s_result_carrier_rate,
+    input  wire [      `DGN_RATE_W-1:0] s_result_code_rate,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] s_result_period,
 
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
@@ -89,6 +90,7 @@ module dgn_chan_seq #(
   wire [                 CHANNELS-1:0] records_enable;
   wire [                 CHANNELS-1:0] loop_enable;
   wire [CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags;
+  wire [                 CHANNELS-1:0] job_pending;
 
   // registers to control
   wire                                 command_valid;
@@ -206,6 +208,7 @@ module dgn_chan_seq #(
       .s_result_generation  (s_result_generation),
       .s_result_carrier_rate(s_result_carrier_rate),
       .s_result_code_rate   (s_result_code_rate),
+      .s_result_period      (s_result_period),
       .m_ctl_valid          (m_ctl_valid),
       .m_ctl_ready          (m_ctl_ready),
       .m_ctl_op             (m_ctl_op),
@@ -227,9 +230,6 @@ module dgn_chan_seq #(
       .m_job_flags          (exec_job_flags),
       .m_job_init_carrier   (exec_job_init_carrier),
       .m_job_init_code      (exec_job_init_code),
-      .track_job_done       (track_ready),
-      .track_job_channel    (out_channel),
-      .track_job_period     (out_epoch[31:16]),
       .m_status_valid       (status_valid),
       .m_status_ready       (status_ready),
       .m_status_channel     (status_channel),
@@ -246,6 +246,7 @@ module dgn_chan_seq #(
       .records_enable       (records_enable),
       .loop_enable          (loop_enable),
       .job_flags            (job_flags),
+      .job_pending          (job_pending),
       .state_change_event   (state_change_event),
       .missed_arm_event     (missed_arm_event)
   );
@@ -308,10 +309,13 @@ module dgn_chan_seq #(
       .m_rec_valid     (m_rec_valid),
       .m_rec_ready     (m_rec_ready),
       .m_rec_data      (m_rec_data),
-      .m_rec_last      (m_rec_last)
+      .m_rec_last      (m_rec_last),
+      .job_valid       (m_job_valid),
+      .job_channel     (m_job_channel),
+      .job_generation  (m_job_generation)
   );
 
-  // loop job port, the executor's INIT and STOP jobs go first
+  // loop job port, INIT and STOP jobs go first and hold back the channel's TRACK jobs
   localparam [1:0] JOB_NONE = 2'd0;
   localparam [1:0] JOB_EXEC = 2'd1;
   localparam [1:0] JOB_TRACK = 2'd2;
@@ -326,7 +330,7 @@ module dgn_chan_seq #(
     job_owner_next = job_owner_reg;
     if (job_owner_reg == JOB_NONE) begin
       if (exec_job_valid) job_owner_next = JOB_EXEC;
-      else if (track_valid) job_owner_next = JOB_TRACK;
+      else if (track_valid && !job_pending[out_channel]) job_owner_next = JOB_TRACK;
     end else if (job_transfer) begin
       job_owner_next = JOB_NONE;
     end

@@ -32,12 +32,13 @@ module dgn_seq_control #(
     input  wire [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
     input  wire [       LANES*`DGN_GEN_W-1:0] s_event_generation,
 
-    input  wire                      s_result_valid,
-    output wire                      s_result_ready,
-    input  wire [`DGN_CHANNEL_W-1:0] s_result_channel,
-    input  wire [    `DGN_GEN_W-1:0] s_result_generation,
-    input  wire [   `DGN_RATE_W-1:0] s_result_carrier_rate,
-    input  wire [   `DGN_RATE_W-1:0] s_result_code_rate,
+    input  wire                         s_result_valid,
+    output wire                         s_result_ready,
+    input  wire [   `DGN_CHANNEL_W-1:0] s_result_channel,
+    input  wire [       `DGN_GEN_W-1:0] s_result_generation,
+    input  wire [      `DGN_RATE_W-1:0] s_result_carrier_rate,
+    input  wire [      `DGN_RATE_W-1:0] s_result_code_rate,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] s_result_period,
 
     output wire [             LANES-1:0] m_ctl_valid,
     input  wire [             LANES-1:0] m_ctl_ready,
@@ -62,10 +63,6 @@ module dgn_seq_control #(
     output wire [     `DGN_RATE_W-1:0] m_job_init_carrier,
     output wire [     `DGN_RATE_W-1:0] m_job_init_code,
 
-    input wire                         track_job_done,
-    input wire [   `DGN_CHANNEL_W-1:0] track_job_channel,
-    input wire [`DGN_PERIOD_LOW_W-1:0] track_job_period,
-
     output wire                      m_status_valid,
     input  wire                      m_status_ready,
     output wire [`DGN_CHANNEL_W-1:0] m_status_channel,
@@ -84,6 +81,7 @@ module dgn_seq_control #(
     output wire [                 LANES*LANE_CHANNELS-1:0] records_enable,
     output wire [                 LANES*LANE_CHANNELS-1:0] loop_enable,
     output wire [LANES*LANE_CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags,
+    output wire [                 LANES*LANE_CHANNELS-1:0] job_pending,
 
     output wire state_change_event,
     output wire missed_arm_event
@@ -94,8 +92,9 @@ module dgn_seq_control #(
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer SLOT_LIMIT = LANE_CHANNELS - 1;
   localparam [`DGN_SLOT_W-1:0] SLOT_MASK = SLOT_LIMIT[`DGN_SLOT_W-1:0];
+  localparam RATES_W = 2 * `DGN_RATE_W;
 
-  // staging rows, a channel's host registers sit at their offset over four
+  // staging rows of a channel, host registers at their offset over four
   localparam [3:0] WORD_COUNT = 4'd0;
   localparam [6:0] WORD_CONFIG_OFFSET = `DGN_CH_CONFIG;
   localparam [3:0] WORD_CONFIG = WORD_CONFIG_OFFSET[5:2];
@@ -115,56 +114,34 @@ module dgn_seq_control #(
   localparam [3:0] WORD_INIT_PILOT = WORD_INIT_PILOT_OFFSET[5:2];
   localparam [6:0] WORD_INIT_SECONDARY_OFFSET = `DGN_CH_INIT_SECONDARY;
   localparam [3:0] WORD_INIT_SECONDARY = WORD_INIT_SECONDARY_OFFSET[5:2];
-  localparam [6:0] WORD_STATUS_CODE_OFFSET = `DGN_CH_RATE_CODE;
-  localparam [3:0] WORD_STATUS_CODE = WORD_STATUS_CODE_OFFSET[5:2];
-  localparam [6:0] WORD_STATUS_CARRIER_OFFSET = `DGN_CH_STATUS;
-  localparam [3:0] WORD_STATUS_CARRIER = WORD_STATUS_CARRIER_OFFSET[5:2];
   localparam [3:0] WORD_START_CARRIER = 4'd13;
   localparam [3:0] WORD_START_CODE = 4'd14;
   localparam [3:0] WORD_ARMED_TIME = 4'd15;
 
-  // where a read lands, handoff reads land at their own row number
-  localparam [3:0] DEST_NONE = 4'd0;
-  localparam [3:0] DEST_STATUS_PERIOD = 4'd2;
-  localparam [3:0] DEST_STATUS_CARRIER = 4'd10;
-  localparam [3:0] DEST_STATUS_CODE = 4'd11;
-  localparam [3:0] DEST_COUNT = 4'd12;
-  localparam [3:0] DEST_INTERVAL = 4'd13;
+  localparam [2:0] C_IDLE = 3'd0;
+  localparam [2:0] C_READ = 3'd1;
+  localparam [2:0] C_ARM = 3'd2;
+  localparam [2:0] C_STOP = 3'd3;
+  localparam [2:0] C_RATE = 3'd4;
 
-  localparam [4:0] X_IDLE = 5'd0;
-  localparam [4:0] X_START_ARM = 5'd1;
-  localparam [4:0] X_START_CARRIER = 5'd2;
-  localparam [4:0] X_START_CODE = 5'd3;
-  localparam [4:0] X_MISSED_CARRIER = 5'd4;
-  localparam [4:0] X_MISSED_CODE = 5'd5;
-  localparam [4:0] X_EVENT_DONE = 5'd6;
-  localparam [4:0] X_RESULT_COUNT = 5'd7;
-  localparam [4:0] X_RESULT_INTERVAL = 5'd8;
-  localparam [4:0] X_RESULT_WAIT = 5'd9;
-  localparam [4:0] X_RESULT_STORE_COUNT = 5'd10;
-  localparam [4:0] X_RESULT_STORE_CARRIER = 5'd11;
-  localparam [4:0] X_RESULT_STORE_CODE = 5'd12;
-  localparam [4:0] X_RESULT_DONE = 5'd13;
-  localparam [4:0] X_HANDOFF_OWN = 5'd14;
-  localparam [4:0] X_HANDOFF_READ = 5'd15;
-  localparam [4:0] X_HANDOFF_ARM = 5'd16;
-  localparam [4:0] X_HANDOFF_WRITE = 5'd17;
-  localparam [4:0] X_HANDOFF_WAIT = 5'd18;
-  localparam [4:0] X_STOP_OWN = 5'd19;
-  localparam [4:0] X_STOP_CARRIER = 5'd20;
-  localparam [4:0] X_STOP_CODE = 5'd21;
-  localparam [4:0] X_STOP_WAIT = 5'd22;
-  localparam [4:0] X_JOB = 5'd23;
-  localparam [4:0] X_STATUS = 5'd24;
+  localparam [3:0] B_IDLE = 4'd0;
+  localparam [3:0] B_RESULT_READ = 4'd1;
+  localparam [3:0] B_RESULT_WAIT = 4'd2;
+  localparam [3:0] B_RESULT_COUNT = 4'd3;
+  localparam [3:0] B_RESULT_PUSH = 4'd4;
+  localparam [3:0] B_RESULT_DONE = 4'd5;
+  localparam [3:0] B_TRACK_READ = 4'd6;
+  localparam [3:0] B_TRACK_WAIT = 4'd7;
+  localparam [3:0] B_TRACK_PUSH = 4'd8;
+  localparam [3:0] B_JOB_READ = 4'd9;
+  localparam [3:0] B_JOB_WAIT = 4'd10;
+  localparam [3:0] B_JOB_LOAD = 4'd11;
 
-  localparam [1:0] OP_NONE = 2'd0;
-  localparam [1:0] OP_START = 2'd1;
-  localparam [1:0] OP_MISSED = 2'd2;
-  localparam [1:0] OP_RESULT = 2'd3;
-
-  localparam [1:0] OWNER_NONE = 2'd0;
-  localparam [1:0] OWNER_EXEC = 2'd1;
-  localparam [1:0] OWNER_RATE = 2'd2;
+  // handoff reads, the last one releases the arm
+  localparam [2:0] LAST_READ = 3'd7;
+  localparam [1:0] LAST_WRITE = 2'd3;
+  // a MISSED event reaches the port two clocks after the ARM completes
+  localparam [1:0] MISSED_WINDOW = 2'd2;
 
   // per-channel state
   reg [`DGN_STATE_W-1:0] state_reg[0:CHANNELS-1];
@@ -175,7 +152,9 @@ module dgn_seq_control #(
   reg [CHANNELS-1:0] records_reg;
   reg [CHANNELS-1:0] loop_reg;
   reg [`DGN_JOB_FLAGS_W-1:0] flags_reg[0:CHANNELS-1];
-  reg [`DGN_PERIOD_LOW_W-1:0] job_period_reg[0:CHANNELS-1];
+  reg [CHANNELS-1:0] track_pending_reg;
+  reg [CHANNELS-1:0] job_pending_reg;
+  reg [CHANNELS-1:0] job_init_reg;
 
   genvar g;
   generate
@@ -191,37 +170,71 @@ module dgn_seq_control #(
   assign loop_late = late_reg;
   assign records_enable = records_reg;
   assign loop_enable = loop_reg;
+  assign job_pending = job_pending_reg;
 
-  // executor
-  reg [4:0] ex_state_reg;
-  reg [4:0] ex_state_next;
-  reg [1:0] ex_op_reg;
-  reg [1:0] ex_op_next;
-  reg [`DGN_CHANNEL_W-1:0] ex_channel_reg;
-  reg [`DGN_CHANNEL_W-1:0] ex_channel_next;
-  reg [LANE_W-1:0] ex_lane_reg;
-  reg [LANE_W-1:0] ex_lane_next;
-  reg [2:0] step_reg;
-  reg [2:0] step_next;
-  reg due_reg;
-  reg due_next;
+  function [`DGN_CHANNEL_W-1:0] lane_channel;
+    input [LANE_W-1:0] lane_number;
+    input [`DGN_SLOT_W-1:0] slot;
+    begin
+      lane_channel = ({{(`DGN_CHANNEL_W - LANE_W) {1'b0}}, lane_number} << SLOT_BITS) |
+          {{(`DGN_CHANNEL_W - `DGN_SLOT_W) {1'b0}}, slot & SLOT_MASK};
+    end
+  endfunction
 
-  reg cap_valid_reg;
-  reg [3:0] cap_dest_reg;
+  function [`DGN_DATA_W-1:0] status_word;
+    input [`DGN_PERIOD_LOW_W-1:0] period;
+    input [`DGN_STATE_W-1:0] channel_state;
+    input [`DGN_GEN_W-1:0] channel_generation;
+    input missed;
+    input late;
+    begin
+      status_word = {period, 5'd0, late, missed, 1'b0, channel_generation, 1'b0, channel_state};
+    end
+  endfunction
+
+  // lowest set bit of a channel mask
+  function [`DGN_CHANNEL_W-1:0] first_channel;
+    input [CHANNELS-1:0] mask;
+    integer index;
+    begin
+      first_channel = {`DGN_CHANNEL_W{1'b0}};
+      for (index = CHANNELS - 1; index >= 0; index = index - 1) begin
+        if (mask[index]) first_channel = index[`DGN_CHANNEL_W-1:0];
+      end
+    end
+  endfunction
+
+  // command executor
+  reg [2:0] cmd_state_reg;
+  reg [2:0] cmd_state_next;
+  reg [`DGN_CHANNEL_W-1:0] cmd_channel_reg;
+  reg [`DGN_PERIOD_LOW_W-1:0] cmd_period_reg;
+  reg cmd_running_reg;
+  reg [2:0] read_step_reg;
+  reg [1:0] write_step_reg;
+  reg writes_done_reg;
+  reg armed_pushed_reg;
+  reg ctl_done_reg;
+  reg [1:0] settle_reg;
+  reg missed_seen_reg;
+  reg idle_pushed_reg;
+  reg rates_valid_reg;
+
+  // background work: results, Track records, loop job loads
+  reg [3:0] bg_state_reg;
+  reg [3:0] bg_state_next;
+  reg [`DGN_CHANNEL_W-1:0] bg_channel_reg;
+  reg [`DGN_CHANNEL_W-1:0] bg_channel_next;
+  reg [`DGN_GEN_W-1:0] bg_generation_reg;
+  reg [1:0] bg_step_reg;
+  reg [1:0] bg_step_next;
   reg [`DGN_PERIOD_LOW_W-1:0] count_reg;
   reg [`DGN_PERIOD_LOW_W-1:0] status_interval_reg;
-
-  // status record staging
-  reg st_valid_reg;
-  reg st_valid_next;
-  reg [`DGN_CHANNEL_W-1:0] st_channel_reg;
-  reg [`DGN_PERIOD_LOW_W-1:0] st_period_reg;
-  reg [`DGN_DATA_W-1:0] st_word_reg;
-  reg [`DGN_RATE_W-1:0] st_carrier_reg;
-  reg [`DGN_RATE_W-1:0] st_code_reg;
+  reg [`DGN_RATE_W-1:0] start_carrier_reg;
+  reg [`DGN_RATE_W-1:0] start_code_reg;
+  reg [`DGN_PERIOD_LOW_W-1:0] armed_period_reg;
 
   // lane control payload
-  reg [1:0] ctl_owner_reg;
   reg [LANES-1:0] ctl_valid_reg;
   reg [`DGN_LANE_OP_W-1:0] ctl_op_reg;
   reg [`DGN_SLOT_W-1:0] ctl_slot_reg;
@@ -235,324 +248,317 @@ module dgn_seq_control #(
   reg [31:0] ctl_arm_reg;
   reg [`DGN_SPACING_W-1:0] ctl_spacing_reg;
 
-  // loop job request
-  reg job_valid_reg;
-  reg [`DGN_JOB_TYPE_W-1:0] job_type_reg;
+  // loop job payload
+  reg exec_valid_reg;
+  reg [`DGN_JOB_TYPE_W-1:0] exec_type_reg;
+  reg [`DGN_CHANNEL_W-1:0] exec_channel_reg;
+  reg [`DGN_GEN_W-1:0] exec_generation_reg;
+  reg [`DGN_JOB_FLAGS_W-1:0] exec_flags_reg;
+  reg [`DGN_RATE_W-1:0] exec_carrier_reg;
+  reg [`DGN_RATE_W-1:0] exec_code_reg;
 
   reg state_change_reg;
   reg missed_event_reg;
   reg clear_valid_reg;
 
-  function [`DGN_CHANNEL_W-1:0] lane_channel;
-    input [LANE_W-1:0] lane;
-    input [`DGN_SLOT_W-1:0] slot;
-    begin
-      lane_channel = ({{(`DGN_CHANNEL_W - LANE_W) {1'b0}}, lane} << SLOT_BITS) |
-          {{(`DGN_CHANNEL_W - `DGN_SLOT_W) {1'b0}}, slot & SLOT_MASK};
-    end
-  endfunction
+  // read data capture
+  reg cap_valid_reg;
+  reg cap_command_reg;
+  reg [3:0] cap_word_reg;
+  reg [`DGN_CHANNEL_W-1:0] cap_channel_reg;
 
-  // event and result decode
-  reg event_found;
-  reg [LANE_W-1:0] event_lane;
-  integer lane_index;
+  // staging memory requests
+  reg cmd_ram_request;
+  reg cmd_ram_write;
+  reg [3:0] cmd_ram_word;
+  reg [`DGN_DATA_W-1:0] cmd_ram_wdata;
+  reg bg_ram_request;
+  reg bg_ram_write;
+  reg [3:0] bg_ram_word;
+  reg [`DGN_DATA_W-1:0] bg_ram_wdata;
+  reg [3:0] handoff_word;
+  wire cmd_ram_grant = cmd_ram_request && m_ram_grant;
+  wire bg_ram_grant = bg_ram_request && !cmd_ram_request && m_ram_grant;
 
-  always @(*) begin
-    event_found = 1'b0;
-    event_lane  = 0;
-    for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
-      if (s_event_valid[lane_index]) begin
-        event_found = 1'b1;
-        event_lane  = lane_index[LANE_W-1:0];
-      end
-    end
-  end
-
-  wire [`DGN_SLOT_W-1:0] event_slot = s_event_channel[event_lane*`DGN_SLOT_W+:`DGN_SLOT_W];
-  wire [`DGN_CHANNEL_W-1:0] event_channel = lane_channel(event_lane, event_slot);
-  wire [`DGN_LANE_EVENT_W-1:0] event_type =
-      s_event_type[event_lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W];
-  wire event_current =
-      s_event_generation[event_lane*`DGN_GEN_W+:`DGN_GEN_W] == generation_reg[event_channel];
-  wire event_armed = state_reg[event_channel] == `DGN_STATE_ARMED;
-
-  wire result_current = (s_result_generation == generation_reg[s_result_channel]) &&
-      (state_reg[s_result_channel] == `DGN_STATE_TRACK);
-
-  wire [`DGN_GEN_W-1:0] ex_generation = generation_reg[ex_channel_reg];
-  wire [`DGN_GEN_W-1:0] ex_generation_next = ex_generation + 1'b1;
-  wire [`DGN_STATE_W-1:0] ex_channel_state = state_reg[ex_channel_reg];
-  wire [LANE_W-1:0] ex_channel_lane = ex_channel_reg[SLOT_BITS+:LANE_W];
-  wire [LANE_W-1:0] rate_lane = s_rate_channel[SLOT_BITS+:LANE_W];
-
-  wire ex_idle_free = (ex_state_reg == X_IDLE) && !st_valid_reg;
+  // command decode
+  wire cmd_idle = cmd_state_reg == C_IDLE;
+  wire cmd_start = cmd_idle && s_command_valid;
+  wire cmd_active = (cmd_state_reg == C_READ) || (cmd_state_reg == C_ARM) ||
+      (cmd_state_reg == C_STOP);
+  wire [`DGN_CHANNEL_W-1:0] start_channel = s_command_channel;
+  wire [`DGN_GEN_W-1:0] start_generation = generation_reg[start_channel] + 1'b1;
+  wire [`DGN_STATE_W-1:0] start_state = s_command_stop ? `DGN_STATE_IDLE : `DGN_STATE_ARMED;
+  wire [LANE_W-1:0] cmd_lane = cmd_channel_reg[SLOT_BITS+:LANE_W];
+  wire [`DGN_SLOT_W-1:0] cmd_slot = cmd_channel_reg[`DGN_SLOT_W-1:0] & SLOT_MASK;
+  wire [`DGN_GEN_W-1:0] cmd_generation = generation_reg[cmd_channel_reg];
   wire ctl_done = |(ctl_valid_reg & m_ctl_ready);
-  wire ctl_free = (ctl_owner_reg == OWNER_NONE) && !s_rate_valid;
-  wire job_done = job_valid_reg && m_job_ready;
 
-  wire [`DGN_PERIOD_LOW_W-1:0] count_plus = count_reg + 1'b1;
-
-  function [`DGN_DATA_W-1:0] status_word;
-    input [`DGN_PERIOD_LOW_W-1:0] period;
-    input [`DGN_STATE_W-1:0] channel_state;
-    input [`DGN_GEN_W-1:0] channel_generation;
-    input missed;
-    input late;
-    begin
-      status_word = {period, 5'd0, late, missed, 1'b0, channel_generation, 1'b0, channel_state};
-    end
-  endfunction
-
-  // next state of the executor
-  always @(*) begin
-    ex_state_next   = ex_state_reg;
-    ex_op_next      = ex_op_reg;
-    ex_channel_next = ex_channel_reg;
-    ex_lane_next    = ex_lane_reg;
-    step_next       = step_reg;
-    due_next        = due_reg;
-
-    case (ex_state_reg)
-      X_IDLE: begin
-        step_next = 3'd0;
-        if (!st_valid_reg) begin
-          if (event_found) begin
-            ex_lane_next = event_lane;
-            ex_channel_next = event_channel;
-            ex_op_next = OP_NONE;
-            ex_state_next = X_EVENT_DONE;
-            if (event_current && event_armed && (event_type == `DGN_LANE_EVENT_START)) begin
-              ex_op_next = OP_START;
-              ex_state_next = X_START_ARM;
-            end else if (event_current && event_armed &&
-                         (event_type == `DGN_LANE_EVENT_MISSED)) begin
-              ex_op_next = OP_MISSED;
-              ex_state_next = X_MISSED_CARRIER;
-            end
-          end else if (s_result_valid) begin
-            ex_channel_next = s_result_channel;
-            ex_op_next = result_current ? OP_RESULT : OP_NONE;
-            ex_state_next = result_current ? X_RESULT_COUNT : X_RESULT_DONE;
-          end else if (s_command_valid) begin
-            ex_channel_next = s_command_channel;
-            ex_state_next   = s_command_stop ? X_STOP_OWN : X_HANDOFF_OWN;
-          end
-        end
-      end
-
-      X_START_ARM: if (m_ram_grant) ex_state_next = X_START_CARRIER;
-      X_START_CARRIER: if (m_ram_grant) ex_state_next = X_START_CODE;
-      X_START_CODE: if (m_ram_grant) ex_state_next = X_EVENT_DONE;
-      X_MISSED_CARRIER: if (m_ram_grant) ex_state_next = X_MISSED_CODE;
-      X_MISSED_CODE: if (m_ram_grant) ex_state_next = X_EVENT_DONE;
-      X_EVENT_DONE: ex_state_next = X_IDLE;
-
-      X_RESULT_COUNT: if (m_ram_grant) ex_state_next = X_RESULT_INTERVAL;
-      X_RESULT_INTERVAL: if (m_ram_grant) ex_state_next = X_RESULT_WAIT;
-      X_RESULT_WAIT: ex_state_next = X_RESULT_STORE_COUNT;
-      X_RESULT_STORE_COUNT: begin
-        due_next = (status_interval_reg != 0) && (count_plus >= status_interval_reg);
-        if (m_ram_grant) ex_state_next = due_next ? X_RESULT_STORE_CARRIER : X_RESULT_DONE;
-      end
-      X_RESULT_STORE_CARRIER: if (m_ram_grant) ex_state_next = X_RESULT_STORE_CODE;
-      X_RESULT_STORE_CODE: if (m_ram_grant) ex_state_next = X_RESULT_DONE;
-      X_RESULT_DONE: ex_state_next = X_IDLE;
-
-      X_HANDOFF_OWN: begin
-        due_next = 1'b1;
-        if (ctl_free) ex_state_next = X_HANDOFF_READ;
-      end
-      X_HANDOFF_READ: begin
-        if (m_ram_grant) begin
-          step_next = step_reg + 1'b1;
-          if (step_reg == 3'd7) ex_state_next = X_HANDOFF_ARM;
-        end
-      end
-      X_HANDOFF_ARM:  ex_state_next = X_HANDOFF_WRITE;
-      X_HANDOFF_WRITE: begin
-        if (m_ram_grant) begin
-          step_next = step_reg + 1'b1;
-          if (step_reg == 3'd5) ex_state_next = X_HANDOFF_WAIT;
-        end
-      end
-      X_HANDOFF_WAIT: if (ctl_valid_reg == 0) ex_state_next = X_JOB;
-
-      X_STOP_OWN: begin
-        due_next = ex_channel_state != `DGN_STATE_IDLE;
-        if (ctl_free) ex_state_next = X_STOP_CARRIER;
-      end
-      X_STOP_CARRIER: if (m_ram_grant) ex_state_next = X_STOP_CODE;
-      X_STOP_CODE: if (m_ram_grant) ex_state_next = X_STOP_WAIT;
-      X_STOP_WAIT: if (ctl_valid_reg == 0) ex_state_next = X_JOB;
-
-      X_JOB: if (job_done) ex_state_next = X_STATUS;
-      X_STATUS: ex_state_next = X_IDLE;
-
-      default: ex_state_next = X_IDLE;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex_state_reg <= X_IDLE;
-      ex_op_reg <= OP_NONE;
-      ex_channel_reg <= {`DGN_CHANNEL_W{1'b0}};
-      ex_lane_reg <= 0;
-      step_reg <= 3'd0;
-      due_reg <= 1'b0;
-    end else begin
-      ex_state_reg <= ex_state_next;
-      ex_op_reg <= ex_op_next;
-      ex_channel_reg <= ex_channel_next;
-      ex_lane_reg <= ex_lane_next;
-      step_reg <= step_next;
-      due_reg <= due_next;
-    end
-  end
-
-  assign s_command_ready = ex_idle_free && !event_found && !s_result_valid;
+  // events, taken from every lane in the clock they appear
+  wire [`DGN_CHANNEL_W-1:0] event_channel[0:LANES-1];
+  wire [LANES-1:0] event_start;
+  wire [LANES-1:0] event_missed;
+  wire [LANES-1:0] event_late;
 
   generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_event_ready
-      assign s_event_ready[g] = (ex_state_reg == X_EVENT_DONE) && (ex_lane_reg == g[LANE_W-1:0]);
+    for (g = 0; g < LANES; g = g + 1) begin : g_event
+      localparam [LANE_W-1:0] LANE_INDEX = g;
+      wire [`DGN_LANE_EVENT_W-1:0] kind = s_event_type[g*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W];
+      wire armed = state_reg[event_channel[g]] == `DGN_STATE_ARMED;
+      wire current = s_event_valid[g] &&
+          (s_event_generation[g*`DGN_GEN_W+:`DGN_GEN_W] == generation_reg[event_channel[g]]);
+      assign event_channel[g] = lane_channel(
+          LANE_INDEX, s_event_channel[g*`DGN_SLOT_W+:`DGN_SLOT_W]
+      );
+      assign event_start[g] = current && armed && (kind == `DGN_LANE_EVENT_START);
+      assign event_missed[g] = current && armed && (kind == `DGN_LANE_EVENT_MISSED);
+      assign event_late[g] = current && (kind == `DGN_LANE_EVENT_LATE);
     end
   endgenerate
 
-  assign s_result_ready = ex_state_reg == X_RESULT_DONE;
+  wire missed_now = s_event_valid[cmd_lane] &&
+      (s_event_type[cmd_lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W] == `DGN_LANE_EVENT_MISSED) &&
+      (s_event_channel[cmd_lane*`DGN_SLOT_W+:`DGN_SLOT_W] == cmd_slot) &&
+      (s_event_generation[cmd_lane*`DGN_GEN_W+:`DGN_GEN_W] == cmd_generation);
+  wire missed_any = missed_now || missed_seen_reg;
 
-  // staging memory accesses
-  reg ram_request;
-  reg ram_write;
-  reg [3:0] ram_word;
-  reg [`DGN_DATA_W-1:0] ram_wdata;
-  reg [3:0] ram_dest;
-  reg [3:0] handoff_read_word;
-  reg [3:0] handoff_write_word;
-  reg [`DGN_DATA_W-1:0] handoff_write_data;
+  assign s_event_ready = s_event_valid;
 
-  always @(*) begin
-    case (step_reg)
-      3'd0: handoff_read_word = WORD_CONFIG;
-      3'd1: handoff_read_word = WORD_ARM_TIME;
-      3'd2: handoff_read_word = WORD_INIT_CARRIER;
-      3'd3: handoff_read_word = WORD_INIT_CODE_RATE;
-      3'd4: handoff_read_word = WORD_INIT_CODE_PHASE;
-      3'd5: handoff_read_word = WORD_INIT_DATA;
-      3'd6: handoff_read_word = WORD_INIT_PILOT;
-      default: handoff_read_word = WORD_INIT_SECONDARY;
-    endcase
+  // status pushes, the executor goes first
+  wire bg_current;
+  wire window_closed = ctl_done_reg && (settle_reg <= 2'd1);
+  wire cmd_armed_push = (cmd_state_reg == C_ARM) && rates_valid_reg && !armed_pushed_reg;
+  wire cmd_idle_push = ((cmd_state_reg == C_ARM) && armed_pushed_reg && window_closed &&
+                        missed_any && !idle_pushed_reg) ||
+      ((cmd_state_reg == C_STOP) && cmd_running_reg && rates_valid_reg && !idle_pushed_reg);
+  wire cmd_push = cmd_armed_push || cmd_idle_push;
+  wire bg_push = ((bg_state_reg == B_RESULT_PUSH) || (bg_state_reg == B_TRACK_PUSH)) && bg_current;
+  wire cmd_push_done = cmd_push && m_status_ready;
+  wire bg_push_done = bg_push && !cmd_push && m_status_ready;
 
-    case (step_reg)
-      3'd0: begin
-        handoff_write_word = WORD_START_CARRIER;
-        handoff_write_data = ctl_carrier_reg;
-      end
-      3'd1: begin
-        handoff_write_word = WORD_START_CODE;
-        handoff_write_data = ctl_code_reg;
-      end
-      3'd2: begin
-        handoff_write_word = WORD_ARMED_TIME;
-        handoff_write_data = ctl_arm_reg;
-      end
-      3'd3: begin
-        handoff_write_word = WORD_STATUS_CARRIER;
-        handoff_write_data = ctl_carrier_reg;
-      end
-      3'd4: begin
-        handoff_write_word = WORD_STATUS_CODE;
-        handoff_write_data = ctl_code_reg;
-      end
-      default: begin
-        handoff_write_word = WORD_COUNT;
-        handoff_write_data = {`DGN_DATA_W{1'b0}};
-      end
-    endcase
-  end
+  // latest status rates of each channel, read back by an Idle record
+  wire [RATES_W-1:0] latest_rates;
+  reg [`DGN_RATE_W-1:0] push_carrier;
+  reg [`DGN_RATE_W-1:0] push_code;
+  reg [`DGN_DATA_W-1:0] push_word;
+  reg [`DGN_CHANNEL_W-1:0] push_channel;
 
   always @(*) begin
-    ram_request = 1'b1;
-    ram_write = 1'b0;
-    ram_word = WORD_COUNT;
-    ram_wdata = {`DGN_DATA_W{1'b0}};
-    ram_dest = DEST_NONE;
-    case (ex_state_reg)
-      X_START_ARM: begin
-        ram_word = WORD_ARMED_TIME;
-        ram_dest = DEST_STATUS_PERIOD;
+    push_channel = cmd_channel_reg;
+    push_carrier = ctl_carrier_reg;
+    push_code = ctl_code_reg;
+    push_word = status_word(cmd_period_reg, `DGN_STATE_ARMED, cmd_generation, 1'b0, 1'b0);
+    if (cmd_idle_push) begin
+      if (cmd_state_reg == C_STOP) begin
+        push_carrier = latest_rates[0+:`DGN_RATE_W];
+        push_code = latest_rates[`DGN_RATE_W+:`DGN_RATE_W];
       end
-      X_START_CARRIER: begin
-        ram_word = WORD_START_CARRIER;
-        ram_dest = DEST_STATUS_CARRIER;
+      push_word = status_word(
+        s_frame_period,
+        `DGN_STATE_IDLE,
+        cmd_generation,
+        (cmd_state_reg == C_ARM) || missed_reg[cmd_channel_reg],
+        late_reg[cmd_channel_reg]
+      );
+    end else if (!cmd_push) begin
+      push_channel = bg_channel_reg;
+      if (bg_state_reg == B_RESULT_PUSH) begin
+        push_carrier = s_result_carrier_rate;
+        push_code = s_result_code_rate;
+        push_word = status_word(
+          s_result_period,
+          `DGN_STATE_TRACK,
+          bg_generation_reg,
+          missed_reg[bg_channel_reg],
+          late_reg[bg_channel_reg]
+        );
+      end else begin
+        push_carrier = start_carrier_reg;
+        push_code = start_code_reg;
+        push_word = status_word(
+          armed_period_reg,
+          `DGN_STATE_TRACK,
+          bg_generation_reg,
+          missed_reg[bg_channel_reg],
+          late_reg[bg_channel_reg]
+        );
       end
-      X_START_CODE: begin
-        ram_word = WORD_START_CODE;
-        ram_dest = DEST_STATUS_CODE;
-      end
-      X_MISSED_CARRIER, X_STOP_CARRIER: begin
-        ram_word = WORD_STATUS_CARRIER;
-        ram_dest = DEST_STATUS_CARRIER;
-      end
-      X_MISSED_CODE, X_STOP_CODE: begin
-        ram_word = WORD_STATUS_CODE;
-        ram_dest = DEST_STATUS_CODE;
-      end
-      X_RESULT_COUNT: begin
-        ram_word = WORD_COUNT;
-        ram_dest = DEST_COUNT;
-      end
-      X_RESULT_INTERVAL: begin
-        ram_word = WORD_STATUS_INTERVAL;
-        ram_dest = DEST_INTERVAL;
-      end
-      X_RESULT_STORE_COUNT: begin
-        ram_write = 1'b1;
-        ram_word = WORD_COUNT;
-        ram_wdata = (status_interval_reg == 0) || (count_plus >= status_interval_reg) ?
-            {`DGN_DATA_W{1'b0}} : {{(`DGN_DATA_W - `DGN_PERIOD_LOW_W) {1'b0}}, count_plus};
-      end
-      X_RESULT_STORE_CARRIER: begin
-        ram_write = 1'b1;
-        ram_word  = WORD_STATUS_CARRIER;
-        ram_wdata = s_result_carrier_rate;
-      end
-      X_RESULT_STORE_CODE: begin
-        ram_write = 1'b1;
-        ram_word  = WORD_STATUS_CODE;
-        ram_wdata = s_result_code_rate;
-      end
-      X_HANDOFF_READ: begin
-        ram_word = handoff_read_word;
-        ram_dest = handoff_read_word;
-      end
-      X_HANDOFF_WRITE: begin
-        ram_write = 1'b1;
-        ram_word  = handoff_write_word;
-        ram_wdata = handoff_write_data;
-      end
-      default: ram_request = 1'b0;
-    endcase
-  end
-
-  assign m_ram_request = ram_request;
-  assign m_ram_write = ram_write;
-  assign m_ram_row = {ex_channel_reg, ram_word};
-  assign m_ram_wdata = ram_wdata;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cap_valid_reg <= 1'b0;
-      cap_dest_reg  <= DEST_NONE;
-    end else begin
-      cap_valid_reg <= m_ram_grant && !ram_write;
-      cap_dest_reg  <= ram_dest;
     end
   end
 
+  assign m_status_valid = cmd_push || bg_push;
+  assign m_status_channel = push_channel;
+  assign m_status_word = push_word;
+  assign m_status_carrier = push_carrier;
+  assign m_status_code = push_code;
+
+  wire status_done = cmd_push_done || bg_push_done;
+  wire idle_pushed = idle_pushed_reg || (cmd_idle_push && cmd_push_done);
+
+  // read again every clock until the Idle record is out, the data lasts one clock only
+  wire rates_read = (cmd_state_reg == C_STOP) && cmd_running_reg && !idle_pushed;
+
+  dgn_ram_1r1w #(
+      .DEPTH (CHANNELS),
+      .WIDTH (RATES_W),
+      .ADDR_W(`DGN_CHANNEL_W)
+  ) u_latest_rates (
+      .clk    (clk),
+      .rd_en  (rates_read),
+      .rd_addr(cmd_channel_reg),
+      .rd_data(latest_rates),
+      .wr_en  (status_done),
+      .wr_addr(push_channel),
+      .wr_data({push_code, push_carrier}),
+      .wr_mask({RATES_W{1'b1}})
+  );
+
+  // command executor
+  wire handoff_done = (cmd_state_reg == C_ARM) && writes_done_reg && armed_pushed_reg &&
+      window_closed && (!missed_any || idle_pushed);
+  wire stop_done = (cmd_state_reg == C_STOP) && (ctl_done_reg || ctl_done) &&
+      (!cmd_running_reg || idle_pushed);
+  wire cmd_done = handoff_done || stop_done;
+
+  always @(*) begin
+    cmd_state_next = cmd_state_reg;
+    case (cmd_state_reg)
+      C_IDLE: begin
+        if (s_command_valid) cmd_state_next = s_command_stop ? C_STOP : C_READ;
+        else if (s_rate_valid) cmd_state_next = C_RATE;
+      end
+      C_READ: if (cmd_ram_grant && (read_step_reg == LAST_READ)) cmd_state_next = C_ARM;
+      C_ARM, C_STOP: if (cmd_done) cmd_state_next = C_IDLE;
+      C_RATE: if (ctl_done) cmd_state_next = C_IDLE;
+      default: cmd_state_next = C_IDLE;
+    endcase
+  end
+
+  assign s_command_ready = cmd_done;
+  assign s_rate_ready = (cmd_state_reg == C_RATE) && ctl_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_state_reg <= C_IDLE;
+      read_step_reg <= 3'd0;
+      write_step_reg <= 2'd0;
+      writes_done_reg <= 1'b0;
+      armed_pushed_reg <= 1'b0;
+      ctl_done_reg <= 1'b0;
+      settle_reg <= 2'd0;
+      missed_seen_reg <= 1'b0;
+      idle_pushed_reg <= 1'b0;
+      rates_valid_reg <= 1'b0;
+    end else begin
+      cmd_state_reg <= cmd_state_next;
+      if (cmd_start) begin
+        read_step_reg <= cmd_ram_grant ? 3'd1 : 3'd0;
+        write_step_reg <= 2'd0;
+        writes_done_reg <= 1'b0;
+        armed_pushed_reg <= 1'b0;
+        ctl_done_reg <= 1'b0;
+        settle_reg <= 2'd0;
+        missed_seen_reg <= 1'b0;
+        idle_pushed_reg <= 1'b0;
+        rates_valid_reg <= 1'b0;
+      end else begin
+        if ((cmd_state_reg == C_READ) && cmd_ram_grant) read_step_reg <= read_step_reg + 1'b1;
+        if ((cmd_state_reg == C_ARM) && cmd_ram_grant) begin
+          write_step_reg <= write_step_reg + 1'b1;
+          if (write_step_reg == LAST_WRITE) writes_done_reg <= 1'b1;
+        end
+        if (ctl_done) begin
+          ctl_done_reg <= 1'b1;
+          settle_reg   <= MISSED_WINDOW;
+        end else if (settle_reg != 2'd0) begin
+          settle_reg <= settle_reg - 1'b1;
+        end
+        if (missed_now && (cmd_state_reg == C_ARM)) missed_seen_reg <= 1'b1;
+        if (cmd_armed_push && cmd_push_done) armed_pushed_reg <= 1'b1;
+        if (cmd_idle_push && cmd_push_done) idle_pushed_reg <= 1'b1;
+        // start rates are in the payload once the INIT_CODE_RATE read has landed
+        if (cap_valid_reg && cap_command_reg && (cap_word_reg == WORD_INIT_CODE_RATE)) begin
+          rates_valid_reg <= 1'b1;
+        end
+        if ((cmd_state_reg == C_STOP) && !rates_valid_reg) rates_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_start) begin
+      cmd_channel_reg <= start_channel;
+      cmd_period_reg  <= s_frame_period;
+      cmd_running_reg <= state_reg[start_channel] != `DGN_STATE_IDLE;
+    end
+  end
+
+  // staging memory, the executor goes first
+  always @(*) begin
+    case (cmd_start ? 3'd0 : read_step_reg)
+      3'd0: handoff_word = WORD_CONFIG;
+      3'd1: handoff_word = WORD_ARM_TIME;
+      3'd2: handoff_word = WORD_INIT_CARRIER;
+      3'd3: handoff_word = WORD_INIT_CODE_RATE;
+      3'd4: handoff_word = WORD_INIT_CODE_PHASE;
+      3'd5: handoff_word = WORD_INIT_DATA;
+      3'd6: handoff_word = WORD_INIT_PILOT;
+      default: handoff_word = WORD_INIT_SECONDARY;
+    endcase
+  end
+
+  always @(*) begin
+    cmd_ram_request = 1'b0;
+    cmd_ram_write = 1'b0;
+    cmd_ram_word = handoff_word;
+    cmd_ram_wdata = {`DGN_DATA_W{1'b0}};
+    if ((cmd_start && !s_command_stop) || (cmd_state_reg == C_READ)) begin
+      cmd_ram_request = 1'b1;
+    end else if ((cmd_state_reg == C_ARM) && !writes_done_reg) begin
+      cmd_ram_request = 1'b1;
+      cmd_ram_write   = 1'b1;
+      case (write_step_reg)
+        2'd0: begin
+          cmd_ram_word  = WORD_START_CARRIER;
+          cmd_ram_wdata = ctl_carrier_reg;
+        end
+        2'd1: begin
+          cmd_ram_word  = WORD_START_CODE;
+          cmd_ram_wdata = ctl_code_reg;
+        end
+        2'd2: begin
+          cmd_ram_word  = WORD_ARMED_TIME;
+          cmd_ram_wdata = ctl_arm_reg;
+        end
+        default: cmd_ram_word = WORD_COUNT;
+      endcase
+    end
+  end
+
+  wire [`DGN_CHANNEL_W-1:0] cmd_ram_channel = cmd_start ? start_channel : cmd_channel_reg;
+  assign m_ram_request = cmd_ram_request || bg_ram_request;
+  assign m_ram_write = cmd_ram_request ? cmd_ram_write : bg_ram_write;
+  assign m_ram_row = cmd_ram_request ? {cmd_ram_channel, cmd_ram_word} :
+      {bg_channel_reg, bg_ram_word};
+  assign m_ram_wdata = cmd_ram_request ? cmd_ram_wdata : bg_ram_wdata;
+
   // read data capture
   always @(posedge clk) begin
-    if (cap_valid_reg) begin
-      case (cap_dest_reg)
+    if (!rst_n) begin
+      cap_valid_reg <= 1'b0;
+    end else begin
+      cap_valid_reg <= (cmd_ram_grant && !cmd_ram_write) || (bg_ram_grant && !bg_ram_write);
+    end
+  end
+
+  always @(posedge clk) begin
+    cap_command_reg <= cmd_ram_request;
+    cap_word_reg <= m_ram_row[3:0];
+    cap_channel_reg <= m_ram_row[4+:`DGN_CHANNEL_W];
+  end
+
+  always @(posedge clk) begin
+    if (cap_valid_reg && cap_command_reg) begin
+      case (cap_word_reg)
         WORD_CONFIG: ctl_spacing_reg <= ram_rdata[`DGN_CONFIG_SPACING];
         WORD_ARM_TIME: ctl_arm_reg <= ram_rdata;
         WORD_INIT_CARRIER: ctl_carrier_reg <= ram_rdata;
@@ -562,155 +568,62 @@ module dgn_seq_control #(
         WORD_INIT_PILOT: ctl_pilot_reg <= {ram_rdata[16+:`DGN_LFSR_W], ram_rdata[0+:`DGN_LFSR_W]};
         WORD_INIT_SECONDARY:
         ctl_secondary_reg <= {ram_rdata[8+:`DGN_SEC_INDEX_W], ram_rdata[0+:`DGN_SEC_INDEX_W]};
-        DEST_STATUS_PERIOD: st_period_reg <= ram_rdata[31:16];
-        DEST_STATUS_CARRIER: st_carrier_reg <= ram_rdata;
-        DEST_STATUS_CODE: st_code_reg <= ram_rdata;
-        DEST_COUNT: count_reg <= ram_rdata[`DGN_PERIOD_LOW_W-1:0];
-        DEST_INTERVAL: status_interval_reg <= ram_rdata[`DGN_PERIOD_LOW_W-1:0];
         default: ;
       endcase
     end
 
-    // rate write from the host
-    if ((ctl_owner_reg == OWNER_NONE) && s_rate_valid) begin
+    if (cap_valid_reg && !cap_command_reg) begin
+      case (cap_word_reg)
+        WORD_COUNT: count_reg <= ram_rdata[`DGN_PERIOD_LOW_W-1:0];
+        WORD_STATUS_INTERVAL: status_interval_reg <= ram_rdata[`DGN_PERIOD_LOW_W-1:0];
+        WORD_START_CARRIER: start_carrier_reg <= ram_rdata;
+        WORD_START_CODE: start_code_reg <= ram_rdata;
+        WORD_ARMED_TIME: armed_period_reg <= ram_rdata[31:16];
+        default: ;
+      endcase
+    end
+
+    // host rate write
+    if (cmd_idle && !s_command_valid && s_rate_valid) begin
       ctl_carrier_reg <= s_rate_carrier;
       ctl_code_reg <= s_rate_code;
     end
-
-    // the handoff's Armed record carries the start rates
-    if ((ex_state_reg == X_HANDOFF_WAIT) && (ctl_valid_reg == 0)) begin
-      st_carrier_reg <= ctl_carrier_reg;
-      st_code_reg <= ctl_code_reg;
-    end
-
-    if ((ex_state_reg == X_IDLE) && !st_valid_reg && event_found) begin
-      st_period_reg <= s_frame_period;
-    end
-
-    if (((ex_state_reg == X_HANDOFF_OWN) || (ex_state_reg == X_STOP_OWN)) && ctl_free) begin
-      st_period_reg <= s_frame_period;
-    end
-
-    if ((ex_state_reg == X_RESULT_DONE) && (ex_op_reg == OP_RESULT)) begin
-      st_carrier_reg <= s_result_carrier_rate;
-      st_code_reg <= s_result_code_rate;
-    end
   end
-
-  // status record staging
-  always @(*) begin
-    st_valid_next = st_valid_reg;
-    if (m_status_ready) st_valid_next = 1'b0;
-    case (ex_state_reg)
-      X_EVENT_DONE: if (ex_op_reg != OP_NONE) st_valid_next = 1'b1;
-      X_RESULT_DONE: if ((ex_op_reg == OP_RESULT) && due_reg) st_valid_next = 1'b1;
-      X_STATUS: st_valid_next = due_reg;
-      default: ;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      st_valid_reg <= 1'b0;
-    end else begin
-      st_valid_reg <= st_valid_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    case (ex_state_reg)
-      X_EVENT_DONE: begin
-        st_channel_reg <= ex_channel_reg;
-        st_word_reg <= (ex_op_reg == OP_START) ? status_word(
-            st_period_reg,
-            `DGN_STATE_TRACK,
-            ex_generation,
-            missed_reg[ex_channel_reg],
-            late_reg[ex_channel_reg]
-        ) : status_word(
-            st_period_reg, `DGN_STATE_IDLE, ex_generation, 1'b1, late_reg[ex_channel_reg]
-        );
-      end
-      X_RESULT_DONE: begin
-        st_channel_reg <= ex_channel_reg;
-        st_word_reg <= status_word(
-            job_period_reg[ex_channel_reg],
-            `DGN_STATE_TRACK,
-            ex_generation,
-            missed_reg[ex_channel_reg],
-            late_reg[ex_channel_reg]
-        );
-      end
-      X_STATUS: begin
-        st_channel_reg <= ex_channel_reg;
-        st_word_reg <= status_word(
-            st_period_reg,
-            ex_channel_state,
-            ex_generation,
-            missed_reg[ex_channel_reg],
-            late_reg[ex_channel_reg]
-        );
-      end
-      default: ;
-    endcase
-  end
-
-  assign m_status_valid = st_valid_reg;
-  assign m_status_channel = st_channel_reg;
-  assign m_status_word = st_word_reg;
-  assign m_status_carrier = st_carrier_reg;
-  assign m_status_code = st_code_reg;
 
   // lane control port
-  wire exec_takes_ctl = ((ex_state_reg == X_HANDOFF_OWN) || (ex_state_reg == X_STOP_OWN)) &&
-      ctl_free;
-  wire rate_takes_ctl = (ctl_owner_reg == OWNER_NONE) && s_rate_valid;
   integer lane;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctl_owner_reg <= OWNER_NONE;
       ctl_valid_reg <= {LANES{1'b0}};
     end else begin
-      if (rate_takes_ctl) begin
-        ctl_owner_reg <= OWNER_RATE;
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          ctl_valid_reg[lane] <= rate_lane == lane[LANE_W-1:0];
+      if (ctl_done) ctl_valid_reg <= {LANES{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (cmd_start && s_command_stop) begin
+          ctl_valid_reg[lane] <= start_channel[SLOT_BITS+:LANE_W] == lane[LANE_W-1:0];
         end
-      end else if (exec_takes_ctl) begin
-        ctl_owner_reg <= OWNER_EXEC;
-        if (ex_state_reg == X_STOP_OWN) begin
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            ctl_valid_reg[lane] <= ex_channel_lane == lane[LANE_W-1:0];
-          end
+        if (cmd_idle && !s_command_valid && s_rate_valid) begin
+          ctl_valid_reg[lane] <= s_rate_channel[SLOT_BITS+:LANE_W] == lane[LANE_W-1:0];
         end
-      end else if (ex_state_reg == X_HANDOFF_ARM) begin
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          ctl_valid_reg[lane] <= ex_channel_lane == lane[LANE_W-1:0];
+        if ((cmd_state_reg != C_IDLE) && cap_valid_reg && cap_command_reg &&
+            (cap_word_reg == WORD_INIT_SECONDARY)) begin
+          ctl_valid_reg[lane] <= cmd_lane == lane[LANE_W-1:0];
         end
-      end else if (ctl_done) begin
-        ctl_valid_reg <= {LANES{1'b0}};
-        if (ctl_owner_reg == OWNER_RATE) ctl_owner_reg <= OWNER_NONE;
-      end else if ((ctl_owner_reg == OWNER_EXEC) && (ctl_valid_reg == 0) &&
-                   ((ex_state_reg == X_HANDOFF_WAIT) || (ex_state_reg == X_STOP_WAIT))) begin
-        ctl_owner_reg <= OWNER_NONE;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rate_takes_ctl) begin
+    if (cmd_start) begin
+      ctl_op_reg <= s_command_stop ? `DGN_LANE_OP_STOP : `DGN_LANE_OP_ARM;
+      ctl_slot_reg <= start_channel[`DGN_SLOT_W-1:0] & SLOT_MASK;
+      ctl_generation_reg <= start_generation;
+    end else if (cmd_idle && s_rate_valid) begin
       ctl_op_reg <= `DGN_LANE_OP_RATE;
       ctl_slot_reg <= s_rate_channel[`DGN_SLOT_W-1:0] & SLOT_MASK;
       ctl_generation_reg <= generation_reg[s_rate_channel];
-    end else if (exec_takes_ctl) begin
-      ctl_op_reg <= (ex_state_reg == X_STOP_OWN) ? `DGN_LANE_OP_STOP : `DGN_LANE_OP_ARM;
-      ctl_slot_reg <= ex_channel_reg[`DGN_SLOT_W-1:0] & SLOT_MASK;
-      ctl_generation_reg <= ex_generation_next;
     end
   end
-
-  assign s_rate_ready = (ctl_owner_reg == OWNER_RATE) && ctl_done;
 
   assign m_ctl_valid = ctl_valid_reg;
   assign m_ctl_op = ctl_op_reg;
@@ -725,41 +638,156 @@ module dgn_seq_control #(
   assign m_ctl_arm_time = ctl_arm_reg;
   assign m_ctl_spacing = ctl_spacing_reg;
 
-  // loop job request, a handoff without LOOP still sends STOP so the loop processor
-  // drops jobs of the old generation
+  // background work
+  wire result_current = (s_result_generation == generation_reg[s_result_channel]) &&
+      (state_reg[s_result_channel] == `DGN_STATE_TRACK);
+  wire bg_touched = (cmd_start && (start_channel == bg_channel_reg)) ||
+      (cmd_active && (cmd_channel_reg == bg_channel_reg));
+  wire [`DGN_PERIOD_LOW_W-1:0] count_plus = count_reg + 1'b1;
+  wire status_due = (status_interval_reg != 0) && (count_plus >= status_interval_reg);
+  wire [`DGN_CHANNEL_W-1:0] track_pick = first_channel(track_pending_reg);
+  wire [`DGN_CHANNEL_W-1:0] job_pick = first_channel(job_pending_reg);
+
+  assign bg_current = (bg_state_reg == B_RESULT_PUSH) ? result_current :
+      track_pending_reg[bg_channel_reg] &&
+      (generation_reg[bg_channel_reg] == bg_generation_reg);
+
+  always @(*) begin
+    bg_state_next = bg_state_reg;
+    bg_channel_next = bg_channel_reg;
+    bg_step_next = bg_step_reg;
+    bg_ram_request = 1'b0;
+    bg_ram_write = 1'b0;
+    bg_ram_word = WORD_COUNT;
+    bg_ram_wdata = {`DGN_DATA_W{1'b0}};
+
+    case (bg_state_reg)
+      B_IDLE: begin
+        bg_step_next = 2'd0;
+        if (s_result_valid) begin
+          bg_channel_next = s_result_channel;
+          bg_state_next   = result_current ? B_RESULT_READ : B_RESULT_DONE;
+        end else if (track_pending_reg != 0) begin
+          bg_channel_next = track_pick;
+          bg_state_next   = B_TRACK_READ;
+        end else if ((job_pending_reg != 0) && !exec_valid_reg) begin
+          bg_channel_next = job_pick;
+          bg_state_next   = job_init_reg[job_pick] ? B_JOB_READ : B_JOB_LOAD;
+        end
+      end
+
+      // count of loop jobs since the last periodic record
+      B_RESULT_READ: begin
+        bg_ram_request = 1'b1;
+        bg_ram_word = bg_step_reg[0] ? WORD_STATUS_INTERVAL : WORD_COUNT;
+        if (bg_ram_grant) begin
+          bg_step_next = bg_step_reg + 1'b1;
+          if (bg_step_reg[0]) bg_state_next = B_RESULT_WAIT;
+        end
+      end
+      B_RESULT_WAIT: bg_state_next = B_RESULT_COUNT;
+      B_RESULT_COUNT: begin
+        if (!result_current) begin
+          bg_state_next = B_RESULT_DONE;
+        end else begin
+          bg_ram_request = 1'b1;
+          bg_ram_write = 1'b1;
+          bg_ram_word = WORD_COUNT;
+          bg_ram_wdata = ((status_interval_reg == 0) || status_due) ? {`DGN_DATA_W{1'b0}} :
+              {{(`DGN_DATA_W - `DGN_PERIOD_LOW_W) {1'b0}}, count_plus};
+          if (bg_ram_grant) bg_state_next = status_due ? B_RESULT_PUSH : B_RESULT_DONE;
+        end
+      end
+      B_RESULT_PUSH: if (!result_current || bg_push_done) bg_state_next = B_RESULT_DONE;
+      B_RESULT_DONE: bg_state_next = B_IDLE;
+
+      // Track record: arm period and start rates
+      B_TRACK_READ: begin
+        bg_ram_request = 1'b1;
+        case (bg_step_reg)
+          2'd0: bg_ram_word = WORD_ARMED_TIME;
+          2'd1: bg_ram_word = WORD_START_CARRIER;
+          default: bg_ram_word = WORD_START_CODE;
+        endcase
+        if (bg_ram_grant) begin
+          bg_step_next = bg_step_reg + 1'b1;
+          if (bg_step_reg == 2'd2) bg_state_next = B_TRACK_WAIT;
+        end
+      end
+      B_TRACK_WAIT: bg_state_next = B_TRACK_PUSH;
+      B_TRACK_PUSH: if (!bg_current || bg_push_done) bg_state_next = B_IDLE;
+
+      // INIT job: start rates
+      B_JOB_READ: begin
+        bg_ram_request = 1'b1;
+        bg_ram_word = bg_step_reg[0] ? WORD_START_CODE : WORD_START_CARRIER;
+        if (bg_ram_grant) begin
+          bg_step_next = bg_step_reg + 1'b1;
+          if (bg_step_reg[0]) bg_state_next = B_JOB_WAIT;
+        end
+        if (bg_touched) bg_state_next = B_IDLE;
+      end
+      B_JOB_WAIT: bg_state_next = bg_touched ? B_IDLE : B_JOB_LOAD;
+      B_JOB_LOAD: bg_state_next = B_IDLE;
+
+      default: bg_state_next = B_IDLE;
+    endcase
+  end
+
+  wire job_load = (bg_state_reg == B_JOB_LOAD) && !bg_touched;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_valid_reg <= 1'b0;
-      job_type_reg  <= `DGN_JOB_STOP;
+      bg_state_reg <= B_IDLE;
+      bg_channel_reg <= {`DGN_CHANNEL_W{1'b0}};
+      bg_step_reg <= 2'd0;
     end else begin
-      if (job_done) job_valid_reg <= 1'b0;
-      if ((ex_state_reg == X_HANDOFF_WAIT) && (ctl_valid_reg == 0)) begin
-        job_valid_reg <= 1'b1;
-        job_type_reg  <= loop_reg[ex_channel_reg] ? `DGN_JOB_INIT : `DGN_JOB_STOP;
-      end
-      if ((ex_state_reg == X_STOP_WAIT) && (ctl_valid_reg == 0)) begin
-        job_valid_reg <= 1'b1;
-        job_type_reg  <= `DGN_JOB_STOP;
-      end
+      bg_state_reg <= bg_state_next;
+      bg_channel_reg <= bg_channel_next;
+      bg_step_reg <= bg_step_next;
     end
   end
 
-  assign m_job_valid = job_valid_reg;
-  assign m_job_type = job_type_reg;
-  assign m_job_channel = ex_channel_reg;
-  assign m_job_generation = ex_generation;
-  assign m_job_flags = flags_reg[ex_channel_reg];
-  assign m_job_init_carrier = st_carrier_reg;
-  assign m_job_init_code = st_code_reg;
+  always @(posedge clk) begin
+    if (bg_state_reg == B_IDLE) begin
+      bg_generation_reg <= s_result_valid ? s_result_generation : generation_reg[track_pick];
+    end
+  end
 
-  // per-channel updates
-  wire gen_advance = exec_takes_ctl && !rate_takes_ctl;
-  wire [`DGN_STATE_W-1:0] own_state =
-      (ex_state_reg == X_STOP_OWN) ? `DGN_STATE_IDLE : `DGN_STATE_ARMED;
-  wire event_done_state = (ex_state_reg == X_EVENT_DONE) && (ex_op_reg != OP_NONE);
-  wire late_set = (ex_state_reg == X_IDLE) && !st_valid_reg && event_found && event_current &&
-      (event_type == `DGN_LANE_EVENT_LATE);
+  assign s_result_ready = bg_state_reg == B_RESULT_DONE;
+
+  // loop job payload, an INIT or STOP of the channel's latest command
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exec_valid_reg <= 1'b0;
+    end else begin
+      if (m_job_valid && m_job_ready) exec_valid_reg <= 1'b0;
+      if (job_load) exec_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_load) begin
+      exec_type_reg <= job_init_reg[bg_channel_reg] ? `DGN_JOB_INIT : `DGN_JOB_STOP;
+      exec_channel_reg <= bg_channel_reg;
+      exec_generation_reg <= generation_reg[bg_channel_reg];
+      exec_flags_reg <= flags_reg[bg_channel_reg];
+      exec_carrier_reg <= job_init_reg[bg_channel_reg] ? start_carrier_reg : {`DGN_RATE_W{1'b0}};
+      exec_code_reg <= job_init_reg[bg_channel_reg] ? start_code_reg : {`DGN_RATE_W{1'b0}};
+    end
+  end
+
+  assign m_job_valid = exec_valid_reg;
+  assign m_job_type = exec_type_reg;
+  assign m_job_channel = exec_channel_reg;
+  assign m_job_generation = exec_generation_reg;
+  assign m_job_flags = exec_flags_reg;
+  assign m_job_init_carrier = exec_carrier_reg;
+  assign m_job_init_code = exec_code_reg;
+
+  // per-channel updates, a command overrides an event of the same clock
   integer channel;
+  integer event_lane;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -768,12 +796,14 @@ module dgn_seq_control #(
         generation_reg[channel] <= {`DGN_GEN_W{1'b0}};
         interval_reg[channel] <= {`DGN_TP_W{1'b0}};
         flags_reg[channel] <= {`DGN_JOB_FLAGS_W{1'b0}};
-        job_period_reg[channel] <= {`DGN_PERIOD_LOW_W{1'b0}};
       end
       missed_reg <= {CHANNELS{1'b0}};
       late_reg <= {CHANNELS{1'b0}};
       records_reg <= {CHANNELS{1'b0}};
       loop_reg <= {CHANNELS{1'b0}};
+      track_pending_reg <= {CHANNELS{1'b0}};
+      job_pending_reg <= {CHANNELS{1'b0}};
+      job_init_reg <= {CHANNELS{1'b0}};
       state_change_reg <= 1'b0;
       missed_event_reg <= 1'b0;
       clear_valid_reg <= 1'b0;
@@ -782,35 +812,44 @@ module dgn_seq_control #(
       missed_event_reg <= 1'b0;
       clear_valid_reg  <= 1'b0;
 
-      if (gen_advance) begin
-        generation_reg[ex_channel_reg] <= ex_generation_next;
-        state_reg[ex_channel_reg] <= own_state;
-        state_change_reg <= ex_channel_state != own_state;
-        clear_valid_reg <= 1'b1;
-        if (ex_state_reg == X_HANDOFF_OWN) begin
-          missed_reg[ex_channel_reg] <= 1'b0;
-          late_reg[ex_channel_reg]   <= 1'b0;
+      for (event_lane = 0; event_lane < LANES; event_lane = event_lane + 1) begin
+        if (event_start[event_lane]) begin
+          state_reg[event_channel[event_lane]] <= `DGN_STATE_TRACK;
+          track_pending_reg[event_channel[event_lane]] <= 1'b1;
+          state_change_reg <= 1'b1;
         end
-      end
-
-      if (event_done_state) begin
-        state_change_reg <= 1'b1;
-        if (ex_op_reg == OP_START) begin
-          state_reg[ex_channel_reg] <= `DGN_STATE_TRACK;
-        end else begin
-          state_reg[ex_channel_reg] <= `DGN_STATE_IDLE;
-          missed_reg[ex_channel_reg] <= 1'b1;
+        if (event_missed[event_lane]) begin
+          state_reg[event_channel[event_lane]] <= `DGN_STATE_IDLE;
+          missed_reg[event_channel[event_lane]] <= 1'b1;
           missed_event_reg <= 1'b1;
+          state_change_reg <= 1'b1;
+        end
+        if (event_late[event_lane]) late_reg[event_channel[event_lane]] <= 1'b1;
+      end
+
+      if (bg_state_reg == B_TRACK_PUSH) begin
+        if (bg_push_done) track_pending_reg[bg_channel_reg] <= 1'b0;
+      end
+
+      if (job_load) job_pending_reg[bg_channel_reg] <= 1'b0;
+
+      if (cmd_start) begin
+        generation_reg[start_channel] <= start_generation;
+        state_reg[start_channel] <= start_state;
+        track_pending_reg[start_channel] <= 1'b0;
+        clear_valid_reg <= 1'b1;
+        if (state_reg[start_channel] != start_state) state_change_reg <= 1'b1;
+        if (!s_command_stop) begin
+          missed_reg[start_channel] <= 1'b0;
+          late_reg[start_channel]   <= 1'b0;
         end
       end
 
-      if (late_set) late_reg[event_channel] <= 1'b1;
-
-      if (cap_valid_reg && (cap_dest_reg == WORD_CONFIG)) begin
-        interval_reg[ex_channel_reg] <= ram_rdata[`DGN_CONFIG_TP];
-        records_reg[ex_channel_reg] <= ram_rdata[`DGN_CONFIG_RECORDS];
-        loop_reg[ex_channel_reg] <= ram_rdata[`DGN_CONFIG_LOOP];
-        flags_reg[ex_channel_reg] <= {
+      if (cap_valid_reg && cap_command_reg && (cap_word_reg == WORD_CONFIG)) begin
+        interval_reg[cap_channel_reg] <= ram_rdata[`DGN_CONFIG_TP];
+        records_reg[cap_channel_reg] <= ram_rdata[`DGN_CONFIG_RECORDS];
+        loop_reg[cap_channel_reg] <= ram_rdata[`DGN_CONFIG_LOOP];
+        flags_reg[cap_channel_reg] <= {
           ram_rdata[`DGN_CONFIG_TRACK_MODE],
           ram_rdata[`DGN_CONFIG_CODE_ORDER2],
           ram_rdata[`DGN_CONFIG_CARRIER_ORDER3],
@@ -818,12 +857,16 @@ module dgn_seq_control #(
         };
       end
 
-      if (track_job_done) job_period_reg[track_job_channel] <= track_job_period;
+      // a handoff without LOOP still sends STOP, so jobs of the old generation are dropped
+      if (cmd_done) begin
+        job_pending_reg[cmd_channel_reg] <= 1'b1;
+        job_init_reg[cmd_channel_reg] <= (cmd_state_reg == C_ARM) && loop_reg[cmd_channel_reg];
+      end
     end
   end
 
   assign m_clear_valid = clear_valid_reg;
-  assign m_clear_channel = ex_channel_reg;
+  assign m_clear_channel = cmd_channel_reg;
   assign state_change_event = state_change_reg;
   assign missed_arm_event = missed_event_reg;
 

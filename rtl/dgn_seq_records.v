@@ -1,6 +1,8 @@
 `include "dgn_defs.vh"
 
-module dgn_seq_records (
+module dgn_seq_records #(
+    parameter STATUS_DEPTH = 32
+) (
     input wire clk,
     input wire rst_n,
 
@@ -22,7 +24,11 @@ module dgn_seq_records (
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
     output reg  [`DGN_DATA_W-1:0] m_rec_data,
-    output wire                   m_rec_last
+    output wire                   m_rec_last,
+
+    input wire                      job_valid,
+    input wire [`DGN_CHANNEL_W-1:0] job_channel,
+    input wire [    `DGN_GEN_W-1:0] job_generation
 );
 
   localparam [1:0] OWNER_NONE = 2'd0;
@@ -30,7 +36,77 @@ module dgn_seq_records (
   localparam [1:0] OWNER_CORR = 2'd2;
 
   localparam integer CORR_SUMS_FIRST = 3;
+  localparam POINTER_W = $clog2(STATUS_DEPTH);
+  localparam ENTRY_W = `DGN_CHANNEL_W + `DGN_DATA_W + 2 * `DGN_RATE_W;
+  localparam [POINTER_W:0] STATUS_FULL = STATUS_DEPTH;
+  localparam [`DGN_GEN_W-1:0] HALF_GENERATIONS = 1 << (`DGN_GEN_W - 1);
 
+  // status record queue, a memory behind one head register
+  reg [POINTER_W-1:0] write_pointer_reg;
+  reg [POINTER_W-1:0] read_pointer_reg;
+  reg [POINTER_W:0] stored_reg;
+  reg fetch_reg;
+  reg head_valid_reg;
+  reg [ENTRY_W-1:0] head_reg;
+  wire [ENTRY_W-1:0] fetched;
+
+  wire push = s_status_valid && s_status_ready;
+  wire pop;
+  wire fetch = (stored_reg != 0) && !head_valid_reg && !fetch_reg;
+
+  assign s_status_ready = stored_reg != STATUS_FULL;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_reg <= {POINTER_W{1'b0}};
+      read_pointer_reg <= {POINTER_W{1'b0}};
+      stored_reg <= {(POINTER_W + 1) {1'b0}};
+      fetch_reg <= 1'b0;
+      head_valid_reg <= 1'b0;
+    end else begin
+      fetch_reg <= fetch;
+      if (push) write_pointer_reg <= write_pointer_reg + 1'b1;
+      if (fetch) read_pointer_reg <= read_pointer_reg + 1'b1;
+      if (push && !fetch) stored_reg <= stored_reg + 1'b1;
+      else if (fetch && !push) stored_reg <= stored_reg - 1'b1;
+      if (fetch_reg) head_valid_reg <= 1'b1;
+      else if (pop) head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_reg) head_reg <= fetched;
+  end
+
+  dgn_ram_1r1w #(
+      .DEPTH (STATUS_DEPTH),
+      .WIDTH (ENTRY_W),
+      .ADDR_W(POINTER_W)
+  ) u_status_queue (
+      .clk    (clk),
+      .rd_en  (fetch),
+      .rd_addr(read_pointer_reg),
+      .rd_data(fetched),
+      .wr_en  (push),
+      .wr_addr(write_pointer_reg),
+      .wr_data({s_status_code, s_status_carrier, s_status_word, s_status_channel}),
+      .wr_mask({ENTRY_W{1'b1}})
+  );
+
+  wire [`DGN_CHANNEL_W-1:0] head_channel = head_reg[0+:`DGN_CHANNEL_W];
+  wire [`DGN_DATA_W-1:0] head_word = head_reg[`DGN_CHANNEL_W+:`DGN_DATA_W];
+  wire [`DGN_RATE_W-1:0] head_carrier = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+:`DGN_RATE_W];
+  wire [`DGN_RATE_W-1:0] head_code = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+`DGN_RATE_W+:`DGN_RATE_W];
+  wire [`DGN_GEN_W-1:0] head_generation = head_word[4+:`DGN_GEN_W];
+  wire [`DGN_GEN_W-1:0] job_age = job_generation - head_generation;
+
+  // an Armed record waits while a loop job of an older generation of its channel is still
+  // on the job port, so no older job follows it
+  wire head_held = (head_word[`DGN_STATE_W-1:0] == `DGN_STATE_ARMED) && job_valid &&
+      (job_channel == head_channel) && (job_age >= HALF_GENERATIONS);
+  wire status_valid = head_valid_reg && !head_held;
+
+  // record output
   reg [1:0] owner_reg;
   reg [1:0] owner_next;
   reg [3:0] word_reg;
@@ -45,7 +121,7 @@ module dgn_seq_records (
     word_next  = word_reg;
     if (owner_reg == OWNER_NONE) begin
       word_next = 4'd0;
-      if (s_status_valid) owner_next = OWNER_STATUS;
+      if (status_valid) owner_next = OWNER_STATUS;
       else if (s_corr_valid) owner_next = OWNER_CORR;
     end else if (transfer) begin
       word_next = word_reg + 1'b1;
@@ -83,12 +159,12 @@ module dgn_seq_records (
       case (word_reg)
         4'd0: begin
           m_rec_data[`DGN_RECORD_TYPE]   = `DGN_RECORD_STATUS;
-          m_rec_data[`DGN_RECORD_SOURCE] = {1'b0, s_status_channel};
+          m_rec_data[`DGN_RECORD_SOURCE] = {1'b0, head_channel};
           m_rec_data[`DGN_RECORD_LENGTH] = `DGN_LENGTH_STATUS;
         end
-        4'd1: m_rec_data = s_status_word;
-        4'd2: m_rec_data = s_status_carrier;
-        4'd3: m_rec_data = s_status_code;
+        4'd1: m_rec_data = head_word;
+        4'd2: m_rec_data = head_carrier;
+        4'd3: m_rec_data = head_code;
         default: ;
       endcase
     end else if (owner_reg == OWNER_CORR) begin
@@ -107,7 +183,7 @@ module dgn_seq_records (
 
   assign m_rec_valid = owner_reg != OWNER_NONE;
   assign m_rec_last = at_last && (owner_reg != OWNER_NONE);
-  assign s_status_ready = (owner_reg == OWNER_STATUS) && transfer && m_rec_last;
+  assign pop = (owner_reg == OWNER_STATUS) && transfer && m_rec_last;
   assign s_corr_ready = (owner_reg == OWNER_CORR) && transfer && m_rec_last;
   assign s_corr_locked = owner_reg == OWNER_CORR;
 

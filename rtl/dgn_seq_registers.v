@@ -1,8 +1,7 @@
 `include "dgn_defs.vh"
 
 module dgn_seq_registers #(
-    parameter CHANNELS      = `DGN_CHANNELS,
-    parameter COMMAND_DEPTH = 4
+    parameter CHANNELS = `DGN_CHANNELS
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,11 +40,15 @@ module dgn_seq_registers #(
 
   localparam ROW_W = `DGN_CHANNEL_W + 4;
   localparam ROWS = CHANNELS * 16;
-  localparam COMMAND_PTR_W = $clog2(COMMAND_DEPTH);
   localparam CHANNEL_LSB = 7;
 
   localparam [6:0] WORD_RATE_CARRIER_OFFSET = `DGN_CH_RATE_CARRIER;
   localparam [3:0] WORD_RATE_CARRIER = WORD_RATE_CARRIER_OFFSET[5:2];
+  localparam [6:0] WORD_CONFIG_OFFSET = `DGN_CH_CONFIG;
+  localparam [3:0] WORD_CONFIG = WORD_CONFIG_OFFSET[5:2];
+
+  // SPACING 16, TP 1
+  localparam [`DGN_DATA_W-1:0] CONFIG_RESET = 32'h0000_0110;
 
   localparam [3:0] CFG_IDLE = 4'd0;
   localparam [3:0] CFG_READ = 4'd1;
@@ -132,17 +135,15 @@ module dgn_seq_registers #(
   reg [`DGN_RATE_W-1:0] rate_carrier_reg;
   reg [`DGN_RATE_W-1:0] rate_carrier_next;
 
-  reg [`DGN_CHANNEL_W-1:0] command_channel_reg[0:COMMAND_DEPTH-1];
-  reg [COMMAND_DEPTH-1:0] command_stop_reg;
-  reg [COMMAND_PTR_W-1:0] command_write_reg;
-  reg [COMMAND_PTR_W-1:0] command_read_reg;
-  reg [COMMAND_PTR_W:0] command_level_reg;
+  reg command_level_reg;
+  reg [`DGN_CHANNEL_W-1:0] command_channel_reg;
+  reg command_stop_reg;
 
   reg [ROWS-1:0] written_reg;
   reg read_written_reg;
+  reg [`DGN_DATA_W-1:0] read_default_reg;
 
-  wire command_full = command_level_reg == COMMAND_DEPTH;
-  wire command_push = (cfg_state_reg == CFG_COMMAND) && !command_full;
+  wire command_push = (cfg_state_reg == CFG_IDLE) && s_cfg_valid && !access_error && is_command;
   wire command_pop = m_command_valid && m_command_ready;
 
   always @(*) begin
@@ -183,7 +184,7 @@ module dgn_seq_registers #(
 
       CFG_WRITE: cfg_state_next = CFG_ACK;
 
-      CFG_COMMAND: if (!command_full) cfg_state_next = CFG_ACK;
+      CFG_COMMAND: if (command_pop) cfg_state_next = CFG_ACK;
 
       CFG_RATE_READ: cfg_state_next = CFG_RATE_DATA;
 
@@ -223,30 +224,27 @@ module dgn_seq_registers #(
   assign m_rate_carrier = rate_carrier_reg;
   assign m_rate_code = s_cfg_wdata;
 
-  // command queue
+  // command held until carried out, the write completes after that
   always @(posedge clk) begin
     if (!rst_n) begin
-      command_write_reg <= {COMMAND_PTR_W{1'b0}};
-      command_read_reg  <= {COMMAND_PTR_W{1'b0}};
-      command_level_reg <= {(COMMAND_PTR_W + 1) {1'b0}};
-    end else begin
-      if (command_push) command_write_reg <= command_write_reg + 1'b1;
-      if (command_pop) command_read_reg <= command_read_reg + 1'b1;
-      if (command_push && !command_pop) command_level_reg <= command_level_reg + 1'b1;
-      else if (command_pop && !command_push) command_level_reg <= command_level_reg - 1'b1;
+      command_level_reg <= 1'b0;
+    end else if (command_push) begin
+      command_level_reg <= 1'b1;
+    end else if (command_pop) begin
+      command_level_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (command_push) begin
-      command_channel_reg[command_write_reg] <= cfg_channel;
-      command_stop_reg[command_write_reg] <= s_cfg_wdata[1:0] == `DGN_COMMAND_STOP;
+      command_channel_reg <= cfg_channel;
+      command_stop_reg <= s_cfg_wdata[1:0] == `DGN_COMMAND_STOP;
     end
   end
 
-  assign m_command_valid = command_level_reg != 0;
-  assign m_command_channel = command_channel_reg[command_read_reg];
-  assign m_command_stop = command_stop_reg[command_read_reg];
+  assign m_command_valid = command_level_reg;
+  assign m_command_channel = command_channel_reg;
+  assign m_command_stop = command_stop_reg;
 
   // staging memory, the configuration bus has priority
   reg cfg_ram_active;
@@ -294,17 +292,21 @@ module dgn_seq_registers #(
       .rdata(ram_raw)
   );
 
-  // rows never written since reset read as zero
+  // rows never written since reset read as their reset value
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= {ROWS{1'b0}};
       read_written_reg <= 1'b0;
+      read_default_reg <= {`DGN_DATA_W{1'b0}};
     end else begin
       if (ram_enable && ram_write) written_reg[ram_row] <= 1'b1;
-      if (ram_enable && !ram_write) read_written_reg <= written_reg[ram_row];
+      if (ram_enable && !ram_write) begin
+        read_written_reg <= written_reg[ram_row];
+        read_default_reg <= (ram_row[3:0] == WORD_CONFIG) ? CONFIG_RESET : {`DGN_DATA_W{1'b0}};
+      end
     end
   end
 
-  assign ram_rdata = read_written_reg ? ram_raw : {`DGN_DATA_W{1'b0}};
+  assign ram_rdata = read_written_reg ? ram_raw : read_default_reg;
 
 endmodule

@@ -81,10 +81,10 @@ module dgn_seq_sums #(
   endgenerate
 
   function [`DGN_CHANNEL_W-1:0] lane_channel;
-    input [LANE_W-1:0] lane;
+    input [LANE_W-1:0] lane_number;
     input [`DGN_SLOT_W-1:0] slot;
     begin
-      lane_channel = ({{(`DGN_CHANNEL_W - LANE_W) {1'b0}}, lane} << SLOT_BITS) |
+      lane_channel = ({{(`DGN_CHANNEL_W - LANE_W) {1'b0}}, lane_number} << SLOT_BITS) |
           {{(`DGN_CHANNEL_W - `DGN_SLOT_W) {1'b0}}, slot & SLOT_MASK};
     end
   endfunction

@@ -3,7 +3,8 @@
 module dgn_chan_seq_checker #(
     parameter LANES         = `DGN_LANES,
     parameter LANE_CHANNELS = `DGN_LANE_CHANNELS,
-    parameter COMMAND_DEPTH = 4,
+    parameter COMMAND_DEPTH = 1,
+    parameter STATUS_DEPTH  = 32,
     parameter CFG_LIMIT     = 48
 ) (
     input logic clk,
@@ -64,10 +65,12 @@ module dgn_chan_seq_checker #(
     input logic [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] generation,
     input logic [           LANES*LANE_CHANNELS-1:0] records_enable,
     input logic [           LANES*LANE_CHANNELS-1:0] loop_enable,
+    input logic [           LANES*LANE_CHANNELS-1:0] job_pending,
     input logic                                      interval_end,
     input logic [                `DGN_CHANNEL_W-1:0] interval_end_channel,
     input logic [           $clog2(COMMAND_DEPTH):0] command_level,
-    input logic [     $clog2(LANES*LANE_CHANNELS):0] interval_level
+    input logic [     $clog2(LANES*LANE_CHANNELS):0] interval_level,
+    input logic [            $clog2(STATUS_DEPTH):0] status_level
 );
 
   localparam int CHANNELS = LANES * LANE_CHANNELS;
@@ -148,8 +151,25 @@ module dgn_chan_seq_checker #(
   // queues
   a_command_level :
   assert property (command_level <= COMMAND_DEPTH);
+  // a COMMAND write stays open until its command is carried out
+  a_command_open :
+  assert property (command_level != 0 |-> s_cfg_valid && !s_cfg_ack);
   a_interval_level :
   assert property (int'(interval_level) <= CHANNELS);
+  a_status_level :
+  assert property (int'(status_level) <= STATUS_DEPTH);
+
+  // a handoff settles its missed arm two clocks after the lane's ARM, so the event must
+  // come exactly then
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_missed
+    a_missed_after_arm :
+    assert property (s_event_valid[lane] &&
+                     (s_event_type[lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W] ==
+                      `DGN_LANE_EVENT_MISSED) |->
+                     $past(
+        m_ctl_valid[lane] && m_ctl_ready[lane] && (m_ctl_op == `DGN_LANE_OP_ARM), 2
+    ));
+  end
 
   // record framing
   logic [6:0] rec_word;
@@ -285,6 +305,11 @@ module dgn_chan_seq_checker #(
   a_corr_at_interval_end :
   assert property (corr_start |-> record_credit[header_channel] != 0);
 
+  // a channel's INIT or STOP job reaches the loop processor before its TRACK jobs
+  a_track_after_init :
+  assert property (m_job_valid && (m_job_type == `DGN_JOB_TRACK) && track_current |->
+                   !job_pending[m_job_channel]);
+
   a_one_job_per_interval :
   assert property (track_transfer |->
                    (track_current ? job_credit[m_job_channel] != 0 : job_old[m_job_channel]));
@@ -352,8 +377,10 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .generation           (generation),
     .records_enable       (records_enable),
     .loop_enable          (loop_enable),
+    .job_pending          (job_pending),
     .interval_end         (u_sums.interval_end),
     .interval_end_channel (u_sums.channel_reg),
     .command_level        (u_registers.command_level_reg),
-    .interval_level       (u_sums.fifo_level_reg)
+    .interval_level       (u_sums.fifo_level_reg),
+    .status_level         (u_records.stored_reg)
 );
