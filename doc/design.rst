@@ -80,7 +80,9 @@ Lane control port
 
 The sequencer drives one payload to all lanes with a valid per lane.
 s_ctl_ready is high in the clock the lane finishes the operation, so the
-sequencer knows the row is written. ARM makes the lane clear the
+sequencer knows the row is written. A COMMAND write completes on APB only after
+the lane has finished its ARM or STOP and a missed arm is known, two
+clocks after the ARM. ARM makes the lane clear the
 channel's enable, wait at least ten clocks so that any pipeline write-back
 of the row has landed, then write the start values of the interface
 specification with the new generation and the arm time. If the arm time
@@ -134,7 +136,11 @@ the job's period. The
 loop processor raises s_job_ready when the job has finished, so the
 sequencer holds the job's payload until then, and the rate write and the
 result come before the job handshake. A job reads both active aiding
-values as one pair, so an AIDING_COMMIT is seen whole or not at all.
+values as one pair, so an AIDING_COMMIT is seen whole or not at all. In the
+sequencer, INIT and STOP jobs wait in a pending flag per channel (the
+latest command wins) and hold back that channel's TRACK jobs, and an
+Armed record waits while an older job of its channel is still on the job
+port, so no record or job of an old generation follows the Armed record.
 
 Records
 ~~~~~~~

@@ -82,7 +82,7 @@ for spacing, tp, mode in ((3, 1, 0), (17, 1, 0), (8, 0, 0), (8, 3, 0), (8, 15, 0
     case.write_channel(4, CONFIG, config_value(spacing=spacing, tp=tp, track_mode=mode),
                        expect_error=True)
 case.read_channel(4, CONFIG)
-for command in (0, 3):
+for command in (0,):
     case.write_channel(4, COMMAND, command, expect_error=True)
 case.read_channel(4, CHANNEL_STATUS)
 case.write_channel(4, INIT_SECONDARY, 0xFFFFFFFF)
