@@ -604,8 +604,9 @@ wrap(v) maps v into [-2^23, 2^23) modulo 2^24.
    each clamped to 2^31 - 1.
 5. If gp >= H or gn >= H, h is toggled between 0 and 2^23, gp = gn = 0,
    and ed and dd are formed again with the new h.
-6. ec = (ep + ed) >>> 1 when abs(dd) < 2^21, and ec = ep otherwise, so
-   the pilot alone steers the carrier while the data disagrees.
+6. ec = ep + (dd >>> 1) when abs(dd) < 2^21, and ec = ep otherwise, so
+   the pilot alone steers the carrier while the data disagrees. ec is
+   the mean of the two errors, taken across the half-cycle wrap.
 
 ec then drives the carrier filter as in TRACK_MODE 0, and the code loop is
 unchanged. gp, gn and h are cleared at every handoff and fallback.
@@ -669,7 +670,7 @@ accepted when its energy is at least SYNC_THRESHOLD and 16 times its
 energy is at least the margin (SYNC_CONFIG[15:8]) times the second
 energy. Otherwise every hypothesis is cleared, k restarts at 0 and the
 component tries again. A component that fails its tries
-(PULLIN_CONFIG[23:20]) counts as a loss of lock.
+(PULLIN_CONFIG[23:20], 0 for no limit) counts as a loss of lock.
 
 When a component is accepted in the period with count k, its index in
 the period after the next epoch is (j + k + 2) mod L. The sequencer
@@ -679,10 +680,15 @@ epoch is taken at the following one, advanced by one more period, and
 sets LOOP_LATE. For the pilot, the channel is inverted
 when the last window of the accepted hypothesis had a negative sum, and
 every later pilot and data sum of the channel is negated before use.
-Once both components are accepted and their indices have taken effect,
-the channel goes to Track in TRACK_MODE, and the first interval follows
-the alignment rule of Coherent sums. The symbol count counts wraps of
-the corrected data index.
+Once both components are accepted, the channel goes to Track in
+TRACK_MODE at the epoch that takes the last corrected index, after that
+dump's Costas job, and the first interval follows the alignment rule of
+Coherent sums. The symbol count counts advances of the data index from
+Ld - 1 to 0; a corrected index never counts as one.
+
+Pull-in and NH sync jobs run whether or not LOOP is set. Lock, C/N0,
+correlation records and soft symbols come from Track only. Entering
+Pull-in clears the synchronized and inverted bits and the lock.
 
 Lock and C/N0
 ~~~~~~~~~~~~~
@@ -692,8 +698,9 @@ for the code discriminator: with a = PPI^2 and b = PPQ^2, the job is a
 hit when (a - b) 2^12 >= T (a + b), where T = LOCK_CONFIG[11:0], and
 the latest C/N0 is at least LOCK_CONFIG[31:24] dB-Hz (C/N0 / 16 rounded
 down). An unlocked channel locks after LOCK_CONFIG[17:12] hits in a row,
-and a locked one loses lock after LOCK_CONFIG[23:18] misses in a row; a
-count of 0 acts as 1. The job updates the C/N0 estimate first and then
+and a locked one loses lock after LOCK_CONFIG[23:18] misses in a row. A
+count of 0 turns that change off, so with the reset LOCK_CONFIG a channel
+never locks. The job updates the C/N0 estimate first and then
 tests lock against it.
 
 The C/N0 estimate uses the moments of the pilot prompt power over N =
@@ -725,9 +732,12 @@ A channel in Track that loses lock, or whose synchronization fails, takes
 its fallback (PULLIN_CONFIG[17:16]): pull-in again from its current rates
 (0), code-only tracking on the aided carrier (1), aided reacquisition
 through the engine (2), or a stop (3). A fallback advances the
-generation like a handoff, clears the coherent sums, the hypotheses and
-the CUSUM, keeps the loop integrators and the lane's phases, and writes
-a status record with the new state. A COMMAND of 3 (mode change) makes a
+generation like a handoff, clears the coherent sums, the hypotheses, the
+CUSUM and the lock (a lock lost this way sets LOCK_CHANGE without a
+record of its own), keeps the loop integrators and the lane's phases, and
+writes a status record with the new state. A fallback or mode change
+takes effect from the first period that begins after it, and dumps of
+the period under way are dropped. A COMMAND of 3 (mode change) makes a
 running channel read CONFIG again, as at a handoff, and move as a
 fallback does: to pull-in when START_PULLIN is set, and otherwise to
 Track in the new TRACK_MODE with its secondary indices as they are. A
