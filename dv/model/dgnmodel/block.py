@@ -5,7 +5,7 @@ from .frontend import FrontEnd
 from .host import HostPort
 from .lane import CodeSetup
 from .regs import MASK32, field
-from .sequencer import Channel, NotBuiltError
+from .sequencer import STATE_IRQ, Channel, NotBuiltError
 
 
 class SampleBlock:
@@ -156,14 +156,15 @@ class Dgn:
                 if not len(hits):
                     continue
                 begin = int(hits[0])
-                self._emit(begin, channel.index, channel.start(int(period[begin])), True)
-            if channel.state == regs.TRACK:
+                for record, irq in channel.start(int(period[begin])):
+                    self._emit(begin, channel.index, record, irq)
+            if channel.state in regs.RUNNING and channel.lane is not None:
                 channel.lane.code = self.code_setup()
                 channel.lane.run(block, begin, count, self)
 
         self._events.sort(key=lambda event: (event[0], event[1]))
-        for _, _, record, state_change in self._events:
-            self._write_record(record, state_change)
+        for _, _, record, irq in self._events:
+            self._write_record(record, irq)
         if len(block.tic_index):
             self.host.set_irq(regs.IRQ_TIC_LATCHED)
         self._events = []
@@ -177,21 +178,21 @@ class Dgn:
             self.next_position = 0
             self.next_period = (self.next_period + 1) & MASK32
 
-    def _emit(self, k, source, record, state_change=False):
-        self._events.append((k, source, record, state_change))
+    def _emit(self, k, source, record, irq=0):
+        self._events.append((k, source, record, irq))
 
-    def _write_record(self, record, state_change=False):
+    def _write_record(self, record, irq=0):
+        """Writes a record and sets the interrupt status bits of its event."""
         self._produced.append(record)
         self.host.push(record)
-        if state_change:
-            self.host.set_irq(regs.IRQ_STATE_CHANGE)
+        self.host.irq_status |= irq & regs.IRQ_MASK
 
     # lane listener
 
     def epoch(self, lane, k, dump):
         channel = lane.channel
-        for record in channel.epoch(dump, self._code_nominal):
-            self._emit(k, channel.index, record)
+        for record, irq in channel.epoch(dump, self._code_nominal):
+            self._emit(k, channel.index, record, irq)
 
     def tic(self, lane, k, fields):
         channel = lane.channel
@@ -310,7 +311,8 @@ class Dgn:
 
     def _write_channel(self, channel, offset, data):
         if offset in regs.CHANNEL_STORAGE:
-            if offset == regs.CONFIG and not regs.config_legal(data):
+            legal = regs.CHANNEL_LEGAL.get(offset)
+            if legal is not None and not legal(data):
                 return True
             channel.regs[offset] = data & regs.CHANNEL_STORAGE[offset][0]
             return False
@@ -319,13 +321,17 @@ class Dgn:
             if command == regs.COMMAND_HANDOFF:
                 emitted, missed = channel.handoff(_Context(self), self.code_setup(), self.slow)
                 for record in emitted:
-                    self._write_record(record, True)
+                    self._write_record(record, STATE_IRQ)
                 if missed:
                     self.host.set_irq(regs.IRQ_MISSED_ARM)
                 return False
             if command == regs.COMMAND_STOP:
                 for record in channel.stop():
-                    self._write_record(record, True)
+                    self._write_record(record, STATE_IRQ)
+                return False
+            if command == regs.COMMAND_MODE:
+                for record, irq in channel.mode_change():
+                    self._write_record(record, irq)
                 return False
             return True
         if offset == regs.RATE_CODE:

@@ -107,10 +107,22 @@ class Lane:
         self.symbols = 0
         self.sums = [0] * 12
         self.boundary_seen = False
+        self.half_dumps = False
+        self.next_data_index = None
+        self.next_pilot_index = None
+        self.running = True
+        self.period_open = False
 
     def set_pending(self, carrier_rate, code_rate):
         self.pending_carrier = s32(carrier_rate)
         self.pending_code = code_rate & MASK32
+
+    def set_index(self, data_index=None, pilot_index=None):
+        """Secondary indices taken at the next epoch in place of the usual advance."""
+        if data_index is not None:
+            self.next_data_index = data_index
+        if pilot_index is not None:
+            self.next_pilot_index = pilot_index
 
     def _check_code(self):
         if self.code.sec_data_length == 0 or self.code.sec_pilot_length == 0:
@@ -118,21 +130,39 @@ class Lane:
         if self.chip >= self.code.length:
             raise ModelError("the code length was cut below a running channel's chip")
 
-    def _epoch(self, k, block, listener):
-        self._check_code()
+    def _dump(self, k, block, half):
         code = self.code
         dump = Dump([wrap_sum(s) for s in self.sums],
                     secondary_chip(code.sec_data, self.data_index),
                     secondary_chip(code.sec_pilot, self.pilot_index),
                     self.data_index, self.pilot_index, int(block.position[k]),
-                    int(block.period[k]), self.generation)
+                    int(block.period[k]), self.generation, half)
         self.sums = [0] * 12
-        self.data_index = (self.data_index + 1) % code.sec_data_length
+        return dump
+
+    def _half(self, k, block, listener):
+        self._check_code()
+        listener.epoch(self, k, self._dump(k, block, True))
+
+    def _epoch(self, k, block, listener):
+        self._check_code()
+        code = self.code
+        dump = self._dump(k, block, False)
+        if self.next_data_index is None:
+            self.data_index = (self.data_index + 1) % code.sec_data_length
+        else:
+            self.data_index = self.next_data_index
+            self.next_data_index = None
         if self.data_index == 0:
             self.symbols = (self.symbols + 1) & 0xFFFF
-        self.pilot_index = (self.pilot_index + 1) % code.sec_pilot_length
+        if self.next_pilot_index is None:
+            self.pilot_index = (self.pilot_index + 1) % code.sec_pilot_length
+        else:
+            self.pilot_index = self.next_pilot_index
+            self.next_pilot_index = None
         self.carrier_rate = self.pending_carrier
         self.code_rate = self.pending_code
+        self.period_open = False
         listener.epoch(self, k, dump)
 
     def _code_arrays(self):
@@ -150,10 +180,11 @@ class Lane:
         half = self.spacing << 27
         tics = block.tic_index
         k = begin
-        while k < end:
+        while k < end and self.running:
             self._check_code()
             remaining = end - k
             epoch = False
+            half_dump = False
             seg = remaining
             if self.code_rate:
                 need = (length - self.chip) * TWO32 - self.fraction
@@ -161,6 +192,14 @@ class Lane:
                 if to_epoch <= remaining:
                     seg = to_epoch
                     epoch = True
+                middle = length // 2
+                if self.half_dumps and self.chip < middle:
+                    need = (middle - self.chip) * TWO32 - self.fraction
+                    to_half = -(-need // self.code_rate)
+                    if to_half <= seg:
+                        seg = to_half
+                        epoch = False
+                        half_dump = True
 
             n = np.arange(seg, dtype=np.int64)
             phase_full = self.phase + n * self.carrier_rate
@@ -213,9 +252,13 @@ class Lane:
             if fraction_end >> 32:
                 self.boundary_seen = True
             k += seg
+            if seg:
+                self.period_open = True
             if epoch:
                 self.chip = 0
                 self._epoch(k - 1, block, listener)
+            elif half_dump:
+                self._half(k - 1, block, listener)
 
 
 class SlowLane(Lane):
@@ -248,7 +291,10 @@ class SlowLane(Lane):
         data_init = split_pair(self.data_states)
         pilot_init = split_pair(self.pilot_states)
         for k in range(begin, end):
+            if not self.running:
+                return
             self._check_code()
+            self.period_open = True
             sample_i = int(block.i[k])
             sample_q = int(block.q[k])
             if k in tics:
@@ -296,3 +342,5 @@ class SlowLane(Lane):
                 self.chip = (self.chip + 1) % code.length
                 if self.chip == 0:
                     self._epoch(k, block, listener)
+                elif self.half_dumps and self.chip == code.length // 2:
+                    self._half(k, block, listener)

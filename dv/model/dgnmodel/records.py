@@ -1,5 +1,5 @@
 from .regs import (LENGTH, MASK32, RECORD_CORRELATION, RECORD_OBSERVABLES, RECORD_STATUS,
-                   u32)
+                   RECORD_SYMBOL, u32)
 
 
 class Record:
@@ -49,6 +49,10 @@ def correlation(channel, period, position, tp, generation, data_index, pilot_ind
         | (pilot_index & 0x1F) << 24,
     ] + list(sums)
     return Record(RECORD_CORRELATION, channel, words)
+
+
+def symbol(channel, period, count, value):
+    return Record(RECORD_SYMBOL, channel, [(period & 0xFFFF) << 16 | count & 0xFFFF, value])
 
 
 def observables(channel, period, position, fields):

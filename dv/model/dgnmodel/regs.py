@@ -57,6 +57,9 @@ INIT_SECONDARY = 0x24
 RATE_CARRIER = 0x28
 RATE_CODE = 0x2C
 CHANNEL_STATUS = 0x30
+PULLIN_CONFIG = 0x34
+SYNC_CONFIG = 0x38
+SYNC_THRESHOLD = 0x3C
 CARRIER_COEF0 = 0x40
 CARRIER_COEF1 = 0x44
 CARRIER_COEF2 = 0x48
@@ -69,9 +72,22 @@ AIDING_COMMIT = 0x60
 CUSUM_DRIFT = 0x64
 CUSUM_THRESHOLD = 0x68
 LOCK_CONFIG = 0x6C
+FLL_COEF = 0x70
+PULLIN_COEF0 = 0x74
+PULLIN_COEF1 = 0x78
+CN0_CONFIG = 0x7C
 
 COMMAND_HANDOFF = 1
 COMMAND_STOP = 2
+COMMAND_MODE = 3
+
+CONFIG_RESET = 0x0000_0110
+
+# fallbacks
+FALLBACK_PULLIN = 0
+FALLBACK_CODE_ONLY = 1
+FALLBACK_REACQUIRE = 2
+FALLBACK_STOP = 3
 
 # channel states
 IDLE = 0
@@ -80,6 +96,7 @@ PULLIN = 2
 NH_SYNC = 3
 TRACK = 4
 REACQUIRE = 5
+RUNNING = (PULLIN, NH_SYNC, TRACK, REACQUIRE)
 
 # track modes
 TRACK_PILOT_PLL = 0
@@ -135,7 +152,7 @@ FRONT_STORAGE = {
 }
 
 CHANNEL_STORAGE = {
-    CONFIG: (0x01FB_7F1F, 0),
+    CONFIG: (0x03FB_7F1F, CONFIG_RESET),
     STATUS_INTERVAL: (0xFFFF, 0),
     ARM_TIME: (MASK32, 0),
     INIT_CARRIER_RATE: (MASK32, 0),
@@ -145,6 +162,9 @@ CHANNEL_STORAGE = {
     INIT_PILOT_STATES: (0x1FFF_1FFF, 0),
     INIT_SECONDARY: (0x1F1F, 0),
     RATE_CARRIER: (MASK32, 0),
+    PULLIN_CONFIG: (0x00F3_FFFF, 0),
+    SYNC_CONFIG: (0x000F_FFFF, 0),
+    SYNC_THRESHOLD: (MASK32, 0),
     CARRIER_COEF0: (MASK32, 0),
     CARRIER_COEF1: (MASK32, 0),
     CARRIER_COEF2: (MASK32, 0),
@@ -154,8 +174,12 @@ CHANNEL_STORAGE = {
     CARRIER_AIDING: (MASK32, 0),
     CODE_AIDING: (MASK32, 0),
     CUSUM_DRIFT: (0xFF_FFFF, 0),
-    CUSUM_THRESHOLD: (0xFF_FFFF, 0),
+    CUSUM_THRESHOLD: (0x7FFF_FFFF, 0),
     LOCK_CONFIG: (MASK32, 0),
+    FLL_COEF: (MASK32, 0),
+    PULLIN_COEF0: (MASK32, 0),
+    PULLIN_COEF1: (MASK32, 0),
+    CN0_CONFIG: (0xFFFF_0FFF, 0),
 }
 
 CHANNEL_WRITE_ONLY = (COMMAND, RATE_CODE, AIDING_COMMIT)
@@ -193,6 +217,21 @@ def config_legal(value):
     return 4 <= spacing <= 16 and tp in LEGAL_TP and mode != 3
 
 
+def pullin_config_legal(value):
+    return ENGINE_BUILT or field(value, 17, 16) != FALLBACK_REACQUIRE
+
+
+def sync_config_legal(value):
+    return field(value, 7, 0) != 0
+
+
+CHANNEL_LEGAL = {
+    CONFIG: config_legal,
+    PULLIN_CONFIG: pullin_config_legal,
+    SYNC_CONFIG: sync_config_legal,
+}
+
+
 class Config:
     """CONFIG fields as read by a handoff."""
 
@@ -207,14 +246,70 @@ class Config:
         self.carrier_aided = bool(value >> 22 & 1)
         self.carrier_order3 = bool(value >> 23 & 1)
         self.code_order2 = bool(value >> 24 & 1)
+        self.symbols = bool(value >> 25 & 1)
 
 
 def make_config(spacing=8, tp=1, track_mode=TRACK_PILOT_PLL, start_pullin=False,
                 records=True, loop=False, carrier_aided=False, carrier_order3=False,
-                code_order2=False):
+                code_order2=False, symbols=False):
     return (spacing | tp << 8 | track_mode << 16 | int(start_pullin) << 19
             | int(records) << 20 | int(loop) << 21 | int(carrier_aided) << 22
-            | int(carrier_order3) << 23 | int(code_order2) << 24)
+            | int(carrier_order3) << 23 | int(code_order2) << 24 | int(symbols) << 25)
+
+
+class PullinConfig:
+    """PULLIN_CONFIG fields."""
+
+    def __init__(self, value):
+        self.fll_periods = field(value, 7, 0)
+        self.costas_periods = field(value, 15, 8)
+        self.fallback = field(value, 17, 16)
+        self.tries = field(value, 23, 20)
+
+
+def make_pullin_config(fll_periods=0, costas_periods=0, fallback=FALLBACK_PULLIN, tries=1):
+    return fll_periods | costas_periods << 8 | fallback << 16 | tries << 20
+
+
+class SyncConfig:
+    """SYNC_CONFIG fields."""
+
+    def __init__(self, value):
+        self.windows = field(value, 7, 0)
+        self.margin = field(value, 15, 8)
+        self.shift = field(value, 19, 16)
+
+
+def make_sync_config(windows=1, margin=0, shift=0):
+    return windows | margin << 8 | shift << 16
+
+
+class LockConfig:
+    """LOCK_CONFIG fields."""
+
+    def __init__(self, value):
+        self.threshold = field(value, 11, 0)
+        self.hits = field(value, 17, 12)
+        self.misses = field(value, 23, 18)
+        self.cn0_minimum = field(value, 31, 24)
+
+
+def make_lock_config(threshold=0, hits=1, misses=1, cn0_minimum=0):
+    return threshold | hits << 12 | misses << 18 | cn0_minimum << 24
+
+
+class Cn0Config:
+    """CN0_CONFIG fields."""
+
+    def __init__(self, value):
+        self.intervals = field(value, 7, 0)
+        self.shift = field(value, 11, 8)
+        offset = field(value, 31, 16)
+        self.offset = offset - (1 << 16) if offset >> 15 else offset
+
+
+def make_cn0_config(intervals=0, shift=0, offset=0):
+    return intervals | shift << 8 | (offset & 0xFFFF) << 16
 
 
 def channel_address(channel, offset):

@@ -1,15 +1,36 @@
 from . import records
 from .lane import Lane, ModelError, SlowLane
-from .loop import LoopState
-from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CODE_AIDING,
-                   CONFIG, IDLE, INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE,
-                   INIT_DATA_STATES, INIT_PILOT_STATES, INIT_SECONDARY, MASK32, RATE_CARRIER,
-                   STATUS_INTERVAL, TRACK, TRACK_DUAL_CUSUM, Config, config_legal, s32,
+from .loop import DPI, PPI, Cn0, Cusum, LockDetector, LoopState, lock_hit
+from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CN0_CONFIG,
+                   CODE_AIDING, CONFIG, CUSUM_DRIFT, CUSUM_THRESHOLD, FALLBACK_CODE_ONLY,
+                   FALLBACK_PULLIN, FALLBACK_STOP, FLL_COEF, IDLE, INIT_CARRIER_RATE,
+                   INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES, INIT_PILOT_STATES,
+                   INIT_SECONDARY, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, LOCK_CONFIG, MASK32, NH_SYNC,
+                   PULLIN, PULLIN_COEF0, PULLIN_COEF1, PULLIN_CONFIG, RATE_CARRIER, RUNNING,
+                   STATUS_INTERVAL, SYNC_CONFIG, SYNC_THRESHOLD, TRACK, TRACK_CODE_ONLY,
+                   Cn0Config, Config, LockConfig, PullinConfig, SyncConfig, config_legal, s32,
                    wrap32)
+from .sync import SecondarySearch
+
+STATE_IRQ = 1 << IRQ_STATE_CHANGE
+LOCK_IRQ = 1 << IRQ_LOCK_CHANGE
 
 
 class NotBuiltError(Exception):
     """A scenario selects a unit that is not built yet."""
+
+
+class Component:
+    """NH sync progress of one secondary code component."""
+
+    def __init__(self, code, length):
+        self.search = SecondarySearch(code, length)
+        self.accepted = False
+        self.taken = False
+
+    @property
+    def done(self):
+        return self.accepted and self.taken
 
 
 class Channel:
@@ -22,31 +43,52 @@ class Channel:
         self.missed_arm = False
         self.loop_late = False
         self.loop = LoopState()
+        self.lock = LockDetector()
+        self.cn0 = Cn0()
+        self.cusum = Cusum()
         self.lane = None
         self.config = None
+        self.mode = 0
         self.arm_position = 0
         self.arm_period = 0
         self.init_carrier = 0
         self.init_code = 0
         self.status_rates = (0, 0)
+        self.clear_sync()
         self.clear_interval()
+        self.jobs = 0
 
     def clear_interval(self):
+        """Coherent sums, soft symbols and the pull-in and NH sync progress."""
         self.aligned = False
         self.interval_count = 0
         self.coherent = [0] * 12
-        self.jobs = 0
+        self.symbol_sum = 0
+        self.symbol_next = None
+        self.symbol_records = 0
+        self.pullin_jobs = 0
+        self.half = None
+        self.components = None
+        self.skip_period = False
+
+    def clear_sync(self):
+        self.inverted = False
+        self.pilot_synced = False
+        self.data_synced = False
 
     def status_word(self):
-        return (self.state | self.generation << 4 | int(self.missed_arm) << 9
-                | int(self.loop_late) << 10)
+        return (self.state | self.generation << 4 | int(self.lock.locked) << 8
+                | int(self.missed_arm) << 9 | int(self.loop_late) << 10
+                | int(self.inverted) << 11 | int(self.pilot_synced) << 12
+                | int(self.data_synced) << 13)
 
     def status_record(self, carrier_rate, code_rate, period=None):
         """A status record of the current state; its rates are kept for a later Idle."""
         self.status_rates = (carrier_rate & MASK32, code_rate & MASK32)
         return records.status(self.index, self.state, self.generation, carrier_rate,
-                              code_rate, period=period, missed_arm=self.missed_arm,
-                              loop_late=self.loop_late)
+                              code_rate, period=period, lock=self.lock.locked,
+                              missed_arm=self.missed_arm, loop_late=self.loop_late,
+                              cn0=self.cn0.estimate)
 
     def idle_record(self):
         return self.status_record(*self.status_rates)
@@ -54,22 +96,27 @@ class Channel:
     def coefficients(self):
         return [s32(self.regs[CARRIER_COEF0 + 4 * j]) for j in range(6)]
 
+    def pending_rates(self):
+        return self.lane.pending_carrier, self.lane.pending_code
+
     # host commands
 
     def handoff(self, block, code_setup, slow):
-        """Carries out a handoff; returns the records it emits."""
+        """Carries out a handoff; returns the records it emits and the missed arm flag."""
         if not config_legal(self.regs[CONFIG]):
-            raise ModelError("a handoff with the reset CONFIG, whose SPACING and TP are illegal")
+            raise ModelError("a handoff with an illegal CONFIG")
         config = Config(self.regs[CONFIG])
-        if config.start_pullin:
-            raise NotBuiltError("pull-in is not built (CONFIG START_PULLIN)")
-        if config.track_mode == TRACK_DUAL_CUSUM:
-            raise NotBuiltError("dual carrier with CUSUM is not built (TRACK_MODE 1)")
 
         self.generation = (self.generation + 1) & 0xF
-        self.lane = None
+        self._drop_lane()
         self.clear_interval()
+        self.clear_sync()
+        self.jobs = 0
+        self.lock = LockDetector()
+        self.cn0 = Cn0()
+        self.cusum.clear()
         self.config = config
+        self.mode = config.track_mode
         self.missed_arm = False
         self.loop_late = False
         arm = self.regs[ARM_TIME]
@@ -101,12 +148,30 @@ class Channel:
     def stop(self):
         self.generation = (self.generation + 1) & 0xF
         emitted = []
+        self.lock.locked = False
+        self.lock.clear_runs()
         if self.state != IDLE:
             self.state = IDLE
             emitted.append(self.idle_record())
-        self.lane = None
+        self._drop_lane()
         self.clear_interval()
         return emitted
+
+    def mode_change(self):
+        """COMMAND 3; returns (record, interrupt bits) pairs."""
+        if self.state not in RUNNING:
+            return []
+        config = Config(self.regs[CONFIG])
+        skip = self.lane.period_open
+        self.config = config
+        self.lane.spacing = config.spacing
+        self._restart()
+        # the period under way mixes both modes, so its dumps are not used
+        self.skip_period = skip
+        if config.start_pullin:
+            return self._enter_pullin(None, *self.pending_rates())
+        self.mode = config.track_mode
+        return self._enter(TRACK, None, *self.pending_rates())
 
     def rate_write(self, code_rate):
         if self.lane is not None:
@@ -116,53 +181,237 @@ class Channel:
         self.loop.carrier_aiding = s32(self.regs[CARRIER_AIDING])
         self.loop.code_aiding = s32(self.regs[CODE_AIDING])
 
-    # lane events
+    # state changes
+
+    def _drop_lane(self):
+        if self.lane is not None:
+            self.lane.running = False
+        self.lane = None
+
+    def _restart(self):
+        """What a fallback and a mode change clear."""
+        self.generation = (self.generation + 1) & 0xF
+        self.lane.generation = self.generation
+        self.lane.next_data_index = None
+        self.lane.next_pilot_index = None
+        self.clear_interval()
+        self.cusum.clear()
+        self.cn0.restart()
+        self.lock.clear_runs()
+
+    def _enter(self, state, period, carrier_rate, code_rate, irq=0):
+        self.state = state
+        self.lane.half_dumps = state == PULLIN
+        if state == NH_SYNC:
+            code = self.lane.code
+            self.components = (Component(code.sec_pilot, code.sec_pilot_length),
+                               Component(code.sec_data, code.sec_data_length))
+        return [(self.status_record(carrier_rate, code_rate, period), STATE_IRQ | irq)]
+
+    def _enter_pullin(self, period, carrier_rate, code_rate):
+        irq = 0
+        if self.lock.locked:
+            self.lock.locked = False
+            irq = LOCK_IRQ
+        self.clear_sync()
+        self.pullin_jobs = 0
+        self.half = None
+        emitted = self._enter(PULLIN, period, carrier_rate, code_rate, irq)
+        pullin = PullinConfig(self.regs[PULLIN_CONFIG])
+        if pullin.fll_periods + pullin.costas_periods == 0:
+            emitted += self._enter(NH_SYNC, period, carrier_rate, code_rate)
+        return emitted
+
+    def _fallback(self, period):
+        """Loss of lock or failed synchronization at the job of a dump."""
+        fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
+        rates = self.pending_rates()
+        self._restart()
+        if fallback == FALLBACK_STOP:
+            self.state = IDLE
+            self.lock.locked = False
+            self._drop_lane()
+            return [(self.idle_record(), STATE_IRQ)]
+        if fallback == FALLBACK_PULLIN:
+            return self._enter_pullin(period, *rates)
+        if fallback == FALLBACK_CODE_ONLY:
+            self.mode = TRACK_CODE_ONLY
+            return self._enter(TRACK, period, *rates)
+        raise NotBuiltError("aided reacquisition through the engine is not built")
 
     def start(self, period):
-        self.state = TRACK
-        return self.status_record(self.init_carrier, self.init_code, period=period)
+        """The arm sample; returns (record, interrupt bits) pairs."""
+        if self.config.start_pullin:
+            return self._enter_pullin(period, self.init_carrier, self.init_code)
+        return self._enter(TRACK, period, self.init_carrier, self.init_code)
+
+    # lane events
 
     def epoch(self, dump, code_nominal):
-        """Sequencer work for one full-period dump; returns records."""
-        if dump.generation != self.generation or self.state != TRACK:
+        """Sequencer work for one dump; returns (record, interrupt bits) pairs."""
+        if dump.generation != self.generation or self.state not in RUNNING:
             return []
+        if self.skip_period:
+            if not dump.half:
+                self.skip_period = False
+            return []
+        if dump.half:
+            if self.state == PULLIN:
+                self.half = dump
+            return []
+        sums = [-s for s in dump.sums] if self.inverted else list(dump.sums)
+        if self.state == PULLIN:
+            return self._pullin(dump, sums, code_nominal)
+        if self.state == NH_SYNC:
+            return self._nh_sync(dump, sums, code_nominal)
+        return self._track(dump, sums, code_nominal)
+
+    def _periodic(self, carrier_rate, code_rate, period):
+        """Counts a loop job; a count at or past a lowered interval reports at once."""
+        self.jobs += 1
+        interval = self.regs[STATUS_INTERVAL] & 0xFFFF
+        if not interval:
+            self.jobs = 0
+        elif self.jobs >= interval:
+            self.jobs = 0
+            return [(self.status_record(carrier_rate, code_rate, period), 0)]
+        return []
+
+    def _pullin(self, dump, sums, code_nominal):
+        if self.half is None or ((self.half.data_index, self.half.pilot_index)
+                                 != (dump.data_index, dump.pilot_index)):
+            raise ModelError("a pull-in period without its half dump")
+        first = self.half.sums
+        self.half = None
+        pullin = PullinConfig(self.regs[PULLIN_CONFIG])
+        coefficients = self.coefficients()
+        if self.pullin_jobs < pullin.fll_periods:
+            carrier_rate, code_rate, _, _ = self.loop.fll_job(
+                first, sums, s32(self.regs[FLL_COEF]), coefficients, code_nominal, self.config)
+        else:
+            full = [a + b for a, b in zip(first, sums)]
+            carrier_rate, code_rate, _, _ = self.loop.costas_job(
+                full, s32(self.regs[PULLIN_COEF0]), s32(self.regs[PULLIN_COEF1]),
+                coefficients, code_nominal, self.config)
+        self.lane.set_pending(carrier_rate, code_rate)
+        self.pullin_jobs += 1
+        emitted = self._periodic(carrier_rate, code_rate, dump.period)
+        if self.pullin_jobs >= pullin.fll_periods + pullin.costas_periods:
+            emitted += self._enter(NH_SYNC, dump.period, carrier_rate, code_rate)
+        return emitted
+
+    def _nh_sync(self, dump, sums, code_nominal):
+        carrier_rate, code_rate, _, _ = self.loop.costas_job(
+            sums, s32(self.regs[PULLIN_COEF0]), s32(self.regs[PULLIN_COEF1]),
+            self.coefficients(), code_nominal, self.config)
+        self.lane.set_pending(carrier_rate, code_rate)
+        emitted = self._periodic(carrier_rate, code_rate, dump.period)
+
+        # an index sent at the last dump was taken at this epoch
+        for component in self.components:
+            if component.accepted:
+                component.taken = True
+
+        sync = SyncConfig(self.regs[SYNC_CONFIG])
+        if not sync.windows:
+            raise ModelError("NH sync with SYNC_CONFIG windows 0, outside 1 to 255")
+        threshold = self.regs[SYNC_THRESHOLD]
+        tries = PullinConfig(self.regs[PULLIN_CONFIG]).tries
+        pilot, data = self.components
+        for component, prompt, is_pilot in ((pilot, sums[PPI], True), (data, sums[DPI], False)):
+            if component.accepted:
+                continue
+            search = component.search
+            decision = search.period(prompt, sync.windows, sync.shift, threshold, sync.margin)
+            if decision is None:
+                continue
+            if decision.accepted:
+                component.accepted = True
+                index = decision.index_after_next_epoch(search.length)
+                if is_pilot:
+                    self.pilot_synced = True
+                    self.inverted = decision.negative
+                    self.lane.set_index(pilot_index=index)
+                else:
+                    self.data_synced = True
+                    self.lane.set_index(data_index=index)
+            elif tries and search.tries >= tries:
+                return emitted + self._fallback(dump.period)
+
+        if pilot.done and data.done:
+            self.components = None
+            self.mode = self.config.track_mode
+            emitted += self._enter(TRACK, dump.period, carrier_rate, code_rate)
+        return emitted
+
+    def _symbol(self, dump, sums):
+        """Soft symbol accumulation over whole symbols seen in track."""
+        length = self.lane.code.sec_data_length
+        value = dump.data_chip * sums[DPI]
+        if dump.data_index == 0:
+            self.symbol_sum = value
+        elif dump.data_index == self.symbol_next:
+            self.symbol_sum = wrap32(self.symbol_sum + value)
+        else:
+            self.symbol_next = None
+            return []
+        self.symbol_next = dump.data_index + 1
+        if self.symbol_next < length:
+            return []
+        self.symbol_next = None
+        if not self.config.symbols:
+            return []
+        count = self.symbol_records
+        self.symbol_records = (count + 1) & 0xFFFF
+        return [(records.symbol(self.index, dump.period, count, wrap32(self.symbol_sum)), 0)]
+
+    def _track(self, dump, sums, code_nominal):
         config = self.config
+        emitted = self._symbol(dump, sums)
         tp = config.tp
         data_periods = min(tp, 10)
         if not self.aligned:
             if dump.data_index % data_periods:
-                return []
+                return emitted
             self.aligned = True
             self.interval_count = 0
             self.coherent = [0] * 12
 
         self.interval_count += 1
         for j in range(6):
-            self.coherent[j] = wrap32(self.coherent[j] + dump.pilot_chip * dump.sums[j])
+            self.coherent[j] = wrap32(self.coherent[j] + dump.pilot_chip * sums[j])
         if self.interval_count > tp - data_periods:
             for j in range(6, 12):
-                self.coherent[j] = wrap32(self.coherent[j] + dump.data_chip * dump.sums[j])
+                self.coherent[j] = wrap32(self.coherent[j] + dump.data_chip * sums[j])
         if self.interval_count < tp:
-            return []
+            return emitted
 
-        sums = self.coherent
+        coherent = self.coherent
         self.coherent = [0] * 12
         self.interval_count = 0
-        emitted = []
         if config.records:
-            emitted.append(records.correlation(self.index, dump.period, dump.position, tp,
-                                               self.generation, dump.data_index,
-                                               dump.pilot_index, sums))
-        if config.loop:
-            carrier_rate, code_rate, _, _ = self.loop.job(sums, self.coefficients(),
-                                                          code_nominal, config)
-            self.lane.set_pending(carrier_rate, code_rate)
-            # a job count at or past a lowered interval reports at once
-            self.jobs += 1
-            interval = self.regs[STATUS_INTERVAL] & 0xFFFF
-            if not interval:
-                self.jobs = 0
-            elif self.jobs >= interval:
-                self.jobs = 0
-                emitted.append(self.status_record(carrier_rate, code_rate, period=dump.period))
+            emitted.append((records.correlation(self.index, dump.period, dump.position, tp,
+                                                self.generation, dump.data_index,
+                                                dump.pilot_index, coherent), 0))
+        if not config.loop:
+            return emitted
+
+        carrier_rate, code_rate, _, _ = self.loop.job(
+            coherent, self.coefficients(), code_nominal, config, track_mode=self.mode,
+            cusum=self.cusum, cusum_drift=self.regs[CUSUM_DRIFT],
+            cusum_threshold=self.regs[CUSUM_THRESHOLD])
+        self.lane.set_pending(carrier_rate, code_rate)
+
+        cn0 = Cn0Config(self.regs[CN0_CONFIG])
+        self.cn0.job(coherent, cn0.intervals, cn0.shift, cn0.offset)
+        lock = LockConfig(self.regs[LOCK_CONFIG])
+        hit = (lock_hit(coherent, lock.threshold)
+               and self.cn0.estimate >> 4 >= lock.cn0_minimum)
+        changed = self.lock.job(hit, lock.hits, lock.misses)
+
+        emitted += self._periodic(carrier_rate, code_rate, dump.period)
+        if changed:
+            emitted.append((self.status_record(carrier_rate, code_rate, dump.period), LOCK_IRQ))
+            if not self.lock.locked:
+                emitted += self._fallback(dump.period)
         return emitted

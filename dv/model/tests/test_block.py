@@ -33,7 +33,8 @@ def test_reset_values():
                     regs.HIST_I0, regs.HIST_Q0 + 32):
         assert dgn.read(address) == (0, False), hex(address)
     for offset in regs.CHANNEL_STORAGE:
-        assert channel_read(dgn, 15, offset) == (0, False), hex(offset)
+        value = 0x0000_0110 if offset == regs.CONFIG else 0
+        assert channel_read(dgn, 15, offset) == (value, False), hex(offset)
     assert channel_read(dgn, 15, regs.CHANNEL_STATUS) == (0, False)
 
 
@@ -50,9 +51,7 @@ def test_reset_code_is_l5():
 
 
 @pytest.mark.parametrize("address", [0x008, 0x00C, 0x028, 0x038, 0x04C, 0x064, 0x0FC, 0x10C,
-                                     0x13C, 0x164, 0x194, 0x300, 0x7FC,
-                                     regs.channel_address(0, 0x34),
-                                     regs.channel_address(15, 0x70)])
+                                     0x13C, 0x164, 0x194, 0x300, 0x400, 0x6FC, 0x7FC])
 def test_unmapped_addresses(address):
     dgn = new_block()
     assert dgn.write(address, 1)
@@ -90,7 +89,18 @@ def test_illegal_values_are_not_written():
         assert channel_write(dgn, 1, regs.CONFIG, bad)
     assert channel_read(dgn, 1, regs.CONFIG) == (good, False)
     assert channel_write(dgn, 1, regs.COMMAND, 0)
-    assert channel_write(dgn, 1, regs.COMMAND, 3)
+    # a mode change of an idle channel is legal and does nothing
+    assert not channel_write(dgn, 1, regs.COMMAND, regs.COMMAND_MODE)
+    assert channel_read(dgn, 1, regs.CHANNEL_STATUS) == (0, False)
+    assert dgn.records() == []
+    # fallback 2 needs the engine, and SYNC_CONFIG needs at least one window
+    assert channel_write(dgn, 1, regs.PULLIN_CONFIG, regs.make_pullin_config(fallback=2))
+    assert not channel_write(dgn, 1, regs.PULLIN_CONFIG, regs.make_pullin_config(
+        fll_periods=255, costas_periods=255, fallback=3, tries=15))
+    assert channel_read(dgn, 1, regs.PULLIN_CONFIG) == (0x0003_FFFF | 15 << 20, False)
+    assert channel_write(dgn, 1, regs.SYNC_CONFIG, 0xFFFF_FF00)
+    assert not channel_write(dgn, 1, regs.SYNC_CONFIG, 0xFFFF_FFFF)
+    assert channel_read(dgn, 1, regs.SYNC_CONFIG) == (0x000F_FFFF, False)
 
 
 def test_reserved_bits_read_zero():
@@ -99,8 +109,13 @@ def test_reserved_bits_read_zero():
     assert dgn.read(regs.DATA_TAPS) == (0x1FFF_1FFF, False)
     channel_write(dgn, 4, regs.INIT_SECONDARY, 0xFFFF_FFFF)
     assert channel_read(dgn, 4, regs.INIT_SECONDARY) == (0x1F1F, False)
-    channel_write(dgn, 4, regs.CONFIG, 0xFFFF_FFFF & ~0x3_0000 & ~0x7F00 | 1 << 8 | 0x10)
-    assert channel_read(dgn, 4, regs.CONFIG)[0] & 1 << 18 == 0
+    assert not channel_write(dgn, 4, regs.CONFIG, 0xFFFF_FFFF & ~0x3_7F1F | 0x110)
+    assert channel_read(dgn, 4, regs.CONFIG) == (0x03F8_0110, False)
+    for offset, value in ((regs.CUSUM_DRIFT, 0x00FF_FFFF), (regs.CUSUM_THRESHOLD, 0x7FFF_FFFF),
+                          (regs.CN0_CONFIG, 0xFFFF_0FFF), (regs.LOCK_CONFIG, 0xFFFF_FFFF),
+                          (regs.FLL_COEF, 0xFFFF_FFFF), (regs.SYNC_THRESHOLD, 0xFFFF_FFFF)):
+        assert not channel_write(dgn, 4, offset, 0xFFFF_FFFF)
+        assert channel_read(dgn, 4, offset) == (value, False)
 
 
 def test_counters_and_length_change():
@@ -367,18 +382,26 @@ def test_units_not_built_raise():
         dgn.write(regs.SEARCH_BASE + 0x30, 1)
     with pytest.raises(NotBuiltError):
         dgn.read(regs.SEARCH_BASE)
-    channel_write(dgn, 0, regs.CONFIG, make_config(start_pullin=True))
-    with pytest.raises(NotBuiltError):
-        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
-    channel_write(dgn, 0, regs.CONFIG, make_config(track_mode=1))
-    with pytest.raises(NotBuiltError):
-        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
 
 
-def test_handoff_with_the_reset_config_is_undefined():
+def test_handoff_with_the_reset_config():
     dgn = new_block()
+    setup_code(dgn, length=16)
+    assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
+    push(dgn, 200)
+    assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x14, False)
+    # spacing 16, TP 1 and no records
+    assert dgn.channels[0].lane.spacing == 16
+    assert [r.type for r in dgn.records()] == [regs.RECORD_STATUS] * 2
+
+
+def test_nh_sync_with_the_reset_sync_config_is_undefined():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    start_channel(dgn, 0, make_config(start_pullin=True))
     with pytest.raises(ModelError):
-        channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
+        push(dgn, 200)
+        dgn.flush()
 
 
 def test_aiding_commit_and_rate_write():

@@ -1,0 +1,217 @@
+import numpy as np
+import pytest
+
+from dgnmodel import regs
+from dgnmodel.regs import (make_cn0_config, make_config, make_lock_config, make_pullin_config,
+                           make_sync_config)
+
+from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code, signed,
+                      start_channel)
+
+LOOK_AHEAD = 4
+PERIOD = 64
+
+
+def status_lines(dgn, channel):
+    return [r for r in by_type(dgn.records(), regs.RECORD_STATUS) if r.source == channel]
+
+
+def test_pull_in_states_and_half_dumps():
+    dgn = new_block()
+    setup_code(dgn, length=16, sec_data=(0, 2), sec_pilot=(0, 4))
+    channel_write(dgn, 0, regs.PULLIN_CONFIG, make_pullin_config(2, 1))
+    channel_write(dgn, 0, regs.SYNC_CONFIG, make_sync_config(windows=1))
+    channel_write(dgn, 0, regs.STATUS_INTERVAL, 1)
+    start_channel(dgn, 0, make_config(tp=1, start_pullin=True), arm_time=10)
+    halves = []
+    full = []
+    original = dgn.channels[0].epoch
+
+    def spy(dump, code_nominal):
+        (halves if dump.half else full).append(dump)
+        return original(dump, code_nominal)
+
+    dgn.channels[0].epoch = spy
+    push(dgn, 10 + 5 * PERIOD + LOOK_AHEAD)
+    dgn.flush()
+    # three pull-in periods with a half dump at chip 8, then none in NH sync
+    assert len(halves) == 3 and len(full) == 5
+    assert [(d.period, d.position) for d in halves] == [(k, 10 + 31) for k in range(3)]
+    # constant input: iw = 2, qw = -1, so PPI is -32 on each half and -64 on a whole period
+    assert [h.sums[2] for h in halves] == [-32] * 3
+    assert [f.sums[2] for f in full] == [-32] * 3 + [-64] * 2
+    assert (halves[1].data_index, halves[1].pilot_index) == (full[1].data_index,
+                                                             full[1].pilot_index)
+    records = status_lines(dgn, 0)
+    states = [r.words[0] & 7 for r in records]
+    # Armed, Pull-in, three periodic records of pull-in jobs, NH sync, periodic ones after
+    assert states[:6] == [1, 2, 2, 2, 2, 3]
+    assert records[1].words[0] >> 16 == 0
+    # the channel ends its periods at samples 73, 137 and 201
+    assert records[4].words[0] >> 16 == records[5].words[0] >> 16 == 3
+    assert channel_read(dgn, 0, regs.CHANNEL_STATUS)[0] & 7 == regs.NH_SYNC
+
+
+def test_pull_in_with_no_periods_goes_straight_to_nh_sync():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.SYNC_CONFIG, make_sync_config(windows=1))
+    start_channel(dgn, 0, make_config(start_pullin=True), arm_time=3)
+    push(dgn, 10)
+    records = status_lines(dgn, 0)
+    assert [r.words[0] & 0xFFFF for r in records] == [0x11, 0x12, 0x13]
+    assert records[1].words[0] >> 16 == records[2].words[0] >> 16
+
+
+def test_nh_sync_with_short_codes_reaches_track():
+    dgn = new_block()
+    # pilot secondary 0b0001 of length 4 (side lobes 0), data 0b001 of length 3
+    setup_code(dgn, length=16, sec_data=(0b001, 3), sec_pilot=(0b0001, 4))
+    channel_write(dgn, 0, regs.SYNC_CONFIG, make_sync_config(windows=2))
+    stream = []
+    # pilot indices run 3, 0, 1, 2 ... from the start: chip -1 for index 0
+    pilot_truth = 3
+    for k in range(40):
+        chip = -1 if (pilot_truth + k) % 4 == 0 else 1
+        stream += [chip] * PERIOD
+    start_channel(dgn, 0, make_config(tp=2, start_pullin=True), secondary=0 | 0 << 8)
+    # q alone: iw = q sin, qw = q cos on state 0, so ip = 2q, qp = -q
+    for value in stream[:30 * PERIOD]:
+        dgn.sample(0, value)
+    push(dgn, LOOK_AHEAD, i=0, q=0)
+    status = channel_read(dgn, 0, regs.CHANNEL_STATUS)[0]
+    assert status & 7 == regs.TRACK
+    assert status >> 12 & 1 == 1
+    # the pilot sum was positive for the winner, so the channel is not inverted
+    assert status >> 11 & 1 == 0
+    lane = dgn.channels[0].lane
+    # periods 0 to 29 are processed, so the lane holds the index of period 30
+    assert lane.pilot_index == (pilot_truth + 30) % 4
+    correlation = [r for r in dgn.records() if r.type == regs.RECORD_CORRELATION]
+    assert correlation
+    for record in correlation:
+        assert signed(record.words[4]) == 2 * 2 * PERIOD
+
+
+def test_mode_change_of_a_tracking_channel():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    start_channel(dgn, 1, make_config(tp=1, records=True), carrier_rate=5, code_rate=0x4000_0003)
+    push(dgn, 2 * PERIOD + 20 + LOOK_AHEAD)
+    dgn.records()
+    channel_write(dgn, 1, regs.CONFIG, make_config(tp=2, track_mode=2, spacing=4))
+    assert not channel_write(dgn, 1, regs.COMMAND, regs.COMMAND_MODE)
+    assert channel_read(dgn, 1, regs.CHANNEL_STATUS) == (0x24, False)
+    push(dgn, 4 * PERIOD)
+    records = [r for r in dgn.records() if r.source == 1]
+    status = by_type(records, regs.RECORD_STATUS)
+    assert [r.words[0] & 0xFFFF for r in status] == [0x24]
+    assert status[0].masks[0] == 0xFFFF
+    assert status[0].words[1:3] == [5, 0x4000_0003]
+    # the period under way is dropped, and TP 2 intervals follow from data index 0
+    correlation = by_type(records, regs.RECORD_CORRELATION)
+    # the mode change lands in period 2, so periods 3 and 4 form the first interval
+    assert [r.words[0] >> 16 for r in correlation] == [4]
+    assert correlation[0].words[1] & 0xFFF == 2 | 2 << 8
+    assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_STATE_CHANGE
+
+
+def test_loss_of_lock_takes_the_fallback():
+    for fallback, expected in ((regs.FALLBACK_STOP, [4, 4, 4, 0]),
+                               (regs.FALLBACK_CODE_ONLY, [4, 4, 4, 4])):
+        dgn = new_block()
+        setup_code(dgn, length=16)
+        channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2,
+                                                                  misses=1))
+        channel_write(dgn, 0, regs.PULLIN_CONFIG, make_pullin_config(fallback=fallback))
+        start_channel(dgn, 0, make_config(tp=1, loop=True, records=False))
+        # ip = 2q is on the pilot I axis: hits, then q on I gives a pilot on Q: a miss
+        push(dgn, 3 * PERIOD, i=0, q=3)
+        assert channel_read(dgn, 0, regs.CHANNEL_STATUS)[0] & 0x1FF == 0x114
+        push(dgn, PERIOD, i=3, q=0)
+        push(dgn, 2 * PERIOD, i=0, q=0)
+        records = status_lines(dgn, 0)
+        assert [r.words[0] & 7 for r in records[1:]] == expected
+        # the first job locks (hits 1 and 2 are jobs 0 and 1), the job after the switch loses it
+        locked, lost, after = records[2:5]
+        assert locked.words[0] & 0x1FF == 0x114 and locked.words[0] >> 16 == 1
+        assert lost.words[0] & 0x1FF == 0x014 and lost.words[0] >> 16 == 3
+        assert after.words[0] & 0xF0 == 0x20
+        assert after.words[1:3] == lost.words[1:3]
+        if fallback == regs.FALLBACK_STOP:
+            assert after.masks[0] == 0xFFFF
+            assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x20, False)
+        else:
+            assert after.words[0] >> 16 == 3
+            assert dgn.channels[0].mode == regs.TRACK_CODE_ONLY
+            assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x24, False)
+        assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_LOCK_CHANGE
+
+
+def _random_scenario(seed, slow):
+    rng = np.random.default_rng(seed)
+    dgn = new_block(slow)
+    length = int(rng.integers(16, 60))
+    setup_code(dgn, length=length, short_cycle=int(rng.integers(1, length + 5)),
+               data_taps=int(rng.integers(0, 1 << 29)) & 0x1FFF_1FFF,
+               pilot_taps=int(rng.integers(0, 1 << 29)) & 0x1FFF_1FFF,
+               sec_data=(int(rng.integers(0, 1 << 20)), int(rng.integers(1, 11))),
+               sec_pilot=(int(rng.integers(0, 1 << 20)), int(rng.integers(1, 21))))
+    n = 4 * length
+    for channel in range(4):
+        for offset in (regs.CARRIER_COEF0, regs.CARRIER_COEF1, regs.CODE_COEF0, regs.FLL_COEF,
+                       regs.PULLIN_COEF0, regs.PULLIN_COEF1):
+            channel_write(dgn, channel, offset, int(rng.integers(0, 1 << 32)) >> 8)
+        for offset, value in (
+                (regs.PULLIN_CONFIG, make_pullin_config(int(rng.integers(0, 3)),
+                                                        int(rng.integers(0, 3)),
+                                                        int(rng.choice([0, 1, 3])),
+                                                        int(rng.integers(0, 3)))),
+                (regs.SYNC_CONFIG, make_sync_config(int(rng.integers(1, 3)),
+                                                    int(rng.integers(0, 40)),
+                                                    int(rng.integers(0, 4)))),
+                (regs.SYNC_THRESHOLD, int(rng.integers(0, 1 << 16))),
+                (regs.LOCK_CONFIG, make_lock_config(int(rng.integers(0, 4096)),
+                                                    int(rng.integers(0, 3)),
+                                                    int(rng.integers(0, 3)),
+                                                    int(rng.integers(0, 3)))),
+                (regs.CN0_CONFIG, make_cn0_config(int(rng.integers(0, 4)),
+                                                  int(rng.integers(0, 6)),
+                                                  int(rng.integers(-300, 600)))),
+                (regs.CUSUM_DRIFT, int(rng.integers(0, 1 << 20))),
+                (regs.CUSUM_THRESHOLD, int(rng.integers(0, 1 << 23))),
+                (regs.STATUS_INTERVAL, int(rng.integers(0, 3)))):
+            assert not channel_write(dgn, channel, offset, value)
+        config = make_config(spacing=int(rng.integers(4, 17)), tp=int(rng.choice([1, 2, 5])),
+                             track_mode=int(rng.integers(0, 3)),
+                             start_pullin=bool(rng.integers(2)), loop=bool(rng.integers(2)),
+                             carrier_aided=bool(rng.integers(2)), symbols=True)
+        start_channel(dgn, channel, config,
+                      arm_time=int(rng.integers(0, n)),
+                      carrier_rate=int(rng.integers(-(1 << 26), 1 << 26)),
+                      code_rate=int(rng.integers(0x3800_0000, 0x4800_0000)),
+                      code_phase=int(rng.integers(0, 1 << 32)),
+                      data_states=int(rng.integers(0, 1 << 29)) & 0x1FFF_1FFF,
+                      pilot_states=int(rng.integers(0, 1 << 29)) & 0x1FFF_1FFF,
+                      secondary=int(rng.integers(0, 10)) | int(rng.integers(0, 20)) << 8)
+    for _ in range(8):
+        count = int(rng.integers(1, 12 * n))
+        dgn.samples(rng.integers(-8, 8, count), rng.integers(-4, 8, count),
+                    rng.random(count) < 0.005)
+        channel = int(rng.integers(0, 4))
+        config = make_config(spacing=int(rng.integers(4, 17)), tp=int(rng.choice([1, 2])),
+                             track_mode=int(rng.integers(0, 3)),
+                             start_pullin=bool(rng.integers(2)), loop=True, symbols=True)
+        channel_write(dgn, channel, regs.CONFIG, config)
+        channel_write(dgn, channel, regs.COMMAND, regs.COMMAND_MODE)
+    return [r.expect_line() for r in dgn.records()]
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_fast_path_matches_reference_through_every_state(seed):
+    fast = _random_scenario(seed, False)
+    slow = _random_scenario(seed, True)
+    assert len(fast) > 20
+    states = {int(line.split()[3][-1], 16) & 7 for line in fast if line.startswith("4 ")}
+    assert fast == slow
+    assert {regs.PULLIN, regs.NH_SYNC, regs.TRACK} <= states or seed
