@@ -447,8 +447,9 @@ channel processes. If, when the handoff is carried out, the arm time has
 passed, the channel does not start: the handoff reports a missed arm. The
 arm time has passed when (current period - ARM period) modulo 2^16 is
 from 1 to 32,767, or the periods are equal and the current position is
-at or past ARM position, where current means the latest processed sample
-(position 0 of period 0 before the first one). Otherwise the channel waits, for up to 32,768 periods.
+at or past ARM position, where current means the latest processed sample.
+Before the first processed sample the current period is 0 and no
+position has passed, so an arm time in period 0 waits. Otherwise the channel waits, for up to 32,768 periods.
 
 A stop ends the channel before its next sample and cancels any dump not
 yet delivered. Every handoff and every stop advances the channel's 4-bit
