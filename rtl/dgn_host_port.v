@@ -131,6 +131,8 @@ module dgn_host_port #(
   wire                           sample_drops_clear;
   wire                           dump_losses_clear;
   wire                           tic_latched;
+  reg                            tic_latched_reg;
+  wire                           latch_busy;
 
   // records and output fifo
   wire                           latch_rec_valid;
@@ -148,6 +150,7 @@ module dgn_host_port #(
   wire                           fifo_head_valid;
   wire [        `DGN_DATA_W-1:0] fifo_head_data;
   wire [   `DGN_OUT_LEVEL_W-1:0] fifo_level;
+  wire [   `DGN_OUT_LEVEL_W-1:0] fifo_room;
   wire [   `DGN_OUT_LEVEL_W-1:0] fifo_threshold;
 
   dgn_apb_regs #(
@@ -217,7 +220,7 @@ module dgn_host_port #(
       .s_frame_tic      (s_frame_tic),
       .s_frame_position (s_frame_position),
       .s_frame_period   (s_frame_period[`DGN_PERIOD_LOW_W-1:0]),
-      .tic_block        (tic_block),
+      .tic_block        (latch_busy),
       .s_tic_valid      (s_tic_valid),
       .s_tic_ready      (s_tic_ready),
       .s_tic_channel    (s_tic_channel),
@@ -253,8 +256,7 @@ module dgn_host_port #(
   assign s_engine_rec_ready = rec_ready[SOURCE_ENGINE];
 
   dgn_record_arbiter #(
-      .SOURCES(SOURCES),
-      .DEPTH  (`DGN_OUT_FIFO_DEPTH)
+      .SOURCES(SOURCES)
   ) u_record_arbiter (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -262,7 +264,7 @@ module dgn_host_port #(
       .s_rec_ready    (rec_ready),
       .s_rec_data     (rec_data),
       .s_rec_last     (rec_last),
-      .fifo_level     (fifo_level),
+      .fifo_room      (fifo_room),
       .fifo_write     (fifo_write),
       .fifo_write_data(fifo_write_data),
       .record_drop    (record_drop)
@@ -279,14 +281,27 @@ module dgn_host_port #(
       .pop       (fifo_pop),
       .head_valid(fifo_head_valid),
       .head_data (fifo_head_data),
-      .level     (fifo_level)
+      .level     (fifo_level),
+      .room      (fifo_room)
   );
+
+  // the arbiter writes a word one clock after taking it, so the flag and the
+  // end of the block wait for the final observables word to land
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tic_latched_reg <= 1'b0;
+    end else begin
+      tic_latched_reg <= tic_latched;
+    end
+  end
+
+  assign tic_block = latch_busy || tic_latched_reg;
 
   // interrupt sources
   assign irq_events[`DGN_IRQ_FIFO_LEVEL] = fifo_level >= fifo_threshold;
   assign irq_events[`DGN_IRQ_FIFO_OVERFLOW] = record_drop;
   assign irq_events[`DGN_IRQ_SEARCH_DONE] = search_done_event;
-  assign irq_events[`DGN_IRQ_TIC_LATCHED] = tic_latched;
+  assign irq_events[`DGN_IRQ_TIC_LATCHED] = tic_latched_reg;
   assign irq_events[`DGN_IRQ_LOCK_CHANGE] = lock_change_event;
   assign irq_events[`DGN_IRQ_STATE_CHANGE] = state_change_event;
   assign irq_events[`DGN_IRQ_SAMPLE_OVERFLOW] = sample_drop_event;

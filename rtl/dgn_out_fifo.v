@@ -11,11 +11,13 @@ module dgn_out_fifo #(
     input  wire                        pop,
     output wire                        head_valid,
     output wire [     `DGN_DATA_W-1:0] head_data,
-    output wire [`DGN_OUT_LEVEL_W-1:0] level
+    output wire [`DGN_OUT_LEVEL_W-1:0] level,
+    output wire [`DGN_OUT_LEVEL_W-1:0] room
 );
 
   localparam [1:0] BUFFER_DEPTH = 2'd2;
   localparam COUNT_W = ADDR_W + 1;
+  localparam [`DGN_OUT_LEVEL_W-1:0] CAPACITY = DEPTH;
 
   // memory side
   reg  [          ADDR_W-1:0] write_pointer_reg;
@@ -38,6 +40,8 @@ module dgn_out_fifo #(
 
   reg  [`DGN_OUT_LEVEL_W-1:0] level_reg;
   reg  [`DGN_OUT_LEVEL_W-1:0] level_next;
+  reg  [`DGN_OUT_LEVEL_W-1:0] room_reg;
+  reg  [`DGN_OUT_LEVEL_W-1:0] room_next;
 
   wire                        buffer_room;
   wire                        bypass;
@@ -81,6 +85,7 @@ module dgn_out_fifo #(
     ram_count_next     = ram_count_reg;
     in_flight_next     = ram_read;
     level_next         = level_reg;
+    room_next          = room_reg;
 
     if (ram_write) begin
       write_pointer_next = write_pointer_reg + 1'b1;
@@ -101,9 +106,15 @@ module dgn_out_fifo #(
     case ({
       write, pop
     })
-      2'b10:   level_next = level_reg + 1'b1;
-      2'b01:   level_next = level_reg - 1'b1;
-      default: level_next = level_reg;
+      2'b10: begin
+        level_next = level_reg + 1'b1;
+        room_next  = room_reg - 1'b1;
+      end
+      2'b01: begin
+        level_next = level_reg - 1'b1;
+        room_next  = room_reg + 1'b1;
+      end
+      default: ;
     endcase
   end
 
@@ -134,6 +145,7 @@ module dgn_out_fifo #(
       in_flight_reg     <= 1'b0;
       occupancy_reg     <= 2'd0;
       level_reg         <= {`DGN_OUT_LEVEL_W{1'b0}};
+      room_reg          <= CAPACITY;
     end else begin
       write_pointer_reg <= write_pointer_next;
       read_pointer_reg  <= read_pointer_next;
@@ -141,6 +153,7 @@ module dgn_out_fifo #(
       in_flight_reg     <= in_flight_next;
       occupancy_reg     <= occupancy_next;
       level_reg         <= level_next;
+      room_reg          <= room_next;
     end
   end
 
@@ -153,5 +166,6 @@ module dgn_out_fifo #(
   assign head_valid = occupancy_reg != 2'd0;
   assign head_data  = entry0_reg;
   assign level      = level_reg;
+  assign room       = room_reg;
 
 endmodule

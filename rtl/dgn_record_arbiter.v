@@ -1,8 +1,7 @@
 `include "dgn_defs.vh"
 
 module dgn_record_arbiter #(
-    parameter SOURCES = 3,
-    parameter DEPTH   = `DGN_OUT_FIFO_DEPTH
+    parameter SOURCES = 3
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
@@ -10,7 +9,7 @@ module dgn_record_arbiter #(
     output wire [            SOURCES-1:0] s_rec_ready,
     input  wire [SOURCES*`DGN_DATA_W-1:0] s_rec_data,
     input  wire [            SOURCES-1:0] s_rec_last,
-    input  wire [   `DGN_OUT_LEVEL_W-1:0] fifo_level,
+    input  wire [   `DGN_OUT_LEVEL_W-1:0] fifo_room,
     output wire                           fifo_write,
     output wire [        `DGN_DATA_W-1:0] fifo_write_data,
     output wire                           record_drop
@@ -20,36 +19,44 @@ module dgn_record_arbiter #(
   localparam [1:0] STATE_HEADER = 2'd1;
   localparam [1:0] STATE_BODY = 2'd2;
 
-  localparam [`DGN_OUT_LEVEL_W-1:0] CAPACITY = DEPTH;
   localparam SEQUENCE_W = 16;
   localparam LENGTH_W = 7;
 
-  reg     [                 1:0] state_reg;
-  reg     [                 1:0] state_next;
-  reg     [         SOURCES-1:0] grant_reg;
-  reg     [         SOURCES-1:0] grant_next;
-  reg     [         SOURCES-1:0] last_grant_reg;
-  reg     [         SOURCES-1:0] last_grant_next;
-  reg                            dropping_reg;
-  reg                            dropping_next;
-  reg     [      SEQUENCE_W-1:0] sequence_reg;
-  reg     [      SEQUENCE_W-1:0] sequence_next;
+  reg     [            1:0] state_reg;
+  reg     [            1:0] state_next;
+  reg     [    SOURCES-1:0] grant_reg;
+  reg     [    SOURCES-1:0] grant_next;
+  reg     [    SOURCES-1:0] last_grant_reg;
+  reg     [    SOURCES-1:0] last_grant_next;
+  reg                       dropping_reg;
+  reg                       dropping_next;
+  reg     [ SEQUENCE_W-1:0] sequence_reg;
+  reg     [ SEQUENCE_W-1:0] sequence_next;
+  reg     [`DGN_DATA_W-1:0] header_reg;
+  reg     [`DGN_DATA_W-1:0] header_next;
 
-  wire    [         SOURCES-1:0] after_last;
-  wire    [         SOURCES-1:0] later_requests;
-  wire    [         SOURCES-1:0] candidates;
-  wire    [         SOURCES-1:0] choice;
+  // write stage
+  reg                       write_reg;
+  reg                       write_next;
+  reg                       drop_reg;
+  reg                       drop_next;
+  reg     [`DGN_DATA_W-1:0] write_data_reg;
+  reg     [`DGN_DATA_W-1:0] write_data_next;
 
-  reg     [     `DGN_DATA_W-1:0] word;
-  wire                           word_valid;
-  wire                           word_last;
-  wire                           accept;
-  wire                           in_record;
-  wire    [        LENGTH_W-1:0] length;
-  wire    [`DGN_OUT_LEVEL_W-1:0] needed;
-  wire                           fits;
+  wire    [    SOURCES-1:0] after_last;
+  wire    [    SOURCES-1:0] later_requests;
+  wire    [    SOURCES-1:0] candidates;
+  wire    [    SOURCES-1:0] choice;
+  wire    [    SOURCES-1:0] select;
+  reg     [`DGN_DATA_W-1:0] word;
+  wire                      word_valid;
+  wire                      word_last;
+  wire                      accept;
+  wire                      in_record;
+  wire    [   LENGTH_W-1:0] length;
+  wire                      fits;
 
-  integer                        source;
+  integer                   source;
 
   // round robin, starting after the last grant
   assign after_last     = ~(last_grant_reg | (last_grant_reg - 1'b1));
@@ -57,11 +64,13 @@ module dgn_record_arbiter #(
   assign candidates     = (later_requests != {SOURCES{1'b0}}) ? later_requests : s_rec_valid;
   assign choice         = candidates & (~candidates + 1'b1);
 
-  // granted source
+  // the chosen source while idle, the granted one during its record
+  assign select         = (state_reg == STATE_IDLE) ? choice : grant_reg;
+
   always @(*) begin
     word = {`DGN_DATA_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
-      if (grant_reg[source]) begin
+      if (select[source]) begin
         word = word | s_rec_data[source*`DGN_DATA_W+:`DGN_DATA_W];
       end
     end
@@ -73,10 +82,9 @@ module dgn_record_arbiter #(
   assign s_rec_ready = in_record ? grant_reg : {SOURCES{1'b0}};
   assign accept      = in_record && word_valid;
 
-  // room check on the header
-  assign length      = word[`DGN_RECORD_LENGTH];
-  assign needed      = fifo_level + {{(`DGN_OUT_LEVEL_W - LENGTH_W) {1'b0}}, length} + 1'b1;
-  assign fits        = needed <= CAPACITY;
+  // room check on the header taken at the grant
+  assign length      = header_reg[`DGN_RECORD_LENGTH];
+  assign fits        = fifo_room > {{(`DGN_OUT_LEVEL_W - LENGTH_W) {1'b0}}, length};
 
   always @(*) begin
     state_next      = state_reg;
@@ -84,19 +92,27 @@ module dgn_record_arbiter #(
     last_grant_next = last_grant_reg;
     dropping_next   = dropping_reg;
     sequence_next   = sequence_reg;
+    header_next     = header_reg;
+    write_next      = 1'b0;
+    drop_next       = 1'b0;
+    write_data_next = word;
 
     case (state_reg)
       STATE_IDLE: begin
         if (s_rec_valid != {SOURCES{1'b0}}) begin
           grant_next      = choice;
           last_grant_next = choice;
+          header_next     = word;
           state_next      = STATE_HEADER;
         end
       end
 
       STATE_HEADER: begin
+        write_data_next = {header_reg[`DGN_DATA_W-1:SEQUENCE_W], sequence_reg};
         if (accept) begin
           dropping_next = !fits;
+          write_next    = fits;
+          drop_next     = !fits;
           if (fits) begin
             sequence_next = sequence_reg + 1'b1;
           end
@@ -105,8 +121,11 @@ module dgn_record_arbiter #(
       end
 
       STATE_BODY: begin
-        if (accept && word_last) begin
-          state_next = STATE_IDLE;
+        if (accept) begin
+          write_next = !dropping_reg;
+          if (word_last) begin
+            state_next = STATE_IDLE;
+          end
         end
       end
 
@@ -121,19 +140,27 @@ module dgn_record_arbiter #(
       last_grant_reg <= {1'b1, {(SOURCES - 1) {1'b0}}};
       dropping_reg   <= 1'b0;
       sequence_reg   <= {SEQUENCE_W{1'b0}};
+      write_reg      <= 1'b0;
+      drop_reg       <= 1'b0;
     end else begin
       state_reg      <= state_next;
       grant_reg      <= grant_next;
       last_grant_reg <= last_grant_next;
       dropping_reg   <= dropping_next;
       sequence_reg   <= sequence_next;
+      write_reg      <= write_next;
+      drop_reg       <= drop_next;
     end
   end
 
-  // fifo side
-  assign fifo_write = accept && ((state_reg == STATE_HEADER) ? fits : !dropping_reg);
-  assign fifo_write_data = (state_reg == STATE_HEADER) ?
-      {word[`DGN_DATA_W-1:SEQUENCE_W], sequence_reg} : word;
-  assign record_drop = accept && (state_reg == STATE_HEADER) && !fits;
+  // data only, every grant loads the header before it is used
+  always @(posedge clk) begin
+    header_reg     <= header_next;
+    write_data_reg <= write_data_next;
+  end
+
+  assign fifo_write      = write_reg;
+  assign fifo_write_data = write_data_reg;
+  assign record_drop     = drop_reg;
 
 endmodule

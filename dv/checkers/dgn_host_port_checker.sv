@@ -33,6 +33,7 @@ module dgn_host_port_checker #(
     input logic                        fifo_pop,
     input logic                        fifo_head_valid,
     input logic [`DGN_OUT_LEVEL_W-1:0] fifo_level,
+    input logic [`DGN_OUT_LEVEL_W-1:0] fifo_room,
 
     input logic [`DGN_IRQ_W-1:0] irq_status,
     input logic [`DGN_IRQ_W-1:0] irq_enable,
@@ -122,7 +123,7 @@ module dgn_host_port_checker #(
     ));
   end
 
-  // record model
+  // record model, one clock ahead of the write stage
   logic                   in_record;
   logic                   dropping;
   logic [    SOURCES-1:0] owner;
@@ -135,6 +136,9 @@ module dgn_host_port_checker #(
   logic [            6:0] length;
   logic                   fits;
   logic [           12:0] needed;
+  logic                   expected_write;
+  logic                   expected_drop;
+  logic [`DGN_DATA_W-1:0] expected_data;
 
   assign taken  = rec_valid & rec_ready;
   assign header = (taken != '0) && !in_record;
@@ -150,8 +154,9 @@ module dgn_host_port_checker #(
     end
   end
 
+  // a word on its way to the fifo counts as used
   assign length = word[`DGN_RECORD_LENGTH];
-  assign needed = {1'b0, fifo_level} + {6'd0, length} + 13'd1;
+  assign needed = {1'b0, fifo_level} + 13'(fifo_write) + {6'd0, length} + 13'd1;
   assign fits   = needed <= {1'b0, DEPTH};
 
   always_ff @(posedge clk) begin
@@ -177,24 +182,32 @@ module dgn_host_port_checker #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_write <= 1'b0;
+      expected_drop  <= 1'b0;
+      expected_data  <= '0;
+    end else begin
+      expected_write <= header ? fits : (taken != '0) && !dropping;
+      expected_drop  <= header && !fits;
+      expected_data  <= header ? {word[`DGN_DATA_W-1:16], expected_sequence} : word;
+    end
+  end
+
   a_header_sequence_free :
   assert property (header |-> word[`DGN_RECORD_SEQUENCE] == '0);
 
-  a_header_fit :
-  assert property (header |-> fifo_write == fits && record_drop == !fits);
+  a_write_as_modelled :
+  assert property (fifo_write == expected_write);
 
-  a_header_sequence :
-  assert property (header && fits |-> fifo_write_data ==
-      {word[`DGN_DATA_W-1:16], expected_sequence});
+  a_drop_as_modelled :
+  assert property (record_drop == expected_drop);
+
+  a_data_as_modelled :
+  assert property (fifo_write |-> fifo_write_data == expected_data);
 
   a_no_interleave :
   assert property (in_record && taken != '0 |-> taken == owner);
-
-  a_body_whole :
-  assert property (in_record && taken != '0 |-> fifo_write == !dropping && !record_drop);
-
-  a_body_data :
-  assert property (in_record && taken != '0 && !dropping |-> fifo_write_data == word);
 
   a_length_kept :
   assert property (in_record && taken != '0 |-> last == (remaining == 7'd1));
@@ -202,8 +215,33 @@ module dgn_host_port_checker #(
   a_header_last :
   assert property (header |-> last == (length == 7'd0));
 
-  a_write_needs_word :
-  assert property (fifo_write |-> taken != '0);
+  // round robin, a waiting source sees every other source granted at most once
+  logic [SOURCES-1:0] valid_before;
+  logic [SOURCES-1:0] waiting;
+  logic [SOURCES-1:0] passed_by[SOURCES];
+
+  assign waiting = rec_valid & valid_before & ~taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_before <= '0;
+      for (int source = 0; source < SOURCES; source++) passed_by[source] <= '0;
+    end else begin
+      valid_before <= rec_valid;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (header && taken[source]) begin
+          passed_by[source] <= '0;
+        end else if (header && waiting[source]) begin
+          passed_by[source] <= passed_by[source] | taken;
+        end
+      end
+    end
+  end
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_fair
+    a_round_robin :
+    assert property (header && waiting[source] |-> (passed_by[source] & taken) == '0);
+  end
 
   a_drop_sets_overflow :
   assert property (record_drop |=> irq_status[`DGN_IRQ_FIFO_OVERFLOW]);
@@ -217,6 +255,9 @@ module dgn_host_port_checker #(
 
   a_level_bound :
   assert property (fifo_level <= DEPTH);
+
+  a_room_matches_level :
+  assert property (fifo_room == DEPTH - fifo_level);
 
   a_level_count :
   assert property (##1 fifo_level == $past(
@@ -272,6 +313,7 @@ bind dgn_host_port dgn_host_port_checker #(
     .fifo_pop       (fifo_pop),
     .fifo_head_valid(fifo_head_valid),
     .fifo_level     (fifo_level),
+    .fifo_room      (fifo_room),
     .irq_status     (irq_status),
     .irq_enable     (irq_enable),
     .irq            (irq),
