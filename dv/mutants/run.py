@@ -38,7 +38,12 @@ def run_row(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "gone", "line no longer holds the drawn text"
+        # the drawn line may have moved; it is gone only when its text is not
+        # found exactly once in the file
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer holds the drawn text"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
