@@ -104,14 +104,14 @@ module dgn_ram_1r1w #(
       localparam FULL_ADDR_W = ADDR_W > TILE_ADDR_W + ROW_W ? ADDR_W : TILE_ADDR_W + ROW_W;
       localparam UPPER_W = FULL_ADDR_W - TILE_ADDR_W;
 
-      wire [ FULL_ADDR_W-1:0] read_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
-      wire [ FULL_ADDR_W-1:0] write_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
-      wire [     UPPER_W-1:0] read_row = read_address[FULL_ADDR_W-1:TILE_ADDR_W];
-      wire [     UPPER_W-1:0] write_row = write_address[FULL_ADDR_W-1:TILE_ADDR_W];
+      wire [FULL_ADDR_W-1:0] read_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      wire [FULL_ADDR_W-1:0] write_address = {{(FULL_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      wire [UPPER_W-1:0] read_row = read_address[FULL_ADDR_W-1:TILE_ADDR_W];
+      wire [UPPER_W-1:0] write_row = write_address[FULL_ADDR_W-1:TILE_ADDR_W];
       wire [PADDED_WIDTH-1:0] padded_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [PADDED_WIDTH-1:0] padded_mask = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_mask};
-      wire [PADDED_WIDTH-1:0] row_data                                                   [0:ROWS-1];
-      reg  [       ROW_W-1:0] read_row_reg;
+      wire [PADDED_WIDTH-1:0] row_data[0:(1 << ROW_W)-1];
+      reg [ROW_W-1:0] read_row_reg;
 
       // the output mux follows the row of the last read
       always @(posedge clk) begin
@@ -122,6 +122,12 @@ module dgn_ram_1r1w #(
 
       genvar row;
       genvar column;
+
+      // rows past the last tile read as zero, so the mux has no index past its end
+      for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_spare
+        assign row_data[row] = {PADDED_WIDTH{1'b0}};
+      end
+
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire read_enable = rd_en && (read_row == row);
         wire write_enable = wr_en && (write_row == row);
