@@ -146,9 +146,11 @@ Records
 ~~~~~~~
 
 A source streams a whole record, header first, with last on the final
-word, and leaves the sequence field zero. The arbiter fills it in. The
-arbiter checks the record's length against the free space when it takes
-the header, then either writes every word or drops every word.
+word, and leaves the sequence field zero. The arbiter fills it in. It
+registers the header when it grants a source, compares the length with
+the output FIFO's registered free-space count, then either writes every
+word or drops every word, each word reaching the FIFO one clock after the
+arbiter takes it. Sources are served in rotation.
 
 Sample frame and slots
 ----------------------
