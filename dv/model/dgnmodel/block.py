@@ -6,6 +6,7 @@ from .host import HostPort
 from .lane import CodeSetup
 from .regs import MASK32, field
 from .sequencer import STATE_IRQ, Channel, NotBuiltError
+from .engine import Engine
 
 
 class SampleBlock:
@@ -29,20 +30,21 @@ class _Context:
     def arm_passed(self, position, period):
         dgn = self.dgn
         if not dgn.processed:
-            current_position, current_period = 0, 0
-        else:
-            current_position, current_period = dgn.last_position, dgn.last_period
-        behind = (current_period - period) & 0xFFFF
+            # before the first sample the period is 0 and no position has passed
+            behind = (0 - period) & 0xFFFF
+            return 1 <= behind <= 32767
+        behind = (dgn.last_period - period) & 0xFFFF
         if 1 <= behind <= 32767:
             return True
-        return behind == 0 and current_position > position
+        return behind == 0 and dgn.last_position >= position
 
 
 class Dgn:
     """Bit-exact model of dgn; a new instance is the state after a core reset."""
 
-    def __init__(self, slow=False, batch=65536):
+    def __init__(self, slow=False, batch=65536, engine=False):
         self.slow = slow
+        self.engine_built = engine
         self.batch = batch
         self._produced = []
         self._reset_state()
@@ -53,6 +55,7 @@ class Dgn:
         self.front = FrontEnd()
         self.host = HostPort()
         self.channels = [Channel(c) for c in range(regs.CHANNELS)]
+        self.engine = Engine() if self.engine_built else None
         self.next_position = 0
         self.next_period = 0
         self.last_position = 0
@@ -165,6 +168,9 @@ class Dgn:
         self._events.sort(key=lambda event: (event[0], event[1]))
         for _, _, record, irq in self._events:
             self._write_record(record, irq)
+        if self.engine is not None:
+            self._engine_events(self.engine.frames(out_i, out_q, position, period,
+                                                   self.code_setup()))
         if len(block.tic_index):
             self.host.set_irq(regs.IRQ_TIC_LATCHED)
         self._events = []
@@ -180,6 +186,13 @@ class Dgn:
 
     def _emit(self, k, source, record, irq=0):
         self._events.append((k, source, record, irq))
+
+    def _engine_events(self, events):
+        for record, irq in events:
+            if record is None:
+                self.host.irq_status |= irq
+            else:
+                self._write_record(record, irq)
 
     def _write_record(self, record, irq=0):
         """Writes a record and sets the interrupt status bits of its event."""
@@ -206,7 +219,7 @@ class Dgn:
         """APB write; returns True when the access returns an error."""
         addr &= 0xFFC
         data &= MASK32
-        if regs.SEARCH_BASE <= addr < regs.SEARCH_END:
+        if regs.SEARCH_BASE <= addr < regs.SEARCH_END and self.engine is None:
             raise NotBuiltError("the acquisition engine is not built (search window)")
         self.flush()
         if strobe != 0xF:
@@ -215,6 +228,10 @@ class Dgn:
             return self._write_global(addr, data)
         if addr < 0x200:
             return self._write_front(addr, data)
+        if addr < regs.SEARCH_END:
+            error, events = self.engine.write(addr, data, self.code_setup())
+            self._engine_events(events)
+            return error
         if addr < regs.CHANNEL_BASE:
             return True
         channel = self.channels[(addr - regs.CHANNEL_BASE) // regs.CHANNEL_STRIDE]
@@ -223,13 +240,15 @@ class Dgn:
     def read(self, addr):
         """APB read; returns (data, error)."""
         addr &= 0xFFC
-        if regs.SEARCH_BASE <= addr < regs.SEARCH_END:
+        if regs.SEARCH_BASE <= addr < regs.SEARCH_END and self.engine is None:
             raise NotBuiltError("the acquisition engine is not built (search window)")
         self.flush()
         if addr < 0x100:
             return self._read_global(addr)
         if addr < 0x200:
             return self._read_front(addr)
+        if addr < regs.SEARCH_END:
+            return self.engine.read(addr)
         if addr < regs.CHANNEL_BASE:
             return 0, True
         channel = self.channels[(addr - regs.CHANNEL_BASE) // regs.CHANNEL_STRIDE]
@@ -266,7 +285,7 @@ class Dgn:
         host = self.host
         values = {
             regs.ID: regs.ID_VALUE,
-            regs.CAPABILITY: regs.CAPABILITY_VALUE,
+            regs.CAPABILITY: regs.CAPABILITY_VALUE | (1 << 16 if self.engine else 0),
             regs.SAMPLE_POS: self.last_position & 0xFFFF if self.processed else 0,
             regs.PERIOD_COUNT: self.last_period if self.processed else 0,
             regs.IRQ_STATUS: host.irq_status,
@@ -312,6 +331,8 @@ class Dgn:
     def _write_channel(self, channel, offset, data):
         if offset in regs.CHANNEL_STORAGE:
             legal = regs.CHANNEL_LEGAL.get(offset)
+            if self.engine is not None and offset == regs.PULLIN_CONFIG:
+                legal = None
             if legal is not None and not legal(data):
                 return True
             channel.regs[offset] = data & regs.CHANNEL_STORAGE[offset][0]

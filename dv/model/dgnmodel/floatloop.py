@@ -75,7 +75,7 @@ class FloatCusum:
             self.gn = 0.0
             ed = wrap(ea + self.h)
             dd = wrap(ed - ep)
-        return (ep + ed) / 2 if abs(dd) < HALF_CYCLE / 4 else ep
+        return ep + dd / 2 if abs(dd) < HALF_CYCLE / 4 else ep
 
 
 class FloatLoop:

@@ -150,11 +150,11 @@ class Lane:
         dump = self._dump(k, block, False)
         if self.next_data_index is None:
             self.data_index = (self.data_index + 1) % code.sec_data_length
+            if self.data_index == 0:
+                self.symbols = (self.symbols + 1) & 0xFFFF
         else:
             self.data_index = self.next_data_index
             self.next_data_index = None
-        if self.data_index == 0:
-            self.symbols = (self.symbols + 1) & 0xFFFF
         if self.next_pilot_index is None:
             self.pilot_index = (self.pilot_index + 1) % code.sec_pilot_length
         else:

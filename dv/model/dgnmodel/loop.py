@@ -110,7 +110,8 @@ class Cusum:
             self.gn = 0
             ed = wrap_angle(ea + self.h)
             dd = wrap_angle(ed - ep)
-        ec = (ep + ed) >> 1 if abs(dd) < DATA_AGREES else ep
+        # half the difference, so the mean holds across the half-cycle wrap
+        ec = ep + (dd >> 1) if abs(dd) < DATA_AGREES else ep
         return ec, ed, dd, toggled
 
 

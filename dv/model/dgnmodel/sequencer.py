@@ -165,13 +165,13 @@ class Channel:
         skip = self.lane.period_open
         self.config = config
         self.lane.spacing = config.spacing
-        self._restart()
+        irq = self._restart()
         # the period under way mixes both modes, so its dumps are not used
         self.skip_period = skip
         if config.start_pullin:
-            return self._enter_pullin(None, *self.pending_rates())
+            return self._enter_pullin(None, *self.pending_rates(), irq)
         self.mode = config.track_mode
-        return self._enter(TRACK, None, *self.pending_rates())
+        return self._enter(TRACK, None, *self.pending_rates(), irq)
 
     def rate_write(self, code_rate):
         if self.lane is not None:
@@ -189,7 +189,7 @@ class Channel:
         self.lane = None
 
     def _restart(self):
-        """What a fallback and a mode change clear."""
+        """What a fallback and a mode change clear; returns LOCK_IRQ when lock was set."""
         self.generation = (self.generation + 1) & 0xF
         self.lane.generation = self.generation
         self.lane.next_data_index = None
@@ -198,6 +198,10 @@ class Channel:
         self.cusum.clear()
         self.cn0.restart()
         self.lock.clear_runs()
+        if not self.lock.locked:
+            return 0
+        self.lock.locked = False
+        return LOCK_IRQ
 
     def _enter(self, state, period, carrier_rate, code_rate, irq=0):
         self.state = state
@@ -208,8 +212,7 @@ class Channel:
                                Component(code.sec_data, code.sec_data_length))
         return [(self.status_record(carrier_rate, code_rate, period), STATE_IRQ | irq)]
 
-    def _enter_pullin(self, period, carrier_rate, code_rate):
-        irq = 0
+    def _enter_pullin(self, period, carrier_rate, code_rate, irq=0):
         if self.lock.locked:
             self.lock.locked = False
             irq = LOCK_IRQ
@@ -226,17 +229,16 @@ class Channel:
         """Loss of lock or failed synchronization at the job of a dump."""
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
         rates = self.pending_rates()
-        self._restart()
+        irq = self._restart()
         if fallback == FALLBACK_STOP:
             self.state = IDLE
-            self.lock.locked = False
             self._drop_lane()
-            return [(self.idle_record(), STATE_IRQ)]
+            return [(self.idle_record(), STATE_IRQ | irq)]
         if fallback == FALLBACK_PULLIN:
-            return self._enter_pullin(period, *rates)
+            return self._enter_pullin(period, *rates, irq)
         if fallback == FALLBACK_CODE_ONLY:
             self.mode = TRACK_CODE_ONLY
-            return self._enter(TRACK, period, *rates)
+            return self._enter(TRACK, period, *rates, irq)
         raise NotBuiltError("aided reacquisition through the engine is not built")
 
     def start(self, period):

@@ -40,6 +40,16 @@ def start_channel(dgn, channel, config, arm_time=0, carrier_rate=0, code_rate=0x
         assert not channel_write(dgn, channel, offset, data)
 
 
+def lead_in(dgn, periods=1):
+    """Zero samples up to the start of a later period; returns that period's arm time.
+
+    Before the first sample the current position is position 0 of period 0, so a
+    handoff of a new block can't arm on its first sample.
+    """
+    push(dgn, periods * dgn.period_samples(), i=0, q=0)
+    return periods << 16
+
+
 def push(dgn, count, i=1, q=0, tics=()):
     tics = set(tics)
     for k in range(count):

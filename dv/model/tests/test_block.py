@@ -4,8 +4,8 @@ import pytest
 from dgnmodel import ModelError, NotBuiltError, regs
 from dgnmodel.regs import make_config
 
-from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code,
-                      start_channel)
+from scenario import (by_type, channel_read, channel_write, lead_in, new_block, push,
+                      setup_code, start_channel)
 
 LOOK_AHEAD = 4
 
@@ -172,7 +172,7 @@ def test_missed_arm():
     push(dgn, 70 + LOOK_AHEAD)
     # latest sample is period 1, position 5
     start_channel(dgn, 0, make_config(), arm_time=1 << 16 | 4)
-    start_channel(dgn, 1, make_config(), arm_time=1 << 16 | 5)
+    start_channel(dgn, 1, make_config(), arm_time=1 << 16 | 6)
     start_channel(dgn, 2, make_config(), arm_time=0)
     start_channel(dgn, 3, make_config(), arm_time=0x8001 << 16)
     start_channel(dgn, 4, make_config(), arm_time=0x8002 << 16)
@@ -200,13 +200,14 @@ def test_interval_alignment_and_data_window():
     dgn = new_block()
     # data secondary 0b0110 over 4, pilot over 3, all primary chips +1
     setup_code(dgn, length=16, sec_data=(0b0110, 4), sec_pilot=(0b010, 3))
-    start_channel(dgn, 0, make_config(tp=5), secondary=1 | 2 << 8)
+    arm = lead_in(dgn)
+    start_channel(dgn, 0, make_config(tp=5), arm_time=arm, secondary=1 | 2 << 8)
     push(dgn, 64 * 12 + LOOK_AHEAD)
     correlation = by_type(dgn.records(), regs.RECORD_CORRELATION)
-    # data indices run 1, 2, 3, 0, ...: the first interval covers periods 3 to 7
+    # data indices run 1, 2, 3, 0, ...: the first interval covers periods 4 to 8
     assert len(correlation) == 1
     record = correlation[0]
-    assert record.words[0] == 7 << 16 | 63
+    assert record.words[0] == 8 << 16 | 63
     assert record.words[1] == 5 | 1 << 8
     # pilot indices 2, 0, 1, 2, 0 give chips +1 +1 -1 +1 +1
     assert record.words[2 + 2] == (-64 * 3) & regs.MASK32
@@ -218,7 +219,7 @@ def test_fifo_overflow_and_reads():
     dgn = new_block()
     setup_code(dgn, length=16)
     dgn.write(regs.FIFO_THRESHOLD, 30)
-    start_channel(dgn, 0, make_config(tp=1))
+    start_channel(dgn, 0, make_config(tp=1), arm_time=lead_in(dgn))
     push(dgn, 64 * 70 + LOOK_AHEAD)
     produced = dgn.records()
     assert len(produced) == 2 + 70
@@ -327,9 +328,11 @@ def test_front_end_reset_changes_no_channel_or_blanking():
     for cut in (None, 300, 301):
         dgn = new_block()
         setup_code(dgn, length=20, data_taps=0x0123_0456, pilot_taps=0x0AB1_0CD3)
+        arm = lead_in(dgn)
         dgn.write(regs.BLANK_CONFIG, 8 | 2 << 8)
         dgn.write(regs.HIST_WINDOW, 90)
-        start_channel(dgn, 2, make_config(spacing=6, tp=2), carrier_rate=0x0123_4567,
+        start_channel(dgn, 2, make_config(spacing=6, tp=2), arm_time=arm,
+                      carrier_rate=0x0123_4567,
                       code_rate=0x4000_1234, data_states=0x1A5A_0F0F)
         for k in range(700):
             if k == cut:
@@ -387,6 +390,7 @@ def test_units_not_built_raise():
 def test_handoff_with_the_reset_config():
     dgn = new_block()
     setup_code(dgn, length=16)
+    assert not channel_write(dgn, 0, regs.ARM_TIME, lead_in(dgn))
     assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_HANDOFF)
     push(dgn, 200)
     assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x14, False)
@@ -398,7 +402,7 @@ def test_handoff_with_the_reset_config():
 def test_nh_sync_with_the_reset_sync_config_is_undefined():
     dgn = new_block()
     setup_code(dgn, length=16)
-    start_channel(dgn, 0, make_config(start_pullin=True))
+    start_channel(dgn, 0, make_config(start_pullin=True), arm_time=lead_in(dgn))
     with pytest.raises(ModelError):
         push(dgn, 200)
         dgn.flush()
@@ -414,3 +418,22 @@ def test_aiding_commit_and_rate_write():
     assert not channel_write(dgn, 0, regs.AIDING_COMMIT, 0)
     assert dgn.channels[0].loop.carrier_aiding == 5000
     assert dgn.channels[0].loop.code_aiding == -1
+
+
+def test_arm_time_at_the_latest_sample_has_passed():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    # before the first sample no position of period 0 has passed
+    start_channel(dgn, 0, make_config(), arm_time=0)
+    start_channel(dgn, 1, make_config(), arm_time=1)
+    push(dgn, 70 + LOOK_AHEAD)
+    # latest sample is period 1, position 5
+    start_channel(dgn, 2, make_config(), arm_time=1 << 16 | 5)
+    start_channel(dgn, 3, make_config(), arm_time=1 << 16 | 6)
+    states = [channel_read(dgn, c, regs.CHANNEL_STATUS)[0] for c in range(4)]
+    assert states == [0x14, 0x14, 0x210, 0x11]
+    push(dgn, 1)
+    assert channel_read(dgn, 3, regs.CHANNEL_STATUS) == (0x14, False)
+    starts = [r for r in by_type(dgn.records(), regs.RECORD_STATUS)
+              if r.words[0] & 0xF == regs.TRACK]
+    assert [(r.source, r.words[0] >> 16) for r in starts] == [(0, 0), (1, 0), (3, 1)]

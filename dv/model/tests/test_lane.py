@@ -4,7 +4,7 @@ import pytest
 from dgnmodel import loop, regs
 from dgnmodel.regs import make_config
 
-from scenario import (by_type, channel_write, new_block, push, setup_code, signed,
+from scenario import (by_type, channel_write, lead_in, new_block, push, setup_code, signed,
                       start_channel)
 
 LOOK_AHEAD = 4
@@ -14,12 +14,12 @@ LOOK_AHEAD = 4
 def test_constant_input_dump(slow):
     dgn = new_block(slow)
     setup_code(dgn, length=16)
-    start_channel(dgn, 0, make_config(spacing=8, tp=1))
+    start_channel(dgn, 0, make_config(spacing=8, tp=1), arm_time=lead_in(dgn))
     push(dgn, 64 + LOOK_AHEAD)
     correlation = by_type(dgn.records(), regs.RECORD_CORRELATION)
     assert len(correlation) == 1
     words = correlation[0].words
-    assert words[0] == 63
+    assert words[0] == 1 << 16 | 63
     assert words[1] == 1 | 1 << 8
     # iw = 2, qw = -1, ip = -1, qp = -2 on every sample
     assert [signed(w) for w in words[2:]] == [-64, -128] * 3 + [128, -64] * 3
@@ -30,7 +30,8 @@ def test_late_chip_before_first_boundary(slow):
     dgn = new_block(slow)
     setup_code(dgn, length=16)
     # data chip 0 is -1 and every other data chip +1
-    start_channel(dgn, 0, make_config(spacing=16, tp=1), data_states=0x1000)
+    start_channel(dgn, 0, make_config(spacing=16, tp=1), arm_time=lead_in(dgn),
+                  data_states=0x1000)
     push(dgn, 128 + LOOK_AHEAD)
     first, second = by_type(dgn.records(), regs.RECORD_CORRELATION)
     dei, dpi, dli = (signed(first.words[2 + j]) for j in (6, 8, 10))
@@ -44,20 +45,20 @@ def test_late_chip_before_first_boundary(slow):
 def test_tic_fields(slow, rate, phase, cycles):
     dgn = new_block(slow)
     setup_code(dgn, length=16)
-    start_channel(dgn, 3, make_config(tp=1), carrier_rate=rate)
+    start_channel(dgn, 3, make_config(tp=1), arm_time=lead_in(dgn), carrier_rate=rate)
     push(dgn, 10)
     dgn.sample(5, 5, True)
     push(dgn, LOOK_AHEAD)
     observables = by_type(dgn.records(), regs.RECORD_OBSERVABLES)
     assert len(observables) == 1
     assert observables[0].source == 3
-    assert observables[0].words == [10, 2, 0x8000_0000, phase, cycles, 1 << 16]
+    assert observables[0].words == [1 << 16 | 10, 2, 0x8000_0000, phase, cycles, 1 << 16]
 
 
 def test_tic_epoch_and_rate_change_on_one_sample():
     dgn = new_block()
     setup_code(dgn, length=16)
-    start_channel(dgn, 0, make_config(tp=1))
+    start_channel(dgn, 0, make_config(tp=1), arm_time=lead_in(dgn))
     push(dgn, 40)
     assert not dgn.write(regs.channel_address(0, regs.RATE_CARRIER), 0x1000_0000)
     assert not dgn.write(regs.channel_address(0, regs.RATE_CODE), 0x8000_0000)
@@ -67,12 +68,12 @@ def test_tic_epoch_and_rate_change_on_one_sample():
     records = dgn.records()
     tic = by_type(records, regs.RECORD_OBSERVABLES)[0]
     # sample 63 is the epoch: fields before its update, old rates
-    assert tic.words == [63, 15, 0xC000_0000, 0, 0, 1 << 16]
+    assert tic.words == [1 << 16 | 63, 15, 0xC000_0000, 0, 0, 1 << 16]
     dgn.sample(1, 0, True)
     push(dgn, LOOK_AHEAD)
     tic = by_type(dgn.records(), regs.RECORD_OBSERVABLES)[0]
     # samples 64 to 69 ran on the new rates, and the epoch counted a symbol
-    assert tic.words == [1 << 16 | 6, 3, 0, 0x6000_0000, 0, 1 << 16 | 1]
+    assert tic.words == [2 << 16 | 6, 3, 0, 0x6000_0000, 0, 1 << 16 | 1]
 
 
 def test_loop_result_applies_one_epoch_later():
@@ -80,7 +81,7 @@ def test_loop_result_applies_one_epoch_later():
     setup_code(dgn, length=16)
     for offset, value in ((regs.CARRIER_COEF0, 1 << 30), (regs.CODE_COEF0, 0)):
         assert not channel_write(dgn, 0, offset, value)
-    start_channel(dgn, 0, make_config(tp=1, loop=True, records=False))
+    start_channel(dgn, 0, make_config(tp=1, loop=True, records=False), arm_time=lead_in(dgn))
     tics = {100, 130}
     push(dgn, 140, tics=tics)
     push(dgn, LOOK_AHEAD)

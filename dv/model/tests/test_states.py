@@ -5,8 +5,8 @@ from dgnmodel import regs
 from dgnmodel.regs import (make_cn0_config, make_config, make_lock_config, make_pullin_config,
                            make_sync_config)
 
-from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code, signed,
-                      start_channel)
+from scenario import (by_type, channel_read, channel_write, lead_in, new_block, push, setup_code,
+                      signed, start_channel)
 
 LOOK_AHEAD = 4
 PERIOD = 64
@@ -74,7 +74,8 @@ def test_nh_sync_with_short_codes_reaches_track():
     for k in range(40):
         chip = -1 if (pilot_truth + k) % 4 == 0 else 1
         stream += [chip] * PERIOD
-    start_channel(dgn, 0, make_config(tp=2, start_pullin=True), secondary=0 | 0 << 8)
+    start_channel(dgn, 0, make_config(tp=2, start_pullin=True), arm_time=lead_in(dgn),
+                  secondary=0 | 0 << 8)
     # q alone: iw = q sin, qw = q cos on state 0, so ip = 2q, qp = -q
     for value in stream[:30 * PERIOD]:
         dgn.sample(0, value)
@@ -96,7 +97,8 @@ def test_nh_sync_with_short_codes_reaches_track():
 def test_mode_change_of_a_tracking_channel():
     dgn = new_block()
     setup_code(dgn, length=16)
-    start_channel(dgn, 1, make_config(tp=1, records=True), carrier_rate=5, code_rate=0x4000_0003)
+    start_channel(dgn, 1, make_config(tp=1, records=True), arm_time=lead_in(dgn), carrier_rate=5,
+                  code_rate=0x4000_0003)
     push(dgn, 2 * PERIOD + 20 + LOOK_AHEAD)
     dgn.records()
     channel_write(dgn, 1, regs.CONFIG, make_config(tp=2, track_mode=2, spacing=4))
@@ -110,8 +112,8 @@ def test_mode_change_of_a_tracking_channel():
     assert status[0].words[1:3] == [5, 0x4000_0003]
     # the period under way is dropped, and TP 2 intervals follow from data index 0
     correlation = by_type(records, regs.RECORD_CORRELATION)
-    # the mode change lands in period 2, so periods 3 and 4 form the first interval
-    assert [r.words[0] >> 16 for r in correlation] == [4]
+    # the mode change lands in period 3, so periods 4 and 5 form the first interval
+    assert [r.words[0] >> 16 for r in correlation] == [5]
     assert correlation[0].words[1] & 0xFFF == 2 | 2 << 8
     assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_STATE_CHANGE
 
@@ -124,7 +126,8 @@ def test_loss_of_lock_takes_the_fallback():
         channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2,
                                                                   misses=1))
         channel_write(dgn, 0, regs.PULLIN_CONFIG, make_pullin_config(fallback=fallback))
-        start_channel(dgn, 0, make_config(tp=1, loop=True, records=False))
+        start_channel(dgn, 0, make_config(tp=1, loop=True, records=False),
+                      arm_time=lead_in(dgn))
         # ip = 2q is on the pilot I axis: hits, then q on I gives a pilot on Q: a miss
         push(dgn, 3 * PERIOD, i=0, q=3)
         assert channel_read(dgn, 0, regs.CHANNEL_STATUS)[0] & 0x1FF == 0x114
@@ -134,15 +137,15 @@ def test_loss_of_lock_takes_the_fallback():
         assert [r.words[0] & 7 for r in records[1:]] == expected
         # the first job locks (hits 1 and 2 are jobs 0 and 1), the job after the switch loses it
         locked, lost, after = records[2:5]
-        assert locked.words[0] & 0x1FF == 0x114 and locked.words[0] >> 16 == 1
-        assert lost.words[0] & 0x1FF == 0x014 and lost.words[0] >> 16 == 3
+        assert locked.words[0] & 0x1FF == 0x114 and locked.words[0] >> 16 == 2
+        assert lost.words[0] & 0x1FF == 0x014 and lost.words[0] >> 16 == 4
         assert after.words[0] & 0xF0 == 0x20
         assert after.words[1:3] == lost.words[1:3]
         if fallback == regs.FALLBACK_STOP:
             assert after.masks[0] == 0xFFFF
             assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x20, False)
         else:
-            assert after.words[0] >> 16 == 3
+            assert after.words[0] >> 16 == 4
             assert dgn.channels[0].mode == regs.TRACK_CODE_ONLY
             assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x24, False)
         assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_LOCK_CHANGE
@@ -215,3 +218,43 @@ def test_fast_path_matches_reference_through_every_state(seed):
     states = {int(line.split()[3][-1], 16) & 7 for line in fast if line.startswith("4 ")}
     assert fast == slow
     assert {regs.PULLIN, regs.NH_SYNC, regs.TRACK} <= states or seed
+
+
+def test_corrected_data_index_never_counts_a_symbol():
+    dgn = new_block()
+    setup_code(dgn, length=16, sec_data=(0, 4), sec_pilot=(0, 4))
+    start_channel(dgn, 0, make_config(tp=1), arm_time=lead_in(dgn), secondary=1)
+    # the channel's first epoch is its sample 63, its data index then 2
+    push(dgn, 70)
+    dgn.flush()
+    dgn.channels[0].lane.set_index(data_index=0)
+    # period 2 starts on the corrected index 0, period 6 on an advance from 3 to 0
+    push(dgn, 70, tics={60})
+    push(dgn, 260 + LOOK_AHEAD, tics={250})
+    observables = by_type(dgn.records(), regs.RECORD_OBSERVABLES)
+    assert [(r.words[1] >> 16 & 0x1F, r.words[5] & 0xFFFF) for r in observables] == [(0, 0),
+                                                                                      (0, 1)]
+
+
+def test_mode_change_clears_the_lock():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2, misses=0))
+    start_channel(dgn, 0, make_config(tp=1, loop=True, records=False), arm_time=lead_in(dgn))
+    # ip = 2q is on the pilot I axis, so every job is a hit
+    push(dgn, 3 * PERIOD, i=0, q=3)
+    assert channel_read(dgn, 0, regs.CHANNEL_STATUS)[0] & 0x1FF == 0x114
+    dgn.records()
+    assert not dgn.write(regs.IRQ_STATUS, regs.IRQ_MASK)
+    channel_write(dgn, 0, regs.CONFIG, make_config(tp=1, loop=True, records=False))
+    assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_MODE)
+    assert channel_read(dgn, 0, regs.CHANNEL_STATUS)[0] & 0x1FF == 0x024
+    status = status_lines(dgn, 0)
+    # one record for the mode change, with the lock bit clear
+    assert [r.words[0] & 0x1FF for r in status] == [0x024]
+    assert dgn.read(regs.IRQ_STATUS)[0] == (1 << regs.IRQ_LOCK_CHANGE
+                                             | 1 << regs.IRQ_STATE_CHANGE)
+    # the hit run starts again, so two more jobs lock it
+    push(dgn, 4 * PERIOD, i=0, q=3)
+    relocked = status_lines(dgn, 0)
+    assert [r.words[0] & 0x1FF for r in relocked] == [0x124]

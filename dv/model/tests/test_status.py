@@ -3,8 +3,8 @@ import numpy as np
 from dgnmodel import regs
 from dgnmodel.regs import make_config
 
-from scenario import (by_type, channel_read, channel_write, new_block, push, setup_code,
-                      start_channel)
+from scenario import (by_type, channel_read, channel_write, lead_in, new_block, push,
+                      setup_code, start_channel)
 
 LOOK_AHEAD = 4
 PERIOD = 64
@@ -24,7 +24,7 @@ def closed_loop(dgn, channel, interval):
         assert not channel_write(dgn, channel, offset, value)
     assert not channel_write(dgn, channel, regs.STATUS_INTERVAL, interval)
     start_channel(dgn, channel, make_config(tp=1, loop=True, records=False),
-                  carrier_rate=1000, code_rate=0x4000_0010)
+                  arm_time=lead_in(dgn), carrier_rate=1000, code_rate=0x4000_0010)
 
 
 def noise(dgn, count, seed):
@@ -35,7 +35,8 @@ def noise(dgn, count, seed):
 def test_idle_after_rate_write_carries_the_track_record_rates():
     dgn = new_block()
     setup_code(dgn, length=16)
-    start_channel(dgn, 1, make_config(tp=1, records=False), carrier_rate=-5,
+    start_channel(dgn, 1, make_config(tp=1, records=False), arm_time=lead_in(dgn),
+                  carrier_rate=-5,
                   code_rate=0x4000_0002)
     push(dgn, 10 + LOOK_AHEAD)
     assert not channel_write(dgn, 1, regs.RATE_CARRIER, 0x0100_0000)
@@ -62,7 +63,7 @@ def test_idle_carries_the_rates_of_the_latest_periodic_record():
     assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_STOP)
     records = status_records(dgn, 0)
     assert [state_of(r) for r in records] == [1, 4, 4, 4, 0]
-    assert [r.words[0] >> 16 for r in records[2:4]] == [1, 3]
+    assert [r.words[0] >> 16 for r in records[2:4]] == [2, 4]
     assert records[4].words[1:3] == records[3].words[1:3]
     assert records[3].words[1:3] != records[2].words[1:3]
     assert records[4].words[1:3] != active
@@ -80,14 +81,15 @@ def test_status_interval_is_read_at_every_job():
     assert not channel_write(dgn, 0, regs.STATUS_INTERVAL, 2)
     noise(dgn, 2 * PERIOD, 7)
     periodic = status_records(dgn, 0)[2:]
-    # jobs 3, 5, 6 and 10 report; job k closes the interval ending in period k - 1
-    assert [r.words[0] >> 16 for r in periodic] == [2, 4, 5, 9]
+    # jobs 3, 5, 6 and 10 report; job k closes the interval ending in period k
+    assert [r.words[0] >> 16 for r in periodic] == [3, 5, 6, 10]
 
 
 def test_handoff_of_a_running_channel_gives_one_armed_record():
     dgn = new_block()
     setup_code(dgn, length=16)
-    start_channel(dgn, 4, make_config(tp=1, records=False), carrier_rate=7)
+    start_channel(dgn, 4, make_config(tp=1, records=False), arm_time=lead_in(dgn),
+                  carrier_rate=7)
     push(dgn, PERIOD + LOOK_AHEAD)
     assert status_records(dgn, 4)[-1].words[0] & 0xFF == 0x14
     start_channel(dgn, 4, make_config(tp=1, records=False), arm_time=5 << 16,

@@ -3,7 +3,7 @@ import pytest
 from dgnmodel import ModelError, Stream, regs
 from dgnmodel.regs import make_config
 
-from scenario import new_block, setup_code
+from scenario import lead_in, new_block, setup_code
 
 
 class Recorder:
@@ -121,6 +121,7 @@ def test_stream_lines_drive_the_block_like_direct_calls():
         setup_code(dgn, length=16, data_taps=0x0123_0456)
         dgn.write(regs.channel_address(0, regs.CONFIG), make_config(tp=2))
         dgn.write(regs.channel_address(0, regs.INIT_CODE_RATE), 0x4000_0000)
+        dgn.write(regs.channel_address(0, regs.ARM_TIME), lead_in(dgn))
         dgn.write(regs.channel_address(0, regs.COMMAND), regs.COMMAND_HANDOFF)
     for k, (i, q) in enumerate(values):
         direct.sample(i, q, k == 103)

@@ -156,7 +156,8 @@ def test_cusum_toggles_after_a_steady_half_cycle_step():
 
     # agreeing data keeps h, and a slip back to the first half plane toggles again
     ec, _, _, toggled = cusum.step(ep, sums[loop.DPI], sums[loop.DPQ], drift, threshold)
-    assert not toggled and cusum.h == HALF and ec == (ep + loop.wrap_angle(ea + HALF)) >> 1
+    dd = loop.wrap_angle(loop.wrap_angle(ea + HALF) - ep)
+    assert not toggled and cusum.h == HALF and ec == ep + (dd >> 1)
     assert cusum.gp + cusum.gn < drift
 
 
@@ -301,3 +302,19 @@ def test_lock_runs():
     assert not any(detector.job(True, 0, 1) for _ in range(100))
     detector.locked = True
     assert not any(detector.job(False, 1, 0) for _ in range(100))
+
+
+def test_cusum_mean_holds_across_the_half_cycle_wrap():
+    # pilot just short of half a cycle, corrected data just past it on the other side
+    cusum = loop.Cusum()
+    cusum.h = HALF
+    ep = loop.atan2_cordic(300, -100000)
+    ea = loop.atan2_cordic(500, 100000)
+    assert HALF - ep < 1 << 16 and 0 < ea < 1 << 16
+    ec, ed, dd, toggled = cusum.step(ep, 100000, 500, 0, 1 << 30)
+    assert not toggled
+    assert ed == ea - HALF
+    assert dd == ea + HALF - ep
+    assert ec == ep + (dd >> 1)
+    # the mean lies between the two errors, near plus half a cycle, not near zero
+    assert ep < ec < HALF + ea

@@ -63,14 +63,28 @@ AIDING_COMMIT = 0x60
 CUSUM_DRIFT = 0x64
 CUSUM_THRESHOLD = 0x68
 LOCK_CONFIG = 0x6C
+PULLIN_CONFIG = 0x34
+SYNC_CONFIG = 0x38
+SYNC_THRESHOLD = 0x3C
+FLL_COEF = 0x70
+PULLIN_COEF0 = 0x74
+PULLIN_COEF1 = 0x78
+CN0_CONFIG = 0x7C
 
 HANDOFF = 1
 STOP = 2
+MODE_CHANGE = 3
+
+# fallbacks
+FALLBACK_PULLIN = 0
+FALLBACK_CODE_ONLY = 1
+FALLBACK_STOP = 3
 
 # interrupt bits
 IRQ_FIFO_LEVEL = 1 << 0
 IRQ_FIFO_OVERFLOW = 1 << 1
 IRQ_TIC_LATCHED = 1 << 3
+IRQ_LOCK_CHANGE = 1 << 4
 IRQ_STATE_CHANGE = 1 << 5
 IRQ_SAMPLE_GAP = 1 << 7
 IRQ_DUMP_OVERRUN = 1 << 8
@@ -80,12 +94,15 @@ IRQ_MISSED_ARM = 1 << 11
 
 # record types
 CORRELATION = 1
+SYMBOL = 2
 OBSERVABLES = 3
 STATUS = 4
 
 # channel states
 IDLE = 0
 ARMED = 1
+PULLIN = 2
+NH_SYNC = 3
 TRACK = 4
 
 # L5 code structure
@@ -98,6 +115,7 @@ NH20 = 0x72B20
 LATENCY_LINES = 12
 
 MASK32 = 0xFFFFFFFF
+SAMPLE_RATE = 40.92e6
 
 
 def channel_register(channel, offset):
@@ -105,9 +123,56 @@ def channel_register(channel, offset):
 
 
 def config_value(spacing=8, tp=1, track_mode=0, pullin=0, records=1, loop=0,
-                 carrier_aided=0, carrier_order3=0, code_order2=0):
+                 carrier_aided=0, carrier_order3=0, code_order2=0, symbols=0):
     return (spacing | tp << 8 | track_mode << 16 | pullin << 19 | records << 20
-            | loop << 21 | carrier_aided << 22 | carrier_order3 << 23 | code_order2 << 24)
+            | loop << 21 | carrier_aided << 22 | carrier_order3 << 23 | code_order2 << 24
+            | symbols << 25)
+
+
+def pullin_value(fll, costas, fallback=FALLBACK_PULLIN, tries=0):
+    return fll | costas << 8 | fallback << 16 | tries << 20
+
+
+def sync_value(windows, margin=0, shift=0):
+    return windows | margin << 8 | shift << 16
+
+
+def lock_value(threshold, hits, misses, cn0_minimum=0):
+    return threshold | hits << 12 | misses << 18 | cn0_minimum << 24
+
+
+def cn0_value(intervals, shift, offset):
+    return intervals | shift << 8 | (offset & 0xFFFF) << 16
+
+
+def signed32(word):
+    word &= MASK32
+    return word - (1 << 32) if word >> 31 else word
+
+
+def rate_hz(word):
+    """A carrier rate word in Hz."""
+    return signed32(word) * SAMPLE_RATE / 2 ** 32
+
+
+def loop_gains(period_samples, tp=1, fll_gain=0.2, costas_hz=100.0, pll_hz=20.0, dll_hz=2.0):
+    """FLL, Costas, PLL and DLL coefficients as (offset, value) register writes.
+
+    The Costas and PLL filters are the usual second-order loops of the given
+    noise bandwidths, and the FLL takes fll_gain of the measured error per period.
+    """
+    period = period_samples / SAMPLE_RATE
+    scale = 2 ** 40 / SAMPLE_RATE
+    costas_w0 = costas_hz / 0.53
+    pll_w0 = pll_hz / 0.53
+    return (
+        (FLL_COEF, int(fll_gain * 2 ** 41 / period_samples)),
+        (PULLIN_COEF0, int(1.414 * costas_w0 * scale)),
+        (PULLIN_COEF1, int(costas_w0 ** 2 * period * scale)),
+        (CARRIER_COEF0, int(1.414 * pll_w0 * scale)),
+        (CARRIER_COEF1, int(pll_w0 ** 2 * period * tp * scale)),
+        (CODE_COEF0, int(4 * dll_hz * 2 ** 47 / SAMPLE_RATE)),
+    )
 
 
 class Case:
@@ -170,9 +235,10 @@ class Case:
         for i, q in zip(i_values, q_values):
             self.sample(i, q)
 
-    def signal(self, count, signals, cn0, noise_sigma=2.0, cw=(), pulses=()):
-        """Samples of the given signals at cn0 dB-Hz from the running signal time."""
-        i, q = generate(count, signals, start=self.signal_time, cn0=cn0,
+    def signal(self, count, signals, cn0, noise_sigma=2.0, cw=(), pulses=(), amplitude=None):
+        """Samples of the given signals at cn0 dB-Hz, or at a fixed amplitude per component,
+        from the running signal time."""
+        i, q = generate(count, signals, start=self.signal_time, cn0=cn0, amplitude=amplitude,
                         noise_sigma=noise_sigma, cw=cw, pulses=pulses,
                         seed=self.rng.getrandbits(32))
         self.signal_time += count
@@ -318,6 +384,19 @@ class Case:
 
     # sample placement
 
+    def quiet_point(self, channel, signals, cn0, **options):
+        """Runs to a quarter period after the channel's next epoch, clear of its epochs
+        and half dumps, so a host operation there cannot meet one."""
+        epoch = self.next_epoch(channel)
+        self.run_to(self.line_of(epoch) + self.period_samples // 4, signals, cn0, **options)
+
+    def run_periods(self, count, signals, cn0, **options):
+        self.run_to(self.line + count * self.period_samples, signals, cn0, **options)
+
+    def state(self, channel):
+        self.sync()
+        return self.model.channels[channel].state
+
     def next_epoch(self, channel):
         """Index, among the samples handed to the model, of a running channel's next epoch."""
         self.sync()
@@ -389,10 +468,11 @@ def random_signal(rng, length=1023, short_cycle=1000, doppler=None):
 
 
 def prepare_handoff(case, channel, satellite, earliest, config, status_interval=0,
-                    coefficients=(), block_offset=0):
+                    coefficients=(), block_offset=0, doppler_error=0.0):
     """Writes a channel's start registers for a signal, leaving the command to the caller."""
     from dgnmodel.signal import handoff
-    start = handoff(satellite, earliest, block_offset=block_offset)
+    start = handoff(satellite, earliest, block_offset=block_offset,
+                    doppler_error=doppler_error)
     for address, data in start.writes(channel):
         case.write(address, data, expect_error=False)
     case.write_channel(channel, CONFIG, config, expect_error=False)
@@ -403,9 +483,9 @@ def prepare_handoff(case, channel, satellite, earliest, config, status_interval=
 
 
 def hand_off(case, channel, satellite, earliest, config, status_interval=0, coefficients=(),
-             block_offset=0):
+             block_offset=0, doppler_error=0.0):
     """Writes a channel's start registers for a signal and hands it off."""
     start = prepare_handoff(case, channel, satellite, earliest, config, status_interval,
-                            coefficients, block_offset)
+                            coefficients, block_offset, doppler_error)
     case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
     return start

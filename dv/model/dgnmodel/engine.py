@@ -1,0 +1,487 @@
+from collections import deque
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+from .code import chip_values, split_pair
+from .lane import ModelError
+from .records import Record
+from .regs import IRQ_JOB_REFUSED, IRQ_SEARCH_DONE, MASK32, RECORD_PEAKS, field, s32
+
+# search window
+JOB_BINS = 0x200
+JOB_BIN_STEP = 0x204
+JOB_BLOCKS = 0x208
+JOB_COUNTS = 0x20C
+JOB_THRESHOLD = 0x210
+JOB_CONTROL = 0x214
+JOB_DATA_STATES = 0x218
+JOB_PILOT_STATES = 0x21C
+JOB_REFERENCE = 0x220
+CAPTURE_THRESHOLD = 0x224
+JOB_PUSH = 0x230
+JOB_CANCEL = 0x234
+JOB_STATUS = 0x238
+
+# staging registers: offset -> stored bits
+STAGING = {
+    JOB_BINS: 0x00FF_FFFF,
+    JOB_BIN_STEP: 0x0000_FFFF,
+    JOB_BLOCKS: 0x03FF_03FF,
+    JOB_COUNTS: 0x007F_FF1F,
+    JOB_THRESHOLD: MASK32,
+    JOB_CONTROL: 0x0F1F_0F33,
+    JOB_DATA_STATES: 0x1FFF_1FFF,
+    JOB_PILOT_STATES: 0x1FFF_1FFF,
+    JOB_REFERENCE: MASK32,
+}
+CAPTURE_THRESHOLD_MASK = 0x1F
+CAPTURE_THRESHOLD_RESET = 4
+
+QUEUE_DEPTH = 15
+MAX_REPLAYS = 19
+BLOCK = 64
+TAPS = 64
+HOST_SOURCE = 31
+PEAKS = 4
+CORRELATION_LIMIT = 32767
+ENERGY_LIMIT = MASK32
+
+MODE_DUAL = 0
+MODE_PILOT = 1
+
+# hertz to 2^-32 cycles per capture sample, and carrier to code
+RATE_SCALE = 53740
+CODE_PER_CARRIER = 37347542
+
+# carrier table of the tracking channel, state = phase[31:29]
+COSINE = np.array([2, 1, -1, -2, -2, -1, 1, 2], dtype=np.int64)
+SINE = np.array([1, 2, 2, 1, -1, -2, -2, -1], dtype=np.int64)
+
+STATUS_BUSY = 1 << 8
+STATUS_SKIP = 1 << 9
+STATUS_REFUSED = 1 << 10
+
+
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def requantize(pair_sum, threshold):
+    """Pair sums to +-1 or +-3; zero counts as positive."""
+    pair_sum = np.asarray(pair_sum, dtype=np.int64)
+    magnitude = np.where(np.abs(pair_sum) >= threshold, 3, 1)
+    return np.where(pair_sum >= 0, magnitude, -magnitude)
+
+
+def budget_fits(replays, length):
+    return replays * (2 * length + 63 + 64) <= 40 * length
+
+
+class Request:
+    """Arithmetic of one replay request: a bin's rates and a block's start on one capture."""
+
+    def __init__(self, frequency, t, length, block, nh_phase, pilot_length):
+        double = 2 * length
+        self.rate = s32((frequency * RATE_SCALE) >> 8)
+        self.period_phase = (self.rate * double) & MASK32
+        self.code_doppler = s32((self.rate * double * CODE_PER_CARRIER) >> 31)
+        self.phase = (t * self.period_phase) & MASK32
+        self.start = (((BLOCK * block) << 32) - t * self.code_doppler) >> 32
+        self.address = self.start % double
+        self.wraps = self.start // double
+        self.nh_index = (nh_phase + t - self.wraps) % pilot_length
+
+
+def wipe(pair_i, pair_q, rate, phase):
+    """Carrier wipe of a capture, the phase of address a being phase + a rate."""
+    address = np.arange(len(pair_i), dtype=np.int64)
+    state = ((phase + address * rate) & MASK32) >> 29
+    cosine = COSINE[state]
+    sine = SINE[state]
+    wiped_i = pair_i * cosine + pair_q * sine
+    wiped_q = pair_q * cosine - pair_i * sine
+    return wiped_i, wiped_q
+
+
+def replay(pair_i, pair_q, address, rate, phase, data_code, pilot_code, signs=None):
+    """Correlations of one replay as (DI, DQ, PI, PQ), each indexed by the offset 63 - tap.
+
+    data_code and pilot_code are the chip values of one period.  signs, for
+    the pilot-only mode, holds +-1 for each of the 2L + 63 steps.
+    """
+    double = len(pair_i)
+    wiped_i, wiped_q = wipe(pair_i, pair_q, rate, phase)
+    steps = (address + np.arange(double + TAPS - 1, dtype=np.int64)) % double
+    line_i = wiped_i[steps]
+    line_q = wiped_q[steps]
+    if signs is not None:
+        line_i = line_i * signs
+        line_q = line_q * signs
+
+    # offset o reads code sample m at step o + m
+    codes = np.stack([np.repeat(data_code, 2), np.repeat(pilot_code, 2)], axis=1).astype(float)
+    windows_i = sliding_window_view(line_i.astype(float), double)[:TAPS]
+    windows_q = sliding_window_view(line_q.astype(float), double)[:TAPS]
+    sums_i = np.rint(windows_i @ codes).astype(np.int64)
+    sums_q = np.rint(windows_q @ codes).astype(np.int64)
+    return sums_i[:, 0], sums_q[:, 0], sums_q[:, 1], -sums_i[:, 1]
+
+
+def pilot_signs(address, length, nh_index, secondary, pilot_length):
+    """Secondary sign of every step; the index steps back at each crossing of the capture end."""
+    double = 2 * length
+    crossings = (address + np.arange(double + TAPS - 1, dtype=np.int64)) // double
+    index = (nh_index - crossings) % pilot_length
+    bits = (secondary >> index) & 1
+    return 1 - 2 * bits
+
+
+def term_energy(correlations, scale, pilot_only):
+    """Shift, clamp and square the correlations of a term."""
+    total = np.zeros(TAPS, dtype=np.int64)
+    used = correlations[2:] if pilot_only else correlations
+    for value in used:
+        clamped = np.clip(np.asarray(value, dtype=np.int64) >> scale, -CORRELATION_LIMIT,
+                          CORRELATION_LIMIT)
+        total += clamped * clamped
+    return total
+
+
+class Job:
+    """A job as copied from the staging registers by a push."""
+
+    def __init__(self, staged, number):
+        bins = staged[JOB_BINS]
+        blocks = staged[JOB_BLOCKS]
+        counts = staged[JOB_COUNTS]
+        control = staged[JOB_CONTROL]
+        self.number = number
+        self.first_bin = s16(bins)
+        self.bin_count = field(bins, 23, 16)
+        self.bin_step = staged[JOB_BIN_STEP] & 0xFFFF
+        self.first_block = field(blocks, 9, 0)
+        self.block_count = field(blocks, 25, 16)
+        self.replays = field(counts, 4, 0)
+        self.terms = field(counts, 15, 8)
+        self.coherent = field(counts, 22, 16)
+        self.threshold = staged[JOB_THRESHOLD]
+        self.mode = field(control, 1, 0)
+        self.stop_on_detection = bool(control >> 4 & 1)
+        self.nh_phase = field(control, 20, 16)
+        self.scale = field(control, 27, 24)
+        self.data_states = split_pair(staged[JOB_DATA_STATES])
+        self.pilot_states = split_pair(staged[JOB_PILOT_STATES])
+        self.reference = staged[JOB_REFERENCE]
+
+    def refused(self, length):
+        if self.replays == 0 or self.replays > MAX_REPLAYS:
+            return True
+        if not budget_fits(self.replays, length):
+            return True
+        if self.terms == 0 or self.bin_count == 0 or self.block_count == 0:
+            return True
+        if self.mode == MODE_DUAL and self.coherent > 1:
+            return True
+        return self.mode not in (MODE_DUAL, MODE_PILOT)
+
+    def frequency(self, bin_index):
+        return self.first_bin + bin_index * self.bin_step
+
+    def pairs(self):
+        return [(b, self.first_block + k) for b in range(self.bin_count)
+                for k in range(self.block_count)]
+
+
+def code_key(code):
+    return (code.data_taps, code.pilot_taps, code.length, code.short_cycle, code.sec_pilot,
+            code.sec_pilot_length)
+
+
+class Run:
+    """A running job: its groups, the accumulator and the peak list."""
+
+    def __init__(self, job, start_period, code):
+        self.job = job
+        self.code = code
+        self.key = code_key(code)
+        self.first_period = (start_period + 1) & MASK32
+        self.coherent = max(job.coherent, 1)
+        self.group_periods = job.terms * self.coherent
+        pairs = job.pairs()
+        self.groups = [pairs[k:k + job.replays] for k in range(0, len(pairs), job.replays)]
+        self.group = 0
+        self.energy = None
+        self.sums = None
+        self.peaks = []
+        self.floor_sum = 0
+        self.floor_count = 0
+        self.ties = 0
+        self.terms_seen = None
+        data_taps = split_pair(code.data_taps)
+        pilot_taps = split_pair(code.pilot_taps)
+        self.data_code = chip_values(*data_taps, *job.data_states, code.length,
+                                     code.short_cycle)
+        self.pilot_code = chip_values(*pilot_taps, *job.pilot_states, code.length,
+                                      code.short_cycle)
+
+    def correlations(self, pair_i, pair_q, period, bin_index, block):
+        job = self.job
+        code = self.code
+        t = (period - job.reference) & MASK32
+        request = Request(job.frequency(bin_index), t, code.length, block, job.nh_phase,
+                          code.sec_pilot_length)
+        signs = None
+        if job.mode == MODE_PILOT:
+            signs = pilot_signs(request.address, code.length, request.nh_index, code.sec_pilot,
+                                code.sec_pilot_length)
+        return np.array(replay(pair_i, pair_q, request.address, request.rate, request.phase,
+                               self.data_code, self.pilot_code, signs))
+
+    def capture(self, period, pair_i, pair_q):
+        """One complete capture; returns 'group' at a group's end, else None."""
+        elapsed = (period - self.first_period) & MASK32
+        if elapsed >= 1 << 31:
+            return None
+        group, within = divmod(elapsed, self.group_periods)
+        if group != self.group:
+            raise ModelError("a capture of the job was missed")
+        term, part = divmod(within, self.coherent)
+        pairs = self.groups[group]
+        if within == 0:
+            self.energy = np.zeros((len(pairs), TAPS), dtype=np.int64)
+            self.terms_seen = np.zeros((len(pairs), TAPS), dtype=np.int64)
+            self.group_first_period = period
+        if part == 0:
+            self.sums = np.zeros((len(pairs), 4, TAPS), dtype=np.int64)
+
+        for slot, (bin_index, block) in enumerate(pairs):
+            self.sums[slot] += self.correlations(pair_i, pair_q, period, bin_index, block)
+            if part != self.coherent - 1:
+                continue
+            energy = term_energy(self.sums[slot], self.job.scale, self.job.mode == MODE_PILOT)
+            if term == 0:
+                self.energy[slot] = energy
+            else:
+                self.energy[slot] = np.minimum(self.energy[slot] + energy, ENERGY_LIMIT)
+            self.terms_seen[slot] += 1
+
+        if within != self.group_periods - 1:
+            return None
+        self._cells(pairs)
+        self.captures = (group + 1) * self.group_periods
+        self.last_group_first_period = self.group_first_period
+        self.group += 1
+        return "group"
+
+    def _cells(self, pairs):
+        """Cells in the order they leave the accumulator: pair slot, then tap 0 to 63."""
+        double = 2 * self.code.length
+        for slot, (bin_index, block) in enumerate(pairs):
+            for tap in range(TAPS):
+                offset = BLOCK * block + TAPS - 1 - tap
+                if offset >= double:
+                    continue
+                energy = int(self.energy[slot, TAPS - 1 - tap])
+                self.floor_sum += energy
+                self.floor_count += 1
+                if energy > self.job.threshold:
+                    self._enter(energy, bin_index, offset)
+
+    def _enter(self, energy, bin_index, offset):
+        place = 0
+        while place < len(self.peaks) and self.peaks[place][0] >= energy:
+            other_energy, other_bin, other_offset = self.peaks[place]
+            same_replay = other_bin == bin_index and other_offset // BLOCK == offset // BLOCK
+            if other_energy == energy and same_replay:
+                # the order of cells within a replay decides this one
+                self.ties += 1
+            place += 1
+        if place < PEAKS:
+            self.peaks.insert(place, (energy, bin_index, offset))
+            del self.peaks[PEAKS:]
+
+    @property
+    def finished(self):
+        if self.group >= len(self.groups):
+            return True
+        return self.job.stop_on_detection and bool(self.peaks)
+
+    def record(self):
+        floor = self.floor_sum // self.floor_count if self.floor_count else 0
+        words = [
+            self.job.number & 0xF | int(bool(self.peaks)) << 4,
+            self.last_group_first_period,
+            floor,
+            self.captures,
+        ]
+        for energy, bin_index, offset in self.peaks:
+            words += [bin_index << 16 | offset, energy]
+        words += [0] * (12 - len(words))
+        return Record(RECORD_PEAKS, HOST_SOURCE, words)
+
+
+class Engine:
+    """The acquisition engine as seen from the search window and the sample stream."""
+
+    def __init__(self):
+        self.staged = dict.fromkeys(STAGING, 0)
+        self.capture_threshold = CAPTURE_THRESHOLD_RESET
+        self.queue = deque()
+        self.pushes = 0
+        self.run = None
+        self.refused_seen = False
+        self.skip_seen = False
+        self.last_period = 0
+        self.ties = 0
+        self.finished_runs = []
+
+        # capture under way
+        self.capture_period = None
+        self.capture_next = 0
+        self.raw_i = None
+        self.raw_q = None
+        self.pair_i = None
+        self.pair_q = None
+
+    # host side
+
+    def write(self, addr, data, code):
+        """Returns (error, events); an event is (record or None, interrupt bits)."""
+        events = []
+        if addr in STAGING:
+            self.staged[addr] = data & STAGING[addr]
+            return False, events
+        if addr == CAPTURE_THRESHOLD:
+            self.capture_threshold = data & CAPTURE_THRESHOLD_MASK
+            return False, events
+        if addr == JOB_PUSH:
+            if len(self.queue) >= QUEUE_DEPTH:
+                return True, events
+            self.pushes += 1
+            self.queue.append(Job(self.staged, self.pushes & 0xF))
+            if self.run is None:
+                self._start_next(self.last_period, code, events)
+            return False, events
+        if addr == JOB_CANCEL:
+            self.queue.clear()
+            self.run = None
+            self.refused_seen = False
+            self.skip_seen = False
+            return False, events
+        return True, events
+
+    def read(self, addr):
+        if addr in STAGING:
+            return self.staged[addr], False
+        if addr == CAPTURE_THRESHOLD:
+            return self.capture_threshold, False
+        if addr == JOB_STATUS:
+            return self.status(), False
+        return 0, True
+
+    def status(self):
+        value = len(self.queue)
+        if self.run is not None:
+            value |= STATUS_BUSY
+        if self.skip_seen:
+            value |= STATUS_SKIP
+        if self.refused_seen:
+            value |= STATUS_REFUSED
+        return value
+
+    def _start_next(self, period, code, events):
+        """Takes jobs from the queue until one starts; the job starts in the given period."""
+        while self.queue and self.run is None:
+            job = self.queue.popleft()
+            if job.refused(code.length):
+                self.refused_seen = True
+                events.append((None, 1 << IRQ_JOB_REFUSED))
+                continue
+            self.run = Run(job, period, code)
+
+    # sample side
+
+    def frames(self, i, q, position, period, code):
+        """Processed samples, in order, with their position and period; returns events."""
+        events = []
+        count = len(i)
+        if not count:
+            return events
+        self.last_period = int(period[-1])
+        starts = [int(k) for k in np.nonzero(np.asarray(position) == 0)[0] if k]
+        bounds = [0] + starts + [count]
+        for begin, end in zip(bounds[:-1], bounds[1:]):
+            self._segment(np.asarray(i[begin:end], dtype=np.int64),
+                          np.asarray(q[begin:end], dtype=np.int64), int(position[begin]),
+                          int(period[begin]), code, events)
+        return events
+
+    def _segment(self, i, q, first, period, code, events):
+        samples = 4 * code.length
+        if first == 0:
+            self.capture_period = period
+            self.capture_next = 0
+            self.raw_i = np.zeros(samples, dtype=np.int64)
+            self.raw_q = np.zeros(samples, dtype=np.int64)
+            self.pair_i = np.zeros(samples // 2, dtype=np.int64)
+            self.pair_q = np.zeros(samples // 2, dtype=np.int64)
+        if (self.capture_period != period or self.capture_next != first
+                or len(self.raw_i) != samples):
+            # a period not seen from its first sample gives no capture
+            self.capture_period = None
+            return
+        end = first + len(i)
+        self.raw_i[first:end] = i
+        self.raw_q[first:end] = q
+        self.capture_next = end
+
+        low, high = first // 2, end // 2
+        sum_i = self.raw_i[2 * low:2 * high:2] + self.raw_i[2 * low + 1:2 * high:2]
+        sum_q = self.raw_q[2 * low:2 * high:2] + self.raw_q[2 * low + 1:2 * high:2]
+        self.pair_i[low:high] = requantize(sum_i, self.capture_threshold)
+        self.pair_q[low:high] = requantize(sum_q, self.capture_threshold)
+        if end == samples:
+            self.capture_period = None
+            self._capture_done(period, self.pair_i, self.pair_q, code, events)
+
+    def _capture_done(self, period, pair_i, pair_q, code, events):
+        run = self.run
+        if run is None:
+            return
+        if code_key(code) != run.key:
+            raise ModelError("code registers written while a search job runs")
+        if run.capture(period, pair_i, pair_q) is None or not run.finished:
+            return
+        self.ties += run.ties
+        self.finished_runs.append(run)
+        events.append((run.record(), 1 << IRQ_SEARCH_DONE))
+        self.run = None
+
+        # the job ends while the next period is captured
+        self._start_next((period + 1) & MASK32, code, events)
+
+
+def job_writes(first_bin=0, bin_count=1, bin_step=0, first_block=0, block_count=1, replays=1,
+               terms=1, coherent=1, threshold=MASK32, mode=MODE_DUAL, stop=False, nh_phase=0,
+               scale=0, reference=0, data_states=(0, 0), pilot_states=(0, 0)):
+    """(address, data) writes that stage a job."""
+    return [
+        (JOB_BINS, (first_bin & 0xFFFF) | bin_count << 16),
+        (JOB_BIN_STEP, bin_step),
+        (JOB_BLOCKS, first_block | block_count << 16),
+        (JOB_COUNTS, replays | terms << 8 | coherent << 16),
+        (JOB_THRESHOLD, threshold),
+        (JOB_CONTROL, mode | int(stop) << 4 | nh_phase << 16 | scale << 24),
+        (JOB_DATA_STATES, data_states[0] | data_states[1] << 16),
+        (JOB_PILOT_STATES, pilot_states[0] | pilot_states[1] << 16),
+        (JOB_REFERENCE, reference & MASK32),
+    ]
+
+
+def code_phase_for(start, doppler, length, sample):
+    """Signal code phase at sample 0 that puts chip 0 on half chip start of the capture
+    beginning at the given sample."""
+    chips = (10.23e6 + doppler / 115) * sample / 40.92e6
+    return (-start / 2 - chips) % length

@@ -1,0 +1,471 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from dgnmodel import Dgn, NotBuiltError, regs
+from dgnmodel import engine as eng
+from dgnmodel.code import chip_values
+from dgnmodel.frontend import LOOK_AHEAD
+from dgnmodel.signal import Signal, generate
+
+TAPS_A = 0x1B00
+TAPS_B = 0x18ED
+DATA_STATES = (0x1FFF, 0x0A51)
+PILOT_STATES = (0x1FFF, 0x1234)
+REFUSED = 1 << regs.IRQ_JOB_REFUSED
+DONE = 1 << regs.IRQ_SEARCH_DONE
+
+
+def new_block(length, short_cycle=None, sec_pilot=0x72B20, sec_pilot_length=20):
+    dgn = Dgn(engine=True)
+    short_cycle = length if short_cycle is None else short_cycle
+    assert not dgn.write(regs.DATA_TAPS, TAPS_A | TAPS_B << 16)
+    assert not dgn.write(regs.PILOT_TAPS, TAPS_A | TAPS_B << 16)
+    assert not dgn.write(regs.CODE_LENGTH, length | short_cycle << 16)
+    assert not dgn.write(regs.SEC_PILOT, sec_pilot | sec_pilot_length << 24)
+    return dgn
+
+
+def stage(dgn, **fields):
+    fields.setdefault("data_states", DATA_STATES)
+    fields.setdefault("pilot_states", PILOT_STATES)
+    for address, data in eng.job_writes(**fields):
+        assert not dgn.write(address, data)
+
+
+def status(dgn):
+    value, error = dgn.read(eng.JOB_STATUS)
+    assert not error
+    return value
+
+
+def random_samples(rng, count):
+    return rng.integers(-8, 8, count), rng.integers(-8, 8, count)
+
+
+def peak_records(records):
+    return [r for r in records if r.type == regs.RECORD_PEAKS]
+
+
+def satellite(length, code_phase, doppler=0.0):
+    return Signal(DATA_STATES, PILOT_STATES, length=length, short_cycle=length,
+                  code_phase=code_phase, doppler=doppler, data_secondary=(0, 1),
+                  pilot_secondary=(0, 1))
+
+
+# capture
+
+def test_requantization_by_hand():
+    sums = [5, 4, 3, 0, -1, -3, -4, -16, 14]
+    assert list(eng.requantize(sums, 4)) == [3, 3, 1, 1, -1, -1, -3, -3, 3]
+    assert list(eng.requantize(sums, 0)) == [3, 3, 3, 3, -3, -3, -3, -3, 3]
+    assert list(eng.requantize(sums, 31)) == [1, 1, 1, 1, -1, -1, -1, -1, 1]
+
+
+def test_capture_pairs_positions_two_by_two():
+    dgn = new_block(16)
+    # positions 0 and 1 form pair 0, and so on; the look-ahead holds the last four
+    i = np.array([3, 2, -1, 0, 0, 0, -2, -2] + [1] * 56 + [0] * LOOK_AHEAD)
+    q = np.array([-8, 7, 7, -3, 2, 1, -4, 3] + [-1] * 56 + [0] * LOOK_AHEAD)
+    dgn.samples(i, q)
+    engine = dgn.engine
+    assert list(engine.pair_i[:4]) == [3, -1, 1, -3]
+    assert list(engine.pair_q[:4]) == [-1, 3, 1, -1]
+    assert list(engine.pair_i[4:]) == [1] * 28
+    assert list(engine.pair_q[4:]) == [-1] * 28
+
+
+def test_capture_threshold_applies_from_the_next_pair():
+    dgn = new_block(16)
+    assert dgn.read(eng.CAPTURE_THRESHOLD) == (4, False)
+    dgn.samples([2] * (8 + LOOK_AHEAD), [0] * (8 + LOOK_AHEAD))
+    assert not dgn.write(eng.CAPTURE_THRESHOLD, 5)
+    dgn.samples([2] * 56, [0] * 56)
+    assert list(dgn.engine.pair_i) == [3] * 4 + [1] * 28
+
+
+# request arithmetic
+
+def test_request_by_hand():
+    # F = 1000 Hz: rate = floor(53,740,000 / 256) = 209,921
+    request = eng.Request(1000, 0, 10230, 3, 7, 20)
+    assert request.rate == 209921
+    assert request.period_phase == 209921 * 20460 % 2 ** 32
+    assert request.phase == 0
+    assert (request.start, request.address, request.wraps, request.nh_index) == (192, 192, 0, 7)
+
+    # F = -1 Hz: rate = floor(-53,740 / 256) = -210
+    request = eng.Request(-1, 2, 16, 0, 0, 20)
+    assert request.rate == -210
+    assert request.period_phase == (-210 * 32) % 2 ** 32
+    assert request.code_doppler == (-210 * 32 * 37347542) >> 31
+    assert request.phase == (2 * -210 * 32) % 2 ** 32
+    # the start moves up by a fraction of a half chip: floor keeps 0
+    assert (request.start, request.address, request.wraps) == (0, 0, 0)
+
+
+def test_request_code_doppler_and_wrap():
+    length = 1023
+    for frequency in (-30000, -250, 4999, 32767):
+        for t in (0, 1, 37, 100000):
+            for block in (0, 5, 31):
+                request = eng.Request(frequency, t, length, block, 3, 10)
+                rate = Fraction(frequency * 53740, 256).__floor__()
+                doppler = Fraction(rate * 2 * length * 37347542, 2 ** 31).__floor__()
+                start = (64 * block - Fraction(t * doppler, 2 ** 32)).__floor__()
+                assert request.code_doppler == doppler
+                assert request.start == start
+                assert request.address == start - 2 * length * request.wraps
+                assert 0 <= request.address < 2 * length
+                assert request.nh_index == (3 + t - request.wraps) % 10
+    # about F / 115 chips a second, in half chips a period
+    request = eng.Request(2000, 0, 10230, 0, 0, 20)
+    expected = 2000 / 115 * 2 * 20460 / 20.46e6 * 2 ** 32
+    assert abs(request.code_doppler - expected) < 1e-4 * expected
+
+
+# one replay
+
+def wiped_direct(pair_i, pair_q, rate, phase):
+    """Wipe by complex multiplication with the conjugate of the carrier table."""
+    table = [2 + 1j, 1 + 2j, -1 + 2j, -2 + 1j, -2 - 1j, -1 - 2j, 1 - 2j, 2 - 1j]
+    out = []
+    for address, (i, q) in enumerate(zip(pair_i, pair_q)):
+        carrier = table[((phase + address * rate) % 2 ** 32) >> 29]
+        out.append(complex(int(i), int(q)) * carrier.conjugate())
+    return out
+
+
+def test_one_replay_of_a_known_code_two_ways():
+    length = 64
+    double = 2 * length
+    rng = np.random.default_rng(5)
+    data = chip_values(TAPS_A, TAPS_B, *DATA_STATES, length, length)
+    pilot = chip_values(TAPS_A, TAPS_B, *PILOT_STATES, length, length)
+
+    # data on I and pilot on Q at +-3, code sample 0 at address 41
+    offset = 41
+    pair_i = np.roll(3 * np.repeat(data, 2), offset)
+    pair_q = np.roll(3 * np.repeat(pilot, 2), offset)
+    di, dq, pi, pq = eng.replay(pair_i, pair_q, 0, 0, 0, data, pilot)
+    # phase 0 is carrier state 0, so Iw = 2I + Q and Qw = 2Q - I
+    cross = int(np.sum(data * pilot)) * 2
+    assert di[offset] == 6 * double + 3 * cross
+    assert dq[offset] == -3 * double + 6 * cross
+    assert pi[offset] == 6 * double - 3 * cross
+    assert pq[offset] == -(3 * double + 6 * cross)
+    assert np.argmax(di) == offset
+
+    # a carrier and a start address: direct sums against an FFT circular correlation
+    pair_i = rng.choice([-3, -1, 1, 3], double)
+    pair_q = rng.choice([-3, -1, 1, 3], double)
+    rate, phase, address = -123_456_789, 0x9000_0001, 99
+    di, dq, pi, pq = eng.replay(pair_i, pair_q, address, rate, phase, data, pilot)
+    wiped = wiped_direct(pair_i, pair_q, rate, phase)
+    code_d = np.repeat(data, 2)
+    code_p = np.repeat(pilot, 2)
+    for tap in (0, 1, 31, 62, 63):
+        o = 63 - tap
+        total_d = sum(code_d[m] * wiped[(address + o + m) % double] for m in range(double))
+        total_p = sum(code_p[m] * wiped[(address + o + m) % double] for m in range(double))
+        assert (di[o], dq[o]) == (total_d.real, total_d.imag)
+        assert (pi[o], pq[o]) == (total_p.imag, -total_p.real)
+    spectrum = np.fft.fft(np.array(wiped))
+    lag = (address + np.arange(64)) % double
+    fft_d = np.fft.ifft(np.conj(np.fft.fft(code_d)) * spectrum)[lag]
+    fft_p = np.fft.ifft(np.conj(np.fft.fft(code_p)) * spectrum)[lag]
+    assert np.array_equal(di, np.rint(fft_d.real).astype(int))
+    assert np.array_equal(dq, np.rint(fft_d.imag).astype(int))
+    assert np.array_equal(pi, np.rint(fft_p.imag).astype(int))
+    assert np.array_equal(pq, -np.rint(fft_p.real).astype(int))
+
+
+def test_pilot_only_sign_steps_back_at_every_crossing():
+    # at L = 16 a replay from address 30 crosses the capture end three times
+    double = 32
+    code = 0b10_0110
+    signs = eng.pilot_signs(30, 16, 5, code, 6)
+    steps = 30 + np.arange(double + 63)
+    # indices 5, 4, 3 and 2 in turn, chips -1, +1, +1 and -1
+    for first, last, value in ((30, 32, -1), (32, 64, 1), (64, 96, 1), (96, 125, -1)):
+        assert list(signs[(steps >= first) & (steps < last)]) == [value] * (last - first)
+
+
+def test_term_energy_shift_and_clamp():
+    big = np.full(64, 200_000)
+    small = np.full(64, -5)
+    energy = eng.term_energy(np.array([big, small, small, big]), 2, False)
+    assert energy[0] == 2 * 32767 ** 2 + 2 * 4
+    energy = eng.term_energy(np.array([big, small, small, big]), 2, True)
+    assert energy[0] == 4 + 32767 ** 2
+    assert energy[0] < 2 ** 32
+
+
+# jobs through the block
+
+def run_periods(dgn, periods, length, rng, signal=None, amplitude=2.0):
+    count = 4 * length * periods
+    if signal is None:
+        i, q = random_samples(rng, count)
+    else:
+        start = dgn.engine_time
+        i, q = generate(count, [signal], start=start, amplitude=amplitude, noise_sigma=1.5,
+                        seed=int(rng.integers(1 << 31)))
+        dgn.engine_time += count
+    dgn.samples(i, q)
+
+
+def test_budget_refusal():
+    for length, replays, refused in ((16, 4, False), (16, 5, True), (1207, 19, False),
+                                     (1206, 19, True)):
+        dgn = new_block(length)
+        stage(dgn, replays=replays, terms=1)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+        assert bool(status(dgn) & eng.STATUS_REFUSED) == refused
+        assert bool(status(dgn) & eng.STATUS_BUSY) == (not refused)
+        assert bool(dgn.read(regs.IRQ_STATUS)[0] & REFUSED) == refused
+    assert not dgn.records()
+
+
+@pytest.mark.parametrize("fields", [
+    dict(replays=0), dict(replays=20), dict(terms=0), dict(bin_count=0), dict(block_count=0),
+    dict(coherent=2), dict(mode=2), dict(mode=3),
+])
+def test_other_refusals(fields):
+    dgn = new_block(1023)
+    settings = dict(replays=2, terms=1)
+    settings.update(fields)
+    stage(dgn, **settings)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_REFUSED
+    assert dgn.read(regs.IRQ_STATUS)[0] & (REFUSED | DONE) == REFUSED
+    dgn.samples(*random_samples(np.random.default_rng(1), 3 * 4092))
+    assert not dgn.records()
+
+
+def test_pilot_search_over_several_periods_is_taken():
+    dgn = new_block(1023)
+    stage(dgn, replays=2, terms=1, coherent=3, mode=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_BUSY
+
+
+def test_exactly_m_terms_per_cell():
+    length, terms = 64, 3
+    rng = np.random.default_rng(11)
+    dgn = new_block(length)
+    dgn.samples(*random_samples(rng, 100))
+    stage(dgn, first_bin=-3000, bin_count=3, bin_step=2500, block_count=2, replays=4,
+          terms=terms, scale=1, reference=0xFFFF_FFF0)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    run = dgn.engine.run
+    run_periods(dgn, 2 * terms + 2, length, rng)
+    (record,) = peak_records(dgn.records())
+
+    # two groups (four pairs, then two), three captures each, from period 1
+    assert len(run.groups) == 2 and len(run.groups[1]) == 2
+    assert record.words[1] == 1 + terms
+    assert record.words[3] == 2 * terms
+    assert run.floor_count == 6 * 64
+    assert (run.terms_seen == terms).all()
+
+    # the last group's energies are the sums of three terms, one a capture
+    data = chip_values(TAPS_A, TAPS_B, *DATA_STATES, length, length)
+    pilot = chip_values(TAPS_A, TAPS_B, *PILOT_STATES, length, length)
+    for slot, (bin_index, block) in enumerate(run.groups[1]):
+        total = np.zeros(64, dtype=np.int64)
+        for period in range(1 + terms, 1 + 2 * terms):
+            pair_i, pair_q = dgn.captures[period]
+            t = (period - 0xFFFF_FFF0) % 2 ** 32
+            request = eng.Request(-3000 + 2500 * bin_index, t, length, block, 0, 20)
+            total += eng.term_energy(np.array(eng.replay(pair_i, pair_q, request.address,
+                                                         request.rate, request.phase, data,
+                                                         pilot)), 1, False)
+        assert np.array_equal(run.energy[slot], total)
+
+
+@pytest.fixture(autouse=True)
+def keep_captures(monkeypatch):
+    """Lets a test read every complete capture of a block by its period."""
+    original = eng.Engine._capture_done
+
+    def capture_done(self, period, pair_i, pair_q, code, events):
+        self.kept[period] = (pair_i.copy(), pair_q.copy())
+        original(self, period, pair_i, pair_q, code, events)
+
+    original_init = eng.Engine.__init__
+
+    def init(self):
+        original_init(self)
+        self.kept = {}
+
+    monkeypatch.setattr(eng.Engine, "_capture_done", capture_done)
+    monkeypatch.setattr(eng.Engine, "__init__", init)
+    monkeypatch.setattr(Dgn, "captures", property(lambda self: self.engine.kept), raising=False)
+    monkeypatch.setattr(Dgn, "engine_time", 0, raising=False)
+
+
+def test_noise_floor_leaves_out_duplicates():
+    length = 16
+    rng = np.random.default_rng(3)
+    dgn = new_block(length)
+    dgn.samples(*random_samples(rng, 10))
+    stage(dgn, block_count=1, replays=1, terms=1, threshold=0)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    dgn.samples(*random_samples(rng, 3 * 64 + LOOK_AHEAD))
+    (record,) = peak_records(dgn.records())
+    pair_i, pair_q = dgn.captures[1]
+    data = chip_values(TAPS_A, TAPS_B, *DATA_STATES, length, length)
+    pilot = chip_values(TAPS_A, TAPS_B, *PILOT_STATES, length, length)
+    request = eng.Request(0, 1, length, 0, 0, 20)
+    energy = eng.term_energy(np.array(eng.replay(pair_i, pair_q, request.address, 0, 0, data,
+                                                 pilot)), 0, False)
+    assert record.words[2] == int(energy[:32].sum()) // 32
+    # every real cell is above threshold 0; the list holds the four largest offsets below 32
+    order = sorted(range(32), key=lambda o: (-energy[o], -o))[:4]
+    assert record.words[4::2] == [o for o in order]
+    assert record.words[5::2] == [int(energy[o]) for o in order]
+    assert record.words[0] == 0x11
+
+
+def detection_job(stop):
+    length = 1023
+    rng = np.random.default_rng(7)
+    dgn = new_block(length)
+    # code sample 0 on pair 2 at 0 Hz, so bin 1 holds it with no code Doppler
+    signal = satellite(length, code_phase=length - 1.0)
+    run_periods(dgn, 1, length, rng, signal)
+    stage(dgn, first_bin=-20000, bin_count=3, bin_step=20000, block_count=2, replays=2,
+          terms=2, threshold=3_000_000, stop=stop, scale=2, reference=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    run_periods(dgn, 8, length, rng, signal)
+    return dgn, peak_records(dgn.records())
+
+
+def test_stop_on_detection():
+    dgn, (record,) = detection_job(stop=True)
+    # groups of two pairs from period 1: bin 0, then bin 1 where the signal is, then bin 2
+    assert record.words[0] == 0x11
+    assert record.words[1] == 3 and record.words[3] == 4
+    assert record.words[4] == 1 << 16 | 2
+    assert status(dgn) == 0
+
+    dgn, (record,) = detection_job(stop=False)
+    assert record.words[0] == 0x11
+    assert record.words[1] == 5 and record.words[3] == 6
+    assert record.words[4] == 1 << 16 | 2
+
+
+def test_cancel_leaves_nothing_behind():
+    length = 64
+    signal = satellite(length, code_phase=30.0)
+
+    def scenario(cancelled):
+        rng = np.random.default_rng(2)
+        dgn = new_block(length)
+        run_periods(dgn, 1, length, rng, signal, amplitude=4.0)
+        if cancelled:
+            stage(dgn, block_count=2, replays=2, terms=4, threshold=0)
+            assert not dgn.write(eng.JOB_PUSH, 0)
+            assert not dgn.write(eng.JOB_PUSH, 0)
+            assert status(dgn) == eng.STATUS_BUSY | 1
+        run_periods(dgn, 3, length, rng, signal, amplitude=4.0)
+        if cancelled:
+            assert not dgn.write(eng.JOB_CANCEL, 0)
+            assert status(dgn) == 0
+        stage(dgn, first_block=0, block_count=2, replays=2, terms=2, threshold=0)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+        run_periods(dgn, 5, length, rng, signal, amplitude=4.0)
+        return dgn, peak_records(dgn.records())
+
+    dgn, cancelled = scenario(True)
+    _, fresh = scenario(False)
+    assert len(cancelled) == 1 and len(fresh) == 1
+    assert cancelled[0].words[0] == 0x13 and fresh[0].words[0] == 0x11
+    assert cancelled[0].words[1:] == fresh[0].words[1:]
+    assert dgn.read(regs.IRQ_STATUS)[0] & DONE
+
+
+def test_cancel_writes_no_record():
+    length = 64
+    rng = np.random.default_rng(4)
+    dgn = new_block(length)
+    stage(dgn, block_count=1, replays=1, terms=3, threshold=0)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    run_periods(dgn, 2, length, rng)
+    assert not dgn.write(eng.JOB_CANCEL, 0)
+    run_periods(dgn, 6, length, rng)
+    assert not dgn.records()
+    assert not dgn.read(regs.IRQ_STATUS)[0] & DONE
+
+
+def test_queue_of_fifteen_and_numbering():
+    length = 16
+    rng = np.random.default_rng(9)
+    dgn = new_block(length)
+    stage(dgn, replays=1, terms=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    for level in range(1, 16):
+        stage(dgn, first_bin=level, replays=1, terms=1)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+        assert status(dgn) == eng.STATUS_BUSY | level
+    assert dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_BUSY | 15
+    run_periods(dgn, 40, length, rng)
+    found = peak_records(dgn.records())
+    # numbers 1 to 16, the last wrapping to 0; a refused push takes none
+    assert [r.words[0] & 0xF for r in found] == [n & 0xF for n in range(1, 17)]
+    # each job starts while the previous one ends, so jobs are two periods apart
+    assert [r.words[1] for r in found] == [1 + 2 * n for n in range(16)]
+    assert status(dgn) == 0
+
+
+def test_registers():
+    assert Dgn(engine=True).read(regs.CAPABILITY) == (0x0001_0210, False)
+    assert Dgn().read(regs.CAPABILITY) == (0x0000_0210, False)
+    with pytest.raises(NotBuiltError):
+        Dgn().read(eng.JOB_STATUS)
+    dgn = Dgn(engine=True)
+    for address, mask in eng.STAGING.items():
+        assert dgn.read(address) == (0, False)
+        assert not dgn.write(address, 0xFFFF_FFFF)
+        assert dgn.read(address) == (mask, False)
+    assert not dgn.write(eng.CAPTURE_THRESHOLD, 0xFFFF_FFFF)
+    assert dgn.read(eng.CAPTURE_THRESHOLD) == (0x1F, False)
+    for address in (eng.JOB_PUSH, eng.JOB_CANCEL, 0x228, 0x22C, 0x23C, 0x2FC):
+        assert dgn.read(address) == (0, True)
+    for address in (eng.JOB_STATUS, 0x228, 0x2FC):
+        assert dgn.write(address, 1)
+    assert dgn.write(eng.JOB_PUSH, 1, strobe=0x7)
+    assert status(dgn) == 0
+    # fallback 2 is legal once the engine is built
+    assert not dgn.write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
+    assert Dgn().write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
+
+
+def test_equal_energies_keep_the_earlier_cell():
+    length = 16
+    dgn = new_block(length)
+    dgn.samples([1] * 8, [1] * 8)
+    # three bins a few hertz apart see the same carrier states, so their cells tie
+    stage(dgn, first_bin=0, bin_count=3, bin_step=1, replays=3, terms=1, threshold=0,
+          reference=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    rng = np.random.default_rng(6)
+    run_periods(dgn, 3, length, rng)
+    (record,) = peak_records(dgn.records())
+    energies = record.words[5::2]
+    best = record.words[4] & 0xFFFF
+    assert energies[:3] == [energies[0]] * 3
+    assert [w >> 16 for w in record.words[4:10:2]] == [0, 1, 2]
+    assert [w & 0xFFFF for w in record.words[4:10:2]] == [best] * 3
+
+
+def test_code_write_during_a_job_is_undefined():
+    dgn = new_block(64)
+    stage(dgn, replays=1, terms=4)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert not dgn.write(regs.DATA_TAPS, 0x1FFF_1FFF)
+    with pytest.raises(eng.ModelError):
+        run_periods(dgn, 3, 64, np.random.default_rng(1))

@@ -1,0 +1,145 @@
+from common import (AIDING_COMMIT, CARRIER_AIDING, CHANNEL_STATUS, CN0_CONFIG, COMMAND, CONFIG,
+                    FALLBACK_CODE_ONLY, FALLBACK_PULLIN, FALLBACK_STOP, HANDOFF, IDLE,
+                    IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG, MODE_CHANGE,
+                    NH_SYNC, PULLIN, PULLIN_CONFIG, STATUS, SYNC_CONFIG, SYNC_THRESHOLD, TRACK,
+                    Case, cn0_value, config_value, lock_value, loop_gains, prepare_handoff,
+                    pullin_value, sync_value)
+from dgnmodel.signal import Signal, carrier_rate_word
+
+LENGTH = 1023
+SAMPLES = 4 * LENGTH
+LEVEL = {"amplitude": 1.0, "noise_sigma": 1.0}
+# c/n0 of the pilot at that level, its power over the complex noise density
+TRUE_CN0 = 73.1
+STATUS_MASK = 0x3FF7
+
+# channel: (satellite, first track mode, fallback, fll periods, costas periods)
+COMMANDED = 0
+PULLIN_AGAIN = 2
+CODE_ONLY = 3
+STOPS = 4
+CHANNELS = {COMMANDED: (1, 0, FALLBACK_PULLIN, 5, 10),
+            PULLIN_AGAIN: (0, 0, FALLBACK_PULLIN, 40, 30),
+            CODE_ONLY: (0, 1, FALLBACK_CODE_ONLY, 40, 30),
+            STOPS: (0, 0, FALLBACK_STOP, 40, 30)}
+
+case = Case(seed=3)
+rng = case.rng
+case.idle(30)
+case.setup_codes(length=LENGTH, short_cycle=1000)
+satellites = []
+for _ in range(2):
+    satellites.append(Signal((0x1FFF, rng.randrange(1, 0x2000)),
+                             (0x1FFF, rng.randrange(1, 0x2000)), length=LENGTH,
+                             short_cycle=1000, code_phase=rng.uniform(0, LENGTH),
+                             doppler=rng.choice((-1, 1)) * rng.uniform(40e3, 60e3),
+                             carrier_phase=rng.random(), data_index=rng.randrange(10),
+                             pilot_index=rng.randrange(20),
+                             symbols=[rng.choice((-1, 1)) for _ in range(40)]))
+both = satellites
+only_second = satellites[1:]
+model = case.model.channels
+
+
+def config(mode, pullin=0):
+    return config_value(spacing=8, tp=1, track_mode=mode, pullin=pullin, records=0, loop=1,
+                        carrier_aided=1)
+
+
+# every channel runs on the aiding of its satellite, so code only holds the frequency
+for channel, (satellite, mode, fallback, fll, costas) in CHANNELS.items():
+    doppler = carrier_rate_word(satellites[satellite].doppler)
+    case.write_channel(channel, CARRIER_AIDING, doppler, expect_error=False)
+    case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
+    setup = loop_gains(SAMPLES, tp=1, pll_hz=100.0, costas_hz=50.0) + (
+        (PULLIN_CONFIG, pullin_value(fll, costas, fallback=fallback, tries=2)),
+        (SYNC_CONFIG, sync_value(1, margin=24, shift=4)),
+        (SYNC_THRESHOLD, 1 << 16),
+        # the commanded channel never loses lock, so only commands move it
+        (LOCK_CONFIG, lock_value(2048, 4, 0 if channel == COMMANDED else 3)),
+        (CN0_CONFIG, cn0_value(8, 4, 640)),
+    )
+    prepare_handoff(case, channel, satellites[satellite], SAMPLES + 500, config(mode),
+                    status_interval=8, coefficients=setup)
+for channel in CHANNELS:
+    case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
+case.idle(100)
+
+
+def mode_change(channel, value, signals):
+    case.quiet_point(channel, signals, None, **LEVEL)
+    case.write_channel(channel, CONFIG, value, expect_error=False)
+    case.write_channel(channel, COMMAND, MODE_CHANGE, expect_error=False)
+
+
+def check_status(signals):
+    case.quiet_point(COMMANDED, signals, None, **LEVEL)
+    for channel in CHANNELS:
+        case.read_channel(channel, CHANNEL_STATUS, mask=STATUS_MASK)
+
+
+# every channel locks in track and makes c/n0 estimates
+case.run_periods(25, both, None, **LEVEL)
+check_status(both)
+assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
+estimates = [model[channel].cn0.estimate / 16 for channel in CHANNELS]
+assert all(abs(estimate - TRUE_CN0) < 3.0 for estimate in estimates), estimates
+case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
+case.write(IRQ_STATUS, IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE, expect_error=False)
+
+# the first satellite drops out: three channels lose lock and take their fallbacks
+case.run_periods(15, only_second, None, **LEVEL)
+check_status(only_second)
+assert model[PULLIN_AGAIN].state == PULLIN
+assert model[CODE_ONLY].state == TRACK and model[CODE_ONLY].mode == 2
+assert model[STOPS].state == IDLE
+case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
+
+# meanwhile the commanded channel goes through every mode
+mode_change(COMMANDED, config(1), only_second)
+case.run_periods(12, only_second, None, **LEVEL)
+mode_change(COMMANDED, config(2), both)
+case.run_periods(12, both, None, **LEVEL)
+mode_change(COMMANDED, config(0, pullin=1), both)
+case.run_periods(8, both, None, **LEVEL)
+assert model[COMMANDED].state == PULLIN
+mode_change(COMMANDED, config(0), both)
+case.run_periods(15, both, None, **LEVEL)
+check_status(both)
+assert model[COMMANDED].state == TRACK and model[COMMANDED].lock.locked
+
+# the pulled-in channel synchronizes again and relocks
+for _ in range(80):
+    if model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked:
+        break
+    case.run_periods(1, both, None, **LEVEL)
+assert model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked
+
+# nh sync left by a mode change too
+mode_change(COMMANDED, config(0, pullin=1), both)
+while model[COMMANDED].state != NH_SYNC:
+    case.run_periods(1, both, None, **LEVEL)
+case.run_periods(5, both, None, **LEVEL)
+mode_change(COMMANDED, config(1), both)
+case.run_periods(15, both, None, **LEVEL)
+check_status(both)
+case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
+
+assert model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked
+assert model[COMMANDED].state == TRACK and model[COMMANDED].mode == 1
+
+# the state order of each channel, and a lock record before every fallback
+orders = {COMMANDED: [1, 4, 2, 4, 2, 3, 4], PULLIN_AGAIN: [1, 4, 2, 3, 4],
+          CODE_ONLY: [1, 4], STOPS: [1, 4, 0]}
+for channel, wanted in orders.items():
+    words = [record[2][0] for record in case.expected_records(STATUS, channel)]
+    states = [word & 7 for word in words]
+    order = [state for k, state in enumerate(states) if k == 0 or state != states[k - 1]]
+    assert order == wanted, (channel, order)
+    locks = [word >> 8 & 1 for word in words]
+    assert 1 in locks
+for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS):
+    words = [record[2][0] for record in case.expected_records(STATUS, channel)]
+    lost = [k for k in range(1, len(words)) if words[k - 1] >> 8 & 1 and not words[k] >> 8 & 1]
+    assert lost and words[lost[0]] >> 4 & 0xF == 1 and words[lost[0] + 1] >> 4 & 0xF == 2
+case.finish()

@@ -1,0 +1,3 @@
+from pullin_250hz import main
+
+main(260.0)
