@@ -292,6 +292,42 @@ random_channels          one to sixteen channels on a random code of 300 to
                          loop settings, rate writes, stops, restarts and
                          TICs, under a random reader mode (seed 5)
 random_channels_seed7    the same with seed 7
+interrupts               set, keep, mask and clear of every interrupt source
+                         that the block's own events raise, FIFO_LEVEL
+                         against its threshold, and the sources that no
+                         event of this build can raise staying 0
+interrupts_fifo          FIFO_OVERFLOW and a clear of FIFO_LEVEL written
+                         while the FIFO stays full, with allow_drops
+interrupts_overrun       DUMP_OVERRUN and LOOP_LATE under sixteen channels on
+                         a 16-chip code, then two channels that lose nothing
+interrupts_lock          LOCK_CHANGE when lock is gained and when it is lost
+pullin_250hz             a handoff 250 Hz off with START_PULLIN through FLL,
+                         Costas, NH sync and Track to the true frequency
+pullin_260hz             the same 260 Hz off, past the sign-free range
+nh20_threshold           NH20 sync passing exactly at the threshold with a
+                         strong secondary lobe, and a margin one unit short
+                         that makes the component try again
+nh10_symbols             NH10 sync with symbol changes in most windows, then
+                         soft symbol records
+cusum_pi_slip            a Doppler step that pushes the data error past a
+                         quarter cycle in TRACK_MODE 1, corrected by the
+                         CUSUM while the pilot error stays small
+modes_and_fallback       every mode entered and left by COMMAND 3 and by
+                         fallback, loss of lock by a dropout, lock and C/N0
+handoff_in_pullin        a handoff and a stop with a FLL or Costas job in
+                         flight
+search_cold              a cold search that finds a signal, energies and
+                         peaks bit-exact
+search_quarter_chip      a signal a quarter chip and 250 Hz from the nearest
+                         cell, straddling two offset blocks
+search_refused           a job whose R breaks the period budget, and the
+                         other refusal rules
+search_stop              stop on detection with a job queued behind it
+search_cancel            JOB_CANCEL during replays, then a new job with
+                         nothing stale
+search_queue_full        fifteen waiting jobs and a refused sixteenth push
+search_target            target 1: a 40-group window at M = 10 on a
+                         1,207-chip code, 1,216 cells a period, 400 periods
 =======================  ====================================================
 
 dv/tests/cases/common.py is not a case. It holds the register names and
