@@ -9,6 +9,8 @@ MACRO_FILES := $(shell grep -v '^\s*\#' $(MACRO_LIST) 2>/dev/null)
 JOBS        ?= $(shell nproc)
 BUILD       := build
 
+include dv/formal/formal.mk
+
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean
 
 all: ci

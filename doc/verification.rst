@@ -459,3 +459,13 @@ code period (40,920 core clocks) takes about 0.23 s and a full-length period
 runs on a shared machine, and they vary with its load. The Verilator build
 used for coverage (--binary --timing --assert, one run, 75 s to build) is
 about eight times slower.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of dv/formal/ at small sizes:
+the sample FIFO, the record arbiter with the output FIFO, and a lane of
+two channels. dv/formal/README.rst lists every property with the checker
+property it repeats, its size, its engine and whether it is a full proof
+or a bounded check with its depth. The target is not yet part of
+``make ci``.

@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed twice by reviewers who had no part in it, working
+concrete cases through it. Each row below is a fault that held for the
+plan, with the change made and the test or run that covers it. Cases of
+the acquisition engine are settled in the specification and wait for the
+engine's tests, because the engine is not yet part of the block.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - At 1,023 chips a period is 40,920 clocks and 19 replays of 2,046 +
+       63 + 64 clocks need 41,287, so the last replay reads a bank while it
+       refills.
+     - high
+     - R is a job field checked at the job's start against R (2L + 63 +
+       set-up) <= 40L; drains overlap the next replay; a replay that cannot
+       finish is skipped and counted.
+     - not yet run: engine tests (engine not built into the block)
+   * - 2
+     - A loop job, dump or search result of a channel that is handed off
+       or stopped arrives after the change and overwrites the new state.
+     - high
+     - A per-channel generation is stamped on dumps, jobs and results and
+       every stale item is dropped; a handoff sets the pending rates equal
+       to the start rates.
+     - handoff_stop_inflight; lane unit testbench (stale rate on both
+       ports); loop processor checker
+   * - 3
+     - A front-end reset alone resets the write pointer while the core
+       synchronizer samples it, so the core can read stale entries.
+     - high
+     - The raw reset of each domain holds the other side at once; the
+       pointers are cleared only under a request and acknowledge flush,
+       never by the reset itself.
+     - fe_reset_midtraffic, fe_reset_flowing, core_reset_midtraffic;
+       sample front checker property on reads during a flush
+   * - 4
+     - A peak found early in a 5.56 s cold search has drifted 12 chips by
+       the time the job ends.
+     - high
+     - Peaks are checked after every group; a job can stop on detection;
+       otherwise the host runs a refine job before a handoff.
+     - not yet run: engine tests
+   * - 5
+     - Before NH sync a sign-free discriminator on 1 ms prompts has a
+       range of 250 Hz, so a signal 260 Hz off settles 500 Hz away.
+     - high
+     - The lane dumps at the half period in pull-in and the FLL uses a
+       four-quadrant discriminator across the two halves (1 kHz).
+     - not yet run: pull-in tests (second part of the sequencer)
+   * - 6
+     - One shared 10 ms window for NH10 sync lets a data symbol change
+       make a wrong phase win.
+     - high
+     - Every hypothesis squares its sum at its own boundary.
+     - not yet run: NH sync tests (second part of the sequencer)
+   * - 7
+     - 256 full-width tap accumulators cost about 20,700 cells and break
+       the 45,000-cell target.
+     - high
+     - 9-bit partial counters spill in rotation into 19-bit sums held in
+       two-port register files.
+     - not yet run: synthesis of the correlator bank
+   * - 8
+     - A 1,000-bit lane row needs 16 to 22 two-port macros per lane.
+     - medium
+     - Capture banks hold eight samples a word; arm-time values are written
+       into a stopped channel's state fields.
+     - make synth: 25 fakeregfile_32x46 per lane
+   * - 9
+     - A 40-group window at full length is 164 million core clocks.
+     - medium
+     - The simulator's speed was measured first; tracking tests run on
+       1,023-chip codes.
+     - doc/verification.rst, simulator speed
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - With the front end silent or in reset no frame starts, so a write to
+       a lane context never finds a spare slot and the APB access hangs.
+     - high
+     - With no frame for ten clocks and the pipeline drained, every clock
+       is a spare slot, and the wait after clearing enable counts clocks.
+     - apb_no_samples; lane unit testbench (silent stretches)
+   * - 2
+     - A spare access can read or write the row the other port is writing
+       or reading, which a two-port macro does not define.
+     - high
+     - A spare access goes only to a slot where the other port addresses
+       another row; the memory wrapper's checker asserts it.
+     - dgn_ram_1r1w checker in every top-level case and the lane unit
+       testbench
+   * - 3
+     - A queued reacquisition job has no time reference, so its NH phase
+       and code offset are stale when it starts late.
+     - high
+     - Every job carries a reference period and is advanced by the periods
+       elapsed when it starts.
+     - not yet run: specified, engine not built
+   * - 4
+     - When the code start drifts across the capture boundary the NH wipe
+       switches one chip late for most of the capture.
+     - high
+     - The code start is kept unwrapped and the NH index steps at every
+       crossing of the boundary.
+     - not yet run: specified, engine not built
+   * - 5
+     - A handoff that lands after its arm position starts a period late
+       with the old secondary index.
+     - high
+     - The arm time holds the period as well as the position; a passed arm
+       time is reported as a missed arm.
+     - missed_arm; lane unit testbench (missed arm)

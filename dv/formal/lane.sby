@@ -1,0 +1,34 @@
+[tasks]
+slots
+handshake
+reach_tic
+reach_hold
+
+[options]
+mode prove
+timeout 300
+reach_tic: expect fail
+reach_tic: vcd off
+reach_hold: vcd off
+reach_hold: expect fail
+
+[engines]
+abc pdr
+
+[script]
+slots: read_slang -I . -D LANE_SLOTS dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
+handshake: read_slang -I . -D LANE_HANDSHAKE dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
+reach_tic: read_slang -I . -D LANE_SLOTS -D LANE_REACH dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
+reach_hold: read_slang -I . -D LANE_HANDSHAKE -D LANE_REACH dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
+prep -top dgn_lane_formal
+
+[files]
+../../rtl/dgn_defs.vh
+../../rtl/dgn_lane_row.vh
+../../rtl/dgn_code_gen.v
+../../rtl/dgn_lane_command.v
+../../rtl/dgn_lane_pipe.v
+../../rtl/dgn_lane_reader.v
+../../rtl/dgn_lane.v
+../../rtl/dgn_ram_1r1w.v
+dgn_lane_formal.sv

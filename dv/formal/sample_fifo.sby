@@ -1,0 +1,41 @@
+[tasks]
+pointers
+words
+flush
+reach_flush
+reach_order
+
+[options]
+pointers: mode prove
+words: mode bmc
+words: depth 64
+flush: mode bmc
+flush: depth 96
+reach_flush: mode prove
+reach_order: mode bmc
+reach_order: depth 70
+multiclock on
+timeout 300
+reach_flush: expect fail
+reach_order: expect fail
+
+[engines]
+pointers: abc pdr
+words: abc bmc3
+flush: abc bmc3
+reach_flush: abc pdr
+reach_order: abc bmc3
+
+[script]
+pointers: read_slang -D SAMPLE_POINTERS dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
+words: read_slang -G RESET_CLOCKS=3 -D SAMPLE_WORDS dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
+flush: read_slang -D SAMPLE_FLUSH dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
+reach_flush: read_slang -D SAMPLE_REACH_FLUSH dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
+reach_order: read_slang -G RESET_CLOCKS=3 -D SAMPLE_REACH_ORDER dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
+prep -top dgn_sample_fifo_formal
+
+[files]
+../../rtl/dgn_sync.v
+../../rtl/dgn_reset_sync.v
+../../rtl/dgn_sample_fifo.v
+dgn_sample_fifo_formal.sv
