@@ -78,18 +78,17 @@ module dgn_sample_front (
       tic_pending_reg  <= 1'b0;
     end else begin
       input_valid_reg  <= s_sample_valid;
+      input_tic_reg    <= tic_pending_reg;
       tic_previous_reg <= tic_sync;
-      if (s_sample_valid) input_tic_reg <= tic_pending_reg;
       if (tic_rise) tic_pending_reg <= 1'b1;
       else if (s_sample_valid) tic_pending_reg <= 1'b0;
     end
   end
 
+  // no load enable, the fifo writes only with input_valid_reg
   always @(posedge fe_clk) begin
-    if (s_sample_valid) begin
-      input_i_reg <= s_sample_i;
-      input_q_reg <= s_sample_q;
-    end
+    input_i_reg <= s_sample_i;
+    input_q_reg <= s_sample_q;
   end
 
   // clock crossing
@@ -160,13 +159,17 @@ module dgn_sample_front (
   reg                        frame_tic_reg;
   reg  [`DGN_POSITION_W-1:0] frame_position_reg;
   reg  [  `DGN_PERIOD_W-1:0] frame_period_reg;
-  reg  [`DGN_POSITION_W-1:0] position_reg;
-  reg  [  `DGN_PERIOD_W-1:0] period_reg;
+  reg                        first_frame_reg;
+  reg                        period_end_reg;
   reg                        tic_overrun_reg;
 
-  wire [  `DGN_POSITION_W:0] position_next = {1'b0, position_reg} + 1'b1;
+  // The frame registers are the counters. period_end_reg holds the wrap of
+  // the next sample, decided with the code length of the current frame.
+  wire                       new_period = first_frame_reg || period_end_reg;
+  wire [`DGN_POSITION_W-1:0] position_step = frame_position_reg + 1'b1;
+  wire [`DGN_POSITION_W-1:0] position_next = new_period ? {`DGN_POSITION_W{1'b0}} : position_step;
+  wire [  `DGN_POSITION_W:0] position_after = {1'b0, position_next} + 1'b1;
   wire [  `DGN_POSITION_W:0] period_samples = {1'b0, code_length, 2'b00};
-  wire                       position_wrap = position_next >= period_samples;
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -176,8 +179,8 @@ module dgn_sample_front (
       frame_tic_reg      <= 1'b0;
       frame_position_reg <= {`DGN_POSITION_W{1'b0}};
       frame_period_reg   <= {`DGN_PERIOD_W{1'b0}};
-      position_reg       <= {`DGN_POSITION_W{1'b0}};
-      period_reg         <= {`DGN_PERIOD_W{1'b0}};
+      first_frame_reg    <= 1'b1;
+      period_end_reg     <= 1'b0;
       tic_overrun_reg    <= 1'b0;
     end else begin
       frame_valid_reg <= blank_valid;
@@ -186,14 +189,10 @@ module dgn_sample_front (
         frame_i_reg        <= blank_i;
         frame_q_reg        <= blank_q;
         frame_tic_reg      <= blank_tic && !tic_block;
-        frame_position_reg <= position_reg;
-        frame_period_reg   <= period_reg;
-        if (position_wrap) begin
-          position_reg <= {`DGN_POSITION_W{1'b0}};
-          period_reg   <= period_reg + 1'b1;
-        end else begin
-          position_reg <= position_next[`DGN_POSITION_W-1:0];
-        end
+        frame_position_reg <= position_next;
+        first_frame_reg    <= 1'b0;
+        period_end_reg     <= position_after >= period_samples;
+        if (period_end_reg) frame_period_reg <= frame_period_reg + 1'b1;
       end
     end
   end
@@ -226,7 +225,9 @@ module dgn_sample_front (
   wire                   hit_hist_window = word == ADDR_HIST_WINDOW[`DGN_ADDR_W-1:2];
   wire                   hit_hist_i = offset_i < BINS;
   wire                   hit_hist_q = offset_q < BINS;
-  wire                   take = s_cfg_valid && !cfg_ack_reg;
+  wire                   hist_read = !s_cfg_write && (hit_hist_i || hit_hist_q);
+  wire                   hist_ready;
+  wire                   take = s_cfg_valid && !cfg_ack_reg && (!hist_read || hist_ready);
   wire                   write_take = take && s_cfg_write;
   wire                   hit_writable = hit_blank_config || hit_blank_count || hit_hist_window;
   wire                   hit_readable = hit_writable || hit_hist_i || hit_hist_q;
@@ -242,16 +243,18 @@ module dgn_sample_front (
   end
 
   dgn_histogram u_histogram (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .window    (hist_window_reg),
-      .restart   (write_take && hit_hist_window),
-      .s_valid   (frame_valid_reg),
-      .s_i       (frame_i_reg),
-      .s_q       (frame_q_reg),
-      .read_q    (hit_hist_q),
-      .read_bin  (hit_hist_q ? offset_q[3:0] : offset_i[3:0]),
-      .read_count(hist_count)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .window      (hist_window_reg),
+      .restart     (write_take && hit_hist_window),
+      .s_valid     (frame_valid_reg),
+      .s_i         (frame_i_reg),
+      .s_q         (frame_q_reg),
+      .read_request(s_cfg_valid && hist_read && !cfg_ack_reg),
+      .read_q      (hit_hist_q),
+      .read_bin    (hit_hist_q ? offset_q[3:0] : offset_i[3:0]),
+      .read_ready  (hist_ready),
+      .read_count  (hist_count)
   );
 
   always @(posedge core_clk) begin

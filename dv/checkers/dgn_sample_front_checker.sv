@@ -1,10 +1,15 @@
-module dgn_sample_front_checker (
+`include "dgn_defs.vh"
+
+module dgn_sample_front_checker #(
+    parameter HIST_BINS = 9,
+    parameter WORDS     = 2 * HIST_BINS,
+    parameter ARRAY_W   = WORDS * `DGN_DATA_W
+) (
     input logic       fe_clk,
     input logic       fe_rst_n,
     input logic       core_clk,
     input logic       core_rst_n,
     input logic       fe_rst_raw_n,
-    input logic       core_rst_raw_n,
     input logic       write_enable,
     input logic       write_drop,
     input logic       full,
@@ -16,13 +21,38 @@ module dgn_sample_front_checker (
     input logic       pop,
     input logic       empty,
     input logic [2:0] core_state,
-    input logic [2:0] core_state_next,
     input logic       fe_ack_seen,
     input logic       read_zero,
     input logic       fe_raw_seen,
     input logic       fe_request_seen,
     input logic       drop_event,
-    input logic       frame_valid
+    input logic       frame_valid,
+
+    input logic [`DGN_POSITION_W-1:0] frame_position,
+    input logic [`DGN_PERIOD_W-1:0] frame_period,
+    input logic [`DGN_CHIP_W-1:0] code_length,
+
+    input logic                   cfg_valid,
+    input logic                   cfg_write,
+    input logic [`DGN_ADDR_W-1:0] cfg_addr,
+    input logic                   cfg_ack,
+
+    input logic                     hist_counting,
+    input logic                     hist_window_end,
+    input logic [  `DGN_DATA_W-1:0] hist_window,
+    input logic                     hist_restart,
+    input logic [`DGN_SAMPLE_W-1:0] hist_sample_i,
+    input logic [`DGN_SAMPLE_W-1:0] hist_sample_q,
+    input logic                     hist_pending,
+    input logic                     hist_pending_end,
+    input logic                     hist_live_bank,
+    input logic [  `DGN_DATA_W-1:0] hist_sample_count,
+    input logic [        WORDS-1:0] hist_valid_i,
+    input logic [        WORDS-1:0] hist_valid_q,
+    input logic [        WORDS-1:0] hist_load_i,
+    input logic [        WORDS-1:0] hist_load_q,
+    input logic [      ARRAY_W-1:0] hist_count_i,
+    input logic [      ARRAY_W-1:0] hist_count_q
 );
 
   localparam logic [1:0] FE_RUN = 2'd0;
@@ -103,8 +133,170 @@ module dgn_sample_front_checker (
   assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_valid |-> $past(pop))
   else $error("frame without a popped sample");
 
+  // frame counters, rederived from the code length of the previous frame
+  logic                       frame_seen;
+  logic                       wrap_due;
+  logic [`DGN_POSITION_W-1:0] last_position;
+  logic [  `DGN_PERIOD_W-1:0] last_period;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      frame_seen <= 1'b0;
+      wrap_due   <= 1'b0;
+    end else if (frame_valid) begin
+      frame_seen    <= 1'b1;
+      wrap_due      <= {1'b0, frame_position} + 1 >= {1'b0, $past(code_length), 2'b00};
+      last_position <= frame_position;
+      last_period   <= frame_period;
+    end
+  end
+
+  a_first_frame_zero :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      frame_valid && !frame_seen |-> frame_position == '0 && frame_period == '0)
+  else $error("first frame after reset not at position 0 of period 0");
+
+  a_frame_counters :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      frame_valid && frame_seen |-> (wrap_due ?
+          frame_position == '0 && frame_period == last_period + 1'b1 :
+          frame_position == last_position + 1'b1 && frame_period == last_period))
+  else
+    $error(
+        "frame position %0d period %0d do not follow %0d %0d",
+        frame_position,
+        frame_period,
+        last_position,
+        last_period
+    );
+
+  // configuration answers, a histogram read waits for its registered
+  // address and at most one count
+  logic [`DGN_ADDR_W:0] cfg_request;
+  logic [`DGN_ADDR_W:0] cfg_request_last;
+
+  assign cfg_request = {cfg_write, cfg_addr};
+
+  always_ff @(posedge core_clk) cfg_request_last <= cfg_request;
+
+  a_cfg_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      cfg_valid && !cfg_ack |=> !cfg_valid || cfg_request == cfg_request_last)
+  else $error("front-end configuration access changed before its ack");
+
+  a_cfg_answer :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      (cfg_valid && !cfg_ack) [* 3] |=> cfg_ack)
+  else $error("front-end configuration access not answered in time");
+
+  a_cfg_ack_single :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) cfg_ack |=> !cfg_ack)
+  else $error("front-end configuration ack longer than one clock");
+
+  // histogram banks
+  function automatic logic [WORDS-1:0] bank_words(input logic bank);
+    logic [WORDS-1:0] mask;
+    for (int word = 0; word < WORDS; word++) mask[word] = (word >= HIST_BINS) == bank;
+    return mask;
+  endfunction
+
+  function automatic logic [`DGN_DATA_W-1:0] bank_sum(
+      input logic [ARRAY_W-1:0] counts, input logic [WORDS-1:0] valid, input logic bank);
+    logic [`DGN_DATA_W-1:0] sum;
+    sum = '0;
+    for (int word = 0; word < WORDS; word++) begin
+      if (valid[word] && (word >= HIST_BINS) == bank) sum += counts[`DGN_DATA_W*word+:`DGN_DATA_W];
+    end
+    return sum;
+  endfunction
+
+  logic hist_swap;
+  logic [`DGN_DATA_W-1:0] finished_length;
+
+  assign hist_swap = hist_pending && hist_pending_end;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) finished_length <= '0;
+    else if (hist_swap) finished_length <= hist_window;
+  end
+
+  a_hist_sample_landed :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_counting |-> !hist_pending)
+  else $error("histogram sample before the previous one has been counted");
+
+  a_hist_end_counted :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending_end |-> hist_pending)
+  else $error("histogram window end without its last sample");
+
+  a_hist_sample_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending |-> $stable(
+      hist_sample_i
+  ) && $stable(
+      hist_sample_q
+  ))
+  else $error("frame sample changed before the histogram counted it");
+
+  a_hist_one_load :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending ? $onehot(
+      hist_load_i
+  ) && $onehot(
+      hist_load_q
+  ) : hist_load_i == '0 && hist_load_q == '0)
+  else $error("histogram loads %h %h do not match the count", hist_load_i, hist_load_q);
+
+  a_hist_live_bank_only :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ((hist_load_i | hist_load_q) & bank_words(
+      !hist_live_bank
+  )) == '0)
+  else $error("histogram count loaded into the bank of the last window");
+
+  a_hist_quiet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !hist_pending |=> hist_count_i === $past(
+      hist_count_i
+  ) && hist_count_q === $past(
+      hist_count_q
+  ))
+  else $error("histogram counts changed in a clock without a count");
+
+  a_hist_control_quiet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !hist_pending && !hist_restart |=> $stable(
+      hist_valid_i
+  ) && $stable(
+      hist_valid_q
+  ) && $stable(
+      hist_live_bank
+  ))
+  else $error("histogram valid bits or bank changed without a count or restart");
+
+  a_hist_live_sum :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) bank_sum(
+      hist_count_i, hist_valid_i, hist_live_bank
+  ) + hist_pending == (hist_swap ? hist_window : hist_sample_count) && bank_sum(
+      hist_count_q, hist_valid_q, hist_live_bank
+  ) + hist_pending == (hist_swap ? hist_window : hist_sample_count))
+  else $error("histogram running counts do not add up to the samples of the window");
+
+  a_hist_window_sum :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) bank_sum(
+      hist_count_i, hist_valid_i, !hist_live_bank
+  ) == finished_length && bank_sum(
+      hist_count_q, hist_valid_q, !hist_live_bank
+  ) == finished_length)
+  else $error("last histogram window does not add up to its length %0d", $sampled(finished_length));
+
   c_frame :
   cover property (@(posedge core_clk) frame_valid);
+  c_hist_window :
+  cover property (@(posedge core_clk) hist_window_end);
+  c_hist_restart_at_swap :
+  cover property (@(posedge core_clk) hist_swap && hist_restart);
+  c_hist_restart_drop :
+  cover property (@(posedge core_clk) hist_pending && !hist_pending_end && hist_restart);
+  c_hist_wait :
+  cover property (@(posedge core_clk) cfg_valid && !cfg_ack ##1 cfg_valid && !cfg_ack);
   c_drop :
   cover property (@(posedge fe_clk) write_drop);
   c_flush :
@@ -118,7 +310,6 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .core_clk         (core_clk),
     .core_rst_n       (core_rst_n),
     .fe_rst_raw_n     (fe_rst_raw_n),
-    .core_rst_raw_n   (core_rst_raw_n),
     .write_enable     (u_fifo.write_enable),
     .write_drop       (u_fifo.write_drop),
     .full             (u_fifo.full),
@@ -130,11 +321,33 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .pop              (u_fifo.pop),
     .empty            (u_fifo.empty),
     .core_state       (u_fifo.core_state_reg),
-    .core_state_next  (u_fifo.core_state_next),
     .fe_ack_seen      (u_fifo.fe_ack_seen),
     .read_zero        (u_fifo.read_zero),
     .fe_raw_seen      (u_fifo.fe_raw_seen),
     .fe_request_seen  (u_fifo.fe_request_seen),
     .drop_event       (sample_drop_event),
-    .frame_valid      (m_frame_valid)
+    .frame_valid      (m_frame_valid),
+    .frame_position   (m_frame_position),
+    .frame_period     (m_frame_period),
+    .code_length      (code_length),
+    .cfg_valid        (s_cfg_valid),
+    .cfg_write        (s_cfg_write),
+    .cfg_addr         (s_cfg_addr),
+    .cfg_ack          (s_cfg_ack),
+    .hist_counting    (u_histogram.counting),
+    .hist_window_end  (u_histogram.window_end),
+    .hist_window      (u_histogram.window),
+    .hist_restart     (u_histogram.restart),
+    .hist_sample_i    (u_histogram.s_i),
+    .hist_sample_q    (u_histogram.s_q),
+    .hist_pending     (u_histogram.pending_reg),
+    .hist_pending_end (u_histogram.pending_end_reg),
+    .hist_live_bank   (u_histogram.live_bank_reg),
+    .hist_sample_count(u_histogram.sample_count_reg),
+    .hist_valid_i     (u_histogram.valid_i_reg),
+    .hist_valid_q     (u_histogram.valid_q_reg),
+    .hist_load_i      (u_histogram.load_i),
+    .hist_load_q      (u_histogram.load_q),
+    .hist_count_i     (u_histogram.count_i_reg),
+    .hist_count_q     (u_histogram.count_q_reg)
 );
