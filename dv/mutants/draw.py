@@ -80,13 +80,17 @@ def main():
     parser.add_argument("test")
     parser.add_argument("files", nargs="+")
     parser.add_argument("--seed", default="2026")
+    parser.add_argument("--replace", action="store_true",
+                        help="add rows for a unit whose drawn lines are gone")
     args = parser.parse_args()
 
     table = read_table()
-    if any(row["unit"] == args.unit for row in table):
+    if any(row["unit"] == args.unit for row in table) and not args.replace:
         raise SystemExit(f"{args.unit} already has rows; draws only add units")
 
-    pool = candidates([ROOT / f for f in args.files])
+    taken = {(row["file"], row["old"]) for row in table}
+    pool = [r for r in candidates([ROOT / f for f in args.files])
+            if (str(r[0].relative_to(ROOT)), r[2].strip()) not in taken]
     control = shuffled([r for r in pool if r[3] == "control"], args.seed)
     data = shuffled([r for r in pool if r[3] == "data"], args.seed)
     wanted_control = (args.share + 1) // 2
