@@ -16,9 +16,12 @@ rtl/dgn_seq_registers.v
 rtl/dgn_seq_sums.v
 rtl/dgn_seq_records.v
 rtl/dgn_seq_control.v
+rtl/dgn_seq_sync.v
 rtl/dgn_chan_seq.v
 rtl/dgn_multiplier.v
 rtl/dgn_cordic.v
+rtl/dgn_loop_log_table.v
+rtl/dgn_loop_select.v
 rtl/dgn_loop_regs.v
 rtl/dgn_loop_proc.v
 rtl/dgn_apb_regs.v

@@ -2,11 +2,17 @@
 
 module dgn_chan_seq #(
     parameter LANES         = `DGN_LANES,
-    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS
+    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS,
+    parameter ENGINE        = 0
 ) (
     input wire                         clk,
     input wire                         rst_n,
     input wire [`DGN_PERIOD_LOW_W-1:0] s_frame_period,
+
+    input wire [       `DGN_SEC_W-1:0] sec_data,
+    input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
+    input wire [       `DGN_SEC_W-1:0] sec_pilot,
+    input wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
 
     input  wire                   s_cfg_valid,
     input  wire                   s_cfg_write,
@@ -49,6 +55,8 @@ module dgn_chan_seq #(
     output wire [                  31:0] m_ctl_arm_time,
     output wire [    `DGN_SPACING_W-1:0] m_ctl_spacing,
     output wire                          m_ctl_half_dump,
+    output wire [                   1:0] m_ctl_secondary_mask,
+    output wire [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
 
     output wire                            m_job_valid,
     input  wire                            m_job_ready,
@@ -58,6 +66,7 @@ module dgn_chan_seq #(
     output wire [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
     output wire [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
     output wire [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
+    output wire [    `DGN_HALF_SUMS_W-1:0] m_job_half_sums,
     output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
     output wire [         `DGN_RATE_W-1:0] m_job_init_code,
 
@@ -68,6 +77,9 @@ module dgn_chan_seq #(
     input  wire [      `DGN_RATE_W-1:0] s_result_carrier_rate,
     input  wire [      `DGN_RATE_W-1:0] s_result_code_rate,
     input  wire [`DGN_PERIOD_LOW_W-1:0] s_result_period,
+    input  wire                         s_result_lock,
+    input  wire                         s_result_lock_change,
+    input  wire [       `DGN_CN0_W-1:0] s_result_cn0,
 
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
@@ -80,6 +92,8 @@ module dgn_chan_seq #(
 );
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
+  // job type and transition bits of the interval word are not part of the record
+  localparam [`DGN_DATA_W-1:0] CORR_INDICES_MASK = 32'h1F1F_0F7F;
 
   // channel state shared by the units
   wire [    CHANNELS*`DGN_STATE_W-1:0] state;
@@ -91,12 +105,17 @@ module dgn_chan_seq #(
   wire [                 CHANNELS-1:0] loop_enable;
   wire [CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags;
   wire [                 CHANNELS-1:0] job_pending;
+  wire [                 CHANNELS-1:0] locked;
+  wire [                 CHANNELS-1:0] inverted;
+  wire [                 CHANNELS-1:0] pilot_synced;
+  wire [                 CHANNELS-1:0] data_synced;
+  wire [                 CHANNELS-1:0] symbols_enable;
 
   // registers to control
   wire                                 command_valid;
   wire                                 command_ready;
   wire [           `DGN_CHANNEL_W-1:0] command_channel;
-  wire                                 command_stop;
+  wire [                          1:0] command_kind;
   wire                                 rate_valid;
   wire                                 rate_ready;
   wire [           `DGN_CHANNEL_W-1:0] rate_channel;
@@ -104,10 +123,46 @@ module dgn_chan_seq #(
   wire [              `DGN_RATE_W-1:0] rate_code;
   wire                                 ram_request;
   wire                                 ram_write;
-  wire [         `DGN_CHANNEL_W+4-1:0] ram_row;
+  wire [         `DGN_CHANNEL_W+5-1:0] ram_row;
   wire [              `DGN_DATA_W-1:0] ram_wdata;
   wire                                 ram_grant;
   wire [              `DGN_DATA_W-1:0] ram_rdata;
+  wire                                 control_ram_request;
+  wire                                 control_ram_write;
+  wire [         `DGN_CHANNEL_W+5-1:0] control_ram_row;
+  wire [              `DGN_DATA_W-1:0] control_ram_wdata;
+  wire                                 sync_ram_request;
+  wire [         `DGN_CHANNEL_W+5-1:0] sync_ram_row;
+
+  // sums to the synchronization engine and back
+  wire                                 sync_valid;
+  wire                                 sync_done;
+  wire [           `DGN_CHANNEL_W-1:0] sync_channel;
+  wire                                 sync_pullin;
+  wire [               `DGN_SUM_W-1:0] sync_pilot;
+  wire [               `DGN_SUM_W-1:0] sync_data;
+  wire [        `DGN_PERIOD_LOW_W-1:0] sync_period;
+  wire [          `DGN_JOB_TYPE_W-1:0] sync_type;
+  wire [                          1:0] sync_transition;
+  wire                                 op_valid;
+  wire                                 op_ready;
+  wire [           `DGN_CHANNEL_W-1:0] op_channel;
+  wire [                          1:0] op_mask;
+  wire [       2*`DGN_SEC_INDEX_W-1:0] op_indices;
+  wire [        `DGN_PERIOD_LOW_W-1:0] op_period;
+  wire                                 flag_valid;
+  wire [           `DGN_CHANNEL_W-1:0] flag_channel;
+  wire                                 flag_pilot;
+  wire                                 flag_data;
+  wire                                 flag_inverted;
+
+  // soft symbols
+  wire                                 symbol_valid;
+  wire                                 symbol_ready;
+  wire                                 symbol_locked;
+  wire [           `DGN_CHANNEL_W-1:0] symbol_channel;
+  wire [              `DGN_DATA_W-1:0] symbol_word;
+  wire [              `DGN_DATA_W-1:0] symbol_value;
 
   // control to sums and records
   wire                                 clear_valid;
@@ -118,6 +173,8 @@ module dgn_chan_seq #(
   wire [              `DGN_DATA_W-1:0] status_word;
   wire [              `DGN_RATE_W-1:0] status_carrier;
   wire [              `DGN_RATE_W-1:0] status_code;
+  wire [               `DGN_CN0_W-1:0] status_cn0;
+  wire                                 clear_skip;
 
   // loop jobs of the executor
   wire                                 exec_job_valid;
@@ -137,13 +194,16 @@ module dgn_chan_seq #(
   wire                                 corr_ready;
   wire                                 corr_locked;
   wire [           `DGN_CHANNEL_W-1:0] out_channel;
+  wire [                          1:0] job_transition;
   wire [         `DGN_JOB_FLAGS_W-1:0] out_flags;
   wire [              `DGN_DATA_W-1:0] out_epoch;
   wire [              `DGN_DATA_W-1:0] out_indices;
   wire [     `DGN_COHERENT_SUMS_W-1:0] out_sums;
+  wire [         `DGN_HALF_SUMS_W-1:0] out_half_sums;
 
   dgn_seq_registers #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS(CHANNELS),
+      .ENGINE  (ENGINE)
   ) u_registers (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -158,10 +218,14 @@ module dgn_chan_seq #(
       .generation       (generation),
       .missed_arm       (missed_arm),
       .loop_late        (loop_late),
+      .locked           (locked),
+      .inverted         (inverted),
+      .pilot_synced     (pilot_synced),
+      .data_synced      (data_synced),
       .m_command_valid  (command_valid),
       .m_command_ready  (command_ready),
       .m_command_channel(command_channel),
-      .m_command_stop   (command_stop),
+      .m_command_kind   (command_kind),
       .m_rate_valid     (rate_valid),
       .m_rate_ready     (rate_ready),
       .m_rate_channel   (rate_channel),
@@ -185,16 +249,16 @@ module dgn_chan_seq #(
       .s_command_valid      (command_valid),
       .s_command_ready      (command_ready),
       .s_command_channel    (command_channel),
-      .s_command_stop       (command_stop),
+      .s_command_kind       (command_kind),
       .s_rate_valid         (rate_valid),
       .s_rate_ready         (rate_ready),
       .s_rate_channel       (rate_channel),
       .s_rate_carrier       (rate_carrier),
       .s_rate_code          (rate_code),
-      .m_ram_request        (ram_request),
-      .m_ram_write          (ram_write),
-      .m_ram_row            (ram_row),
-      .m_ram_wdata          (ram_wdata),
+      .m_ram_request        (control_ram_request),
+      .m_ram_write          (control_ram_write),
+      .m_ram_row            (control_ram_row),
+      .m_ram_wdata          (control_ram_wdata),
       .m_ram_grant          (ram_grant),
       .ram_rdata            (ram_rdata),
       .s_event_valid        (s_event_valid),
@@ -209,6 +273,21 @@ module dgn_chan_seq #(
       .s_result_carrier_rate(s_result_carrier_rate),
       .s_result_code_rate   (s_result_code_rate),
       .s_result_period      (s_result_period),
+      .s_result_lock        (s_result_lock),
+      .s_result_lock_change (s_result_lock_change),
+      .s_result_cn0         (s_result_cn0),
+      .result_transition    (job_transition),
+      .s_op_valid           (op_valid),
+      .s_op_ready           (op_ready),
+      .s_op_channel         (op_channel),
+      .s_op_mask            (op_mask),
+      .s_op_indices         (op_indices),
+      .s_op_period          (op_period),
+      .flag_valid           (flag_valid),
+      .flag_channel         (flag_channel),
+      .flag_pilot           (flag_pilot),
+      .flag_data            (flag_data),
+      .flag_inverted        (flag_inverted),
       .m_ctl_valid          (m_ctl_valid),
       .m_ctl_ready          (m_ctl_ready),
       .m_ctl_op             (m_ctl_op),
@@ -222,6 +301,9 @@ module dgn_chan_seq #(
       .m_ctl_secondary      (m_ctl_secondary),
       .m_ctl_arm_time       (m_ctl_arm_time),
       .m_ctl_spacing        (m_ctl_spacing),
+      .m_ctl_half_dump      (m_ctl_half_dump),
+      .m_ctl_secondary_mask (m_ctl_secondary_mask),
+      .m_ctl_period         (m_ctl_period),
       .m_job_valid          (exec_job_valid),
       .m_job_ready          (exec_job_ready),
       .m_job_type           (exec_job_type),
@@ -236,8 +318,10 @@ module dgn_chan_seq #(
       .m_status_word        (status_word),
       .m_status_carrier     (status_carrier),
       .m_status_code        (status_code),
+      .m_status_cn0         (status_cn0),
       .m_clear_valid        (clear_valid),
       .m_clear_channel      (clear_channel),
+      .m_clear_skip         (clear_skip),
       .state                (state),
       .generation           (generation),
       .missed_arm           (missed_arm),
@@ -247,8 +331,58 @@ module dgn_chan_seq #(
       .loop_enable          (loop_enable),
       .job_flags            (job_flags),
       .job_pending          (job_pending),
+      .locked               (locked),
+      .inverted             (inverted),
+      .pilot_synced         (pilot_synced),
+      .data_synced          (data_synced),
+      .symbols_enable       (symbols_enable),
       .state_change_event   (state_change_event),
+      .lock_change_event    (lock_change_event),
       .missed_arm_event     (missed_arm_event)
+  );
+
+  // staging memory: the control unit, then the synchronization engine
+  assign ram_request = control_ram_request || sync_ram_request;
+  assign ram_write = control_ram_request && control_ram_write;
+  assign ram_row = control_ram_request ? control_ram_row : sync_ram_row;
+  assign ram_wdata = control_ram_wdata;
+  wire sync_ram_grant = ram_grant && !control_ram_request;
+
+  dgn_seq_sync #(
+      .CHANNELS(CHANNELS)
+  ) u_sync (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_start_valid   (sync_valid),
+      .s_start_done    (sync_done),
+      .s_start_channel (sync_channel),
+      .s_start_pullin  (sync_pullin),
+      .s_start_pilot   (sync_pilot),
+      .s_start_data    (sync_data),
+      .s_start_period  (sync_period),
+      .done_type       (sync_type),
+      .done_transition (sync_transition),
+      .sec_data        (sec_data),
+      .sec_data_length (sec_data_length),
+      .sec_pilot       (sec_pilot),
+      .sec_pilot_length(sec_pilot_length),
+      .m_ram_request   (sync_ram_request),
+      .m_ram_row       (sync_ram_row),
+      .m_ram_grant     (sync_ram_grant),
+      .ram_rdata       (ram_rdata),
+      .s_clear_valid   (clear_valid),
+      .s_clear_channel (clear_channel),
+      .m_op_valid      (op_valid),
+      .m_op_ready      (op_ready),
+      .m_op_channel    (op_channel),
+      .m_op_mask       (op_mask),
+      .m_op_indices    (op_indices),
+      .m_op_period     (op_period),
+      .flag_valid      (flag_valid),
+      .flag_channel    (flag_channel),
+      .flag_pilot      (flag_pilot),
+      .flag_data       (flag_data),
+      .flag_inverted   (flag_inverted)
   );
 
   dgn_seq_sums #(
@@ -275,8 +409,27 @@ module dgn_chan_seq #(
       .records_enable    (records_enable),
       .loop_enable       (loop_enable),
       .job_flags         (job_flags),
+      .inverted          (inverted),
+      .symbols_enable    (symbols_enable),
+      .sec_data_length   (sec_data_length),
       .s_clear_valid     (clear_valid),
       .s_clear_channel   (clear_channel),
+      .s_clear_skip      (clear_skip),
+      .m_sync_valid      (sync_valid),
+      .m_sync_done       (sync_done),
+      .m_sync_channel    (sync_channel),
+      .m_sync_pullin     (sync_pullin),
+      .m_sync_pilot      (sync_pilot),
+      .m_sync_data       (sync_data),
+      .m_sync_period     (sync_period),
+      .sync_type         (sync_type),
+      .sync_transition   (sync_transition),
+      .m_symbol_valid    (symbol_valid),
+      .m_symbol_ready    (symbol_ready),
+      .m_symbol_locked   (symbol_locked),
+      .m_symbol_channel  (symbol_channel),
+      .m_symbol_word     (symbol_word),
+      .m_symbol_value    (symbol_value),
       .m_track_valid     (track_valid),
       .m_track_ready     (track_ready),
       .m_track_locked    (track_locked),
@@ -287,7 +440,8 @@ module dgn_chan_seq #(
       .out_flags         (out_flags),
       .out_epoch         (out_epoch),
       .out_indices       (out_indices),
-      .out_sums          (out_sums)
+      .out_sums          (out_sums),
+      .out_half_sums     (out_half_sums)
   );
 
   dgn_seq_records u_records (
@@ -299,13 +453,20 @@ module dgn_chan_seq #(
       .s_status_word   (status_word),
       .s_status_carrier(status_carrier),
       .s_status_code   (status_code),
+      .s_status_cn0    (status_cn0),
       .s_corr_valid    (corr_valid),
       .s_corr_ready    (corr_ready),
       .s_corr_locked   (corr_locked),
       .s_corr_channel  (out_channel),
       .s_corr_epoch    (out_epoch),
-      .s_corr_indices  (out_indices),
+      .s_corr_indices  (out_indices & CORR_INDICES_MASK),
       .s_corr_sums     (out_sums),
+      .s_symbol_valid  (symbol_valid),
+      .s_symbol_ready  (symbol_ready),
+      .s_symbol_locked (symbol_locked),
+      .s_symbol_channel(symbol_channel),
+      .s_symbol_word   (symbol_word),
+      .s_symbol_value  (symbol_value),
       .m_rec_valid     (m_rec_valid),
       .m_rec_ready     (m_rec_ready),
       .m_rec_data      (m_rec_data),
@@ -315,7 +476,8 @@ module dgn_chan_seq #(
       .job_generation  (m_job_generation)
   );
 
-  // loop job port, INIT and STOP jobs go first and hold back the channel's TRACK jobs
+  // loop job port, INIT, STOP and RESUME jobs go first and hold back the channel's
+  // interval jobs
   localparam [1:0] JOB_NONE = 2'd0;
   localparam [1:0] JOB_EXEC = 2'd1;
   localparam [1:0] JOB_TRACK = 2'd2;
@@ -345,12 +507,17 @@ module dgn_chan_seq #(
   end
 
   assign m_job_valid = job_owner_reg != JOB_NONE;
-  assign m_job_type = job_exec ? exec_job_type : `DGN_JOB_TRACK;
+  assign m_job_type = job_exec ? exec_job_type : out_indices[31:29];
   assign m_job_channel = job_exec ? exec_job_channel : out_channel;
   assign m_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
   assign m_job_flags = job_exec ? exec_job_flags : out_flags;
   assign m_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
   assign m_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
+  assign m_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
+
+  // a result belongs to the interval job still on the port
+  assign job_transition = (job_track && (s_result_channel == out_channel)) ?
+      out_indices[22:21] : 2'd0;
   assign m_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
   assign m_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
 
@@ -358,7 +525,5 @@ module dgn_chan_seq #(
   assign track_ready = job_track && job_transfer;
   assign track_locked = job_track;
 
-  assign m_ctl_half_dump = 1'b0;
-  assign lock_change_event = 1'b0;
 
 endmodule

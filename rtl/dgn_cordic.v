@@ -9,6 +9,7 @@ module dgn_cordic #(
     input  wire                  rst_n,
     input  wire                  start,
     input  wire                  linear,
+    input  wire                  fold,
     input  wire                  clear,
     input  wire signed [X_W-1:0] x_in,
     input  wire signed [Y_W-1:0] y_in,
@@ -60,7 +61,7 @@ module dgn_cordic #(
   end
 
   // one micro-rotation
-  wire                  rotate_up = !y_reg[Y_W-1];
+  wire rotate_up = !y_reg[Y_W-1];
   wire signed [Y_W-1:0] x_wide = {{(Y_W - X_W) {x_reg[X_W-1]}}, x_reg};
   wire signed [Y_W-1:0] x_shifted = x_wide >>> step_reg;
   wire signed [Y_W-1:0] y_shifted = y_reg >>> step_reg;
@@ -72,11 +73,12 @@ module dgn_cordic #(
   wire signed [Z_W-1:0] angle = linear_reg ? (LINEAR_ONE >>> step_reg) : circular_angle;
   wire signed [Z_W-1:0] z_rotated = rotate_up ? z_reg + angle : z_reg - angle;
 
-  // start, with the half-turn pre-rotation for x < 0
-  wire                  flip = !linear && x_in[X_W-1];
+  // start, with the half-turn pre-rotation for x < 0, or a plain fold
+  wire flip = !linear && x_in[X_W-1];
   wire signed [X_W-1:0] x_start = flip ? -x_in : x_in;
   wire signed [Y_W-1:0] y_start = flip ? -y_in : y_in;
-  wire signed [Z_W-1:0] z_start = !flip ? {Z_W{1'b0}} : y_in[Y_W-1] ? -HALF_TURN : HALF_TURN;
+  wire signed [Z_W-1:0] z_start = (!flip || fold) ? {Z_W{1'b0}} :
+      y_in[Y_W-1] ? -HALF_TURN : HALF_TURN;
 
   always @(*) begin
     x_next      = x_reg;

@@ -119,11 +119,19 @@
 `define DGN_CH_CUSUM_DRIFT     7'h64
 `define DGN_CH_CUSUM_THRESHOLD 7'h68
 `define DGN_CH_LOCK_CONFIG     7'h6C
+`define DGN_CH_FLL_COEF        7'h70
+`define DGN_CH_PULLIN_COEF0    7'h74
+`define DGN_CH_PULLIN_COEF1    7'h78
+`define DGN_CH_CN0_CONFIG      7'h7C
+`define DGN_CH_PULLIN_CONFIG   7'h34
+`define DGN_CH_SYNC_CONFIG     7'h38
+`define DGN_CH_SYNC_THRESHOLD  7'h3C
 `define DGN_CH_LOOP_FIRST      7'h40
 
 // channel commands
 `define DGN_COMMAND_HANDOFF    2'd1
 `define DGN_COMMAND_STOP       2'd2
+`define DGN_COMMAND_MODE       2'd3
 
 // channel config fields
 `define DGN_CONFIG_SPACING     4:0
@@ -135,6 +143,13 @@
 `define DGN_CONFIG_CARRIER_AIDED 22
 `define DGN_CONFIG_CARRIER_ORDER3 23
 `define DGN_CONFIG_CODE_ORDER2 24
+`define DGN_CONFIG_SYMBOLS     25
+
+// fallback policies
+`define DGN_FALLBACK_PULLIN    2'd0
+`define DGN_FALLBACK_CODE_ONLY 2'd1
+`define DGN_FALLBACK_REACQUIRE 2'd2
+`define DGN_FALLBACK_STOP      2'd3
 
 // track modes
 `define DGN_TRACK_PILOT_PLL    2'd0
@@ -189,11 +204,12 @@
 `define DGN_IRQ_JOB_REFUSED    13
 
 // lane control operations
-`define DGN_LANE_OP_W          2
-`define DGN_LANE_OP_ARM        2'd0
-`define DGN_LANE_OP_STOP       2'd1
-`define DGN_LANE_OP_RATE       2'd2
-`define DGN_LANE_OP_HALF_DUMP  2'd3
+`define DGN_LANE_OP_W          3
+`define DGN_LANE_OP_ARM        3'd0
+`define DGN_LANE_OP_STOP       3'd1
+`define DGN_LANE_OP_RATE       3'd2
+`define DGN_LANE_OP_HALF_DUMP  3'd3
+`define DGN_LANE_OP_SECONDARY  3'd4
 
 // lane events to the sequencer
 `define DGN_LANE_EVENT_W       2
@@ -209,9 +225,20 @@
 `define DGN_JOB_TRACK_MODE     4:3
 
 // loop job types
-`define DGN_JOB_TYPE_W         2
-`define DGN_JOB_TRACK          2'd0
-`define DGN_JOB_INIT           2'd1
-`define DGN_JOB_STOP           2'd2
+`define DGN_JOB_TYPE_W         3
+`define DGN_JOB_TRACK          3'd0
+`define DGN_JOB_INIT           3'd1
+`define DGN_JOB_STOP           3'd2
+`define DGN_JOB_FLL            3'd3
+`define DGN_JOB_COSTAS         3'd4
+`define DGN_JOB_RESUME         3'd5
+
+// first-half prompt sums of a FLL job, lowest slice first
+`define DGN_HALF_SUMS_W        128
+`define DGN_HALF_PI            0
+`define DGN_HALF_PQ            1
+`define DGN_HALF_DI            2
+`define DGN_HALF_DQ            3
+`define DGN_CN0_W              16
 
 `endif

@@ -43,6 +43,8 @@ module dgn_lane #(
     input  wire [                  31:0] s_ctl_arm_time,
     input  wire [    `DGN_SPACING_W-1:0] s_ctl_spacing,
     input  wire                          s_ctl_half_dump,
+    input  wire [                   1:0] s_ctl_secondary_mask,
+    input  wire [ `DGN_PERIOD_LOW_W-1:0] s_ctl_period,
 
     input  wire                         s_rate_valid,
     output wire                         s_rate_ready,
@@ -157,17 +159,20 @@ module dgn_lane #(
   // channel flags beside the context rows
   reg  [CHANNELS-1:0] enable_reg;
   reg  [CHANNELS-1:0] started_reg;
-  reg  [   GEN_W-1:0] generation_reg                             [0:CHANNELS-1];
+  reg  [   GEN_W-1:0] generation_reg      [0:CHANNELS-1];
   reg  [CHANNELS-1:0] dump_pending_reg;
   reg  [CHANNELS-1:0] tic_active_reg;
   reg  [CHANNELS-1:0] start_event_reg;
-  reg  [   GEN_W-1:0] start_generation_reg                       [0:CHANNELS-1];
+  reg  [   GEN_W-1:0] start_generation_reg[0:CHANNELS-1];
   reg  [CHANNELS-1:0] epoch_ahead_reg;
-  reg  [PERIOD_W-1:0] latest_epoch_reg                           [0:CHANNELS-1];
+  reg  [PERIOD_W-1:0] latest_epoch_reg    [0:CHANNELS-1];
+  reg  [CHANNELS-1:0] take_data_reg;
+  reg  [CHANNELS-1:0] take_pilot_reg;
 
   // pipeline
   wire                s2_valid;
   wire [  SLOT_W-1:0] s2_channel;
+  wire [   GEN_W-1:0] s2_generation;
   wire                s2_active;
   wire                s2_start;
   wire                s2_tic;
@@ -178,8 +183,11 @@ module dgn_lane #(
   wire [   ROW_W-1:0] pipe_wr_data;
   wire [   ROW_W-1:0] pipe_wr_mask;
   wire [   ROW_W-1:0] rd_data;
+  wire                read_epoch;
 
-  wire [   GEN_W-1:0] s2_generation = generation_reg[s2_channel];
+  // the epoch of the sample being read takes any recorded secondary index
+  assign read_epoch = read_busy && enable_reg[read_channel] && started_reg[read_channel] &&
+      epoch_ahead_reg[read_channel];
 
   dgn_lane_pipe u_pipe (
       .clk             (clk),
@@ -189,6 +197,9 @@ module dgn_lane #(
       .s0_enable       (enable_reg[read_channel]),
       .s0_started      (started_reg[read_channel]),
       .s0_tic          (frame_tic_reg),
+      .s0_generation   (generation_reg[read_channel]),
+      .s0_take_data    (read_epoch && take_data_reg[read_channel]),
+      .s0_take_pilot   (read_epoch && take_pilot_reg[read_channel]),
       .rd_data         (rd_data[`DGN_ROW_CONFIG_END-1:0]),
       .frame_i         (frame_i_reg),
       .frame_q         (frame_q_reg),
@@ -205,9 +216,9 @@ module dgn_lane #(
       .sec_data_length (sec_data_length),
       .sec_pilot       (sec_pilot),
       .sec_pilot_length(sec_pilot_length),
-      .s2_generation   (s2_generation),
       .s2_dump_pending (dump_pending_reg[s2_channel]),
       .s2_valid        (s2_valid),
+      .s2_generation   (s2_generation),
       .s2_channel      (s2_channel),
       .s2_active       (s2_active),
       .s2_start        (s2_start),
@@ -231,6 +242,12 @@ module dgn_lane #(
   wire [           SLOT_W-1:0] finish_channel;
   wire                         finish_enable;
   wire [            GEN_W-1:0] finish_generation;
+  wire                         generation_valid;
+  wire [           SLOT_W-1:0] generation_channel;
+  wire [            GEN_W-1:0] generation_value;
+  wire                         secondary_valid;
+  wire [           SLOT_W-1:0] secondary_channel;
+  wire [                  1:0] secondary_mask;
   wire                         command_event_valid;
   wire [`DGN_LANE_EVENT_W-1:0] command_event_type;
   wire [           SLOT_W-1:0] command_event_channel;
@@ -244,54 +261,65 @@ module dgn_lane #(
   dgn_lane_command #(
       .CHANNELS(CHANNELS)
   ) u_command (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_ctl_valid        (s_ctl_valid),
-      .s_ctl_ready        (s_ctl_ready),
-      .s_ctl_op           (s_ctl_op),
-      .s_ctl_channel      (s_ctl_channel),
-      .s_ctl_generation   (s_ctl_generation),
-      .s_ctl_carrier_rate (s_ctl_carrier_rate),
-      .s_ctl_code_rate    (s_ctl_code_rate),
-      .s_ctl_code_phase   (s_ctl_code_phase),
-      .s_ctl_data_states  (s_ctl_data_states),
-      .s_ctl_pilot_states (s_ctl_pilot_states),
-      .s_ctl_secondary    (s_ctl_secondary),
-      .s_ctl_arm_time     (s_ctl_arm_time),
-      .s_ctl_spacing      (s_ctl_spacing),
-      .s_ctl_half_dump    (s_ctl_half_dump),
-      .s_rate_valid       (s_rate_valid),
-      .s_rate_ready       (s_rate_ready),
-      .s_rate_channel     (s_rate_channel),
-      .s_rate_generation  (s_rate_generation),
-      .s_rate_carrier     (s_rate_carrier),
-      .s_rate_code        (s_rate_code),
-      .s_rate_period      (s_rate_period),
-      .frame_seen         (frame_seen_reg),
-      .frame_position     (frame_position_reg),
-      .frame_period       (frame_period_reg),
-      .ctl_row_generation (generation_reg[s_ctl_channel]),
-      .rate_row_generation(generation_reg[s_rate_channel]),
-      .rate_row_epoch     (latest_epoch_reg[s_rate_channel]),
-      .read_busy          (read_busy),
-      .read_channel       (read_channel),
-      .write_busy         (s2_valid),
-      .event_full         (held_event_valid_reg),
-      .wr_en              (command_wr_en),
-      .wr_channel         (command_wr_channel),
-      .wr_data            (command_wr_data),
-      .wr_mask            (command_wr_mask),
-      .disable_valid      (disable_valid),
-      .disable_channel    (disable_channel),
-      .finish_valid       (finish_valid),
-      .finish_channel     (finish_channel),
-      .finish_enable      (finish_enable),
-      .finish_generation  (finish_generation),
-      .event_valid        (command_event_valid),
-      .event_type         (command_event_type),
-      .event_channel      (command_event_channel),
-      .event_generation   (command_event_generation),
-      .late_event         (late_event)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_ctl_valid         (s_ctl_valid),
+      .s_ctl_ready         (s_ctl_ready),
+      .s_ctl_op            (s_ctl_op),
+      .s_ctl_channel       (s_ctl_channel),
+      .s_ctl_generation    (s_ctl_generation),
+      .s_ctl_carrier_rate  (s_ctl_carrier_rate),
+      .s_ctl_code_rate     (s_ctl_code_rate),
+      .s_ctl_code_phase    (s_ctl_code_phase),
+      .s_ctl_data_states   (s_ctl_data_states),
+      .s_ctl_pilot_states  (s_ctl_pilot_states),
+      .s_ctl_secondary     (s_ctl_secondary),
+      .s_ctl_arm_time      (s_ctl_arm_time),
+      .s_ctl_spacing       (s_ctl_spacing),
+      .s_ctl_half_dump     (s_ctl_half_dump),
+      .s_ctl_secondary_mask(s_ctl_secondary_mask),
+      .s_ctl_period        (s_ctl_period),
+      .s_rate_valid        (s_rate_valid),
+      .s_rate_ready        (s_rate_ready),
+      .s_rate_channel      (s_rate_channel),
+      .s_rate_generation   (s_rate_generation),
+      .s_rate_carrier      (s_rate_carrier),
+      .s_rate_code         (s_rate_code),
+      .s_rate_period       (s_rate_period),
+      .frame_seen          (frame_seen_reg),
+      .frame_position      (frame_position_reg),
+      .frame_period        (frame_period_reg),
+      .sec_data_length     (sec_data_length),
+      .sec_pilot_length    (sec_pilot_length),
+      .ctl_row_generation  (generation_reg[s_ctl_channel]),
+      .rate_row_generation (generation_reg[s_rate_channel]),
+      .ctl_row_epoch       (latest_epoch_reg[s_ctl_channel]),
+      .rate_row_epoch      (latest_epoch_reg[s_rate_channel]),
+      .read_busy           (read_busy),
+      .read_channel        (read_channel),
+      .write_busy          (s2_valid),
+      .event_full          (held_event_valid_reg),
+      .wr_en               (command_wr_en),
+      .wr_channel          (command_wr_channel),
+      .wr_data             (command_wr_data),
+      .wr_mask             (command_wr_mask),
+      .disable_valid       (disable_valid),
+      .disable_channel     (disable_channel),
+      .finish_valid        (finish_valid),
+      .finish_channel      (finish_channel),
+      .finish_enable       (finish_enable),
+      .finish_generation   (finish_generation),
+      .generation_valid    (generation_valid),
+      .generation_channel  (generation_channel),
+      .generation_value    (generation_value),
+      .secondary_valid     (secondary_valid),
+      .secondary_channel   (secondary_channel),
+      .secondary_mask      (secondary_mask),
+      .event_valid         (command_event_valid),
+      .event_type          (command_event_type),
+      .event_channel       (command_event_channel),
+      .event_generation    (command_event_generation),
+      .late_event          (late_event)
   );
 
   // dump and tic readers on the spare read slots
@@ -436,6 +464,8 @@ module dgn_lane #(
       tic_active_reg   <= {CHANNELS{1'b0}};
       start_event_reg  <= {CHANNELS{1'b0}};
       epoch_ahead_reg  <= {CHANNELS{1'b0}};
+      take_data_reg    <= {CHANNELS{1'b0}};
+      take_pilot_reg   <= {CHANNELS{1'b0}};
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         generation_reg[channel] <= {GEN_W{1'b0}};
         start_generation_reg[channel] <= {GEN_W{1'b0}};
@@ -443,10 +473,25 @@ module dgn_lane #(
       end
     end else begin
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        // pending rates are taken at the read, so the epoch count moves there
-        if (read_busy && (read_channel == channel[SLOT_W-1:0]) && enable_reg[channel] &&
-            started_reg[channel] && epoch_ahead_reg[channel]) begin
+        // pending rates and indices are taken at the read, so the epoch count moves there
+        if (read_epoch && (read_channel == channel[SLOT_W-1:0])) begin
           latest_epoch_reg[channel] <= frame_period_reg;
+          take_data_reg[channel] <= 1'b0;
+          take_pilot_reg[channel] <= 1'b0;
+        end
+
+        if (secondary_valid && (secondary_channel == channel[SLOT_W-1:0])) begin
+          if (secondary_mask[0]) take_data_reg[channel] <= 1'b1;
+          if (secondary_mask[1]) take_pilot_reg[channel] <= 1'b1;
+        end
+
+        // a new generation discards an index recorded under the old one
+        if (generation_valid && (generation_channel == channel[SLOT_W-1:0])) begin
+          generation_reg[channel] <= generation_value;
+          if (generation_value != generation_reg[channel]) begin
+            take_data_reg[channel]  <= 1'b0;
+            take_pilot_reg[channel] <= 1'b0;
+          end
         end
 
         if (s2_valid && (s2_channel == channel[SLOT_W-1:0])) begin
@@ -472,6 +517,8 @@ module dgn_lane #(
           dump_pending_reg[channel] <= 1'b0;
           start_event_reg[channel] <= 1'b0;
           epoch_ahead_reg[channel] <= 1'b0;
+          take_data_reg[channel] <= 1'b0;
+          take_pilot_reg[channel] <= 1'b0;
         end
       end
     end

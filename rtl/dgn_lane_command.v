@@ -21,6 +21,8 @@ module dgn_lane_command #(
     input  wire [                  31:0] s_ctl_arm_time,
     input  wire [    `DGN_SPACING_W-1:0] s_ctl_spacing,
     input  wire                          s_ctl_half_dump,
+    input  wire [                   1:0] s_ctl_secondary_mask,
+    input  wire [ `DGN_PERIOD_LOW_W-1:0] s_ctl_period,
 
     input  wire                         s_rate_valid,
     output wire                         s_rate_ready,
@@ -34,8 +36,12 @@ module dgn_lane_command #(
     input wire [  `DGN_POSITION_W-1:0] frame_position,
     input wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
 
+    input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
+    input wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+
     input wire [       `DGN_GEN_W-1:0] ctl_row_generation,
     input wire [       `DGN_GEN_W-1:0] rate_row_generation,
+    input wire [`DGN_PERIOD_LOW_W-1:0] ctl_row_epoch,
     input wire [`DGN_PERIOD_LOW_W-1:0] rate_row_epoch,
 
     input wire                   read_busy,
@@ -54,6 +60,12 @@ module dgn_lane_command #(
     output wire [`DGN_SLOT_W-1:0] finish_channel,
     output wire                   finish_enable,
     output wire [ `DGN_GEN_W-1:0] finish_generation,
+    output wire                   generation_valid,
+    output wire [`DGN_SLOT_W-1:0] generation_channel,
+    output wire [ `DGN_GEN_W-1:0] generation_value,
+    output wire                   secondary_valid,
+    output wire [`DGN_SLOT_W-1:0] secondary_channel,
+    output wire [            1:0] secondary_mask,
 
     output wire                         event_valid,
     output wire [`DGN_LANE_EVENT_W-1:0] event_type,
@@ -78,6 +90,8 @@ module dgn_lane_command #(
   localparam [ROW_W-1:0] MASK_START = ONES >> (ROW_W - `DGN_ROW_CONFIG_END);
   localparam [ROW_W-1:0] MASK_PENDING = (ONES >> (ROW_W - 2 * RATE_W)) << `DGN_ROW_PENDING_CARRIER;
   localparam [ROW_W-1:0] MASK_HALF_DUMP = {{(ROW_W - 1) {1'b0}}, 1'b1} << `DGN_ROW_HALF_DUMP;
+  localparam [ROW_W-1:0] MASK_TAKE_DATA = (ONES >> (ROW_W - INDEX_W)) << `DGN_ROW_TAKE_DATA;
+  localparam [ROW_W-1:0] MASK_TAKE_PILOT = (ONES >> (ROW_W - INDEX_W)) << `DGN_ROW_TAKE_PILOT;
 
   localparam STATE_IDLE = 3'd0;
   localparam STATE_DRAIN = 3'd1;
@@ -96,13 +110,20 @@ module dgn_lane_command #(
   wire               ctl_is_arm = (s_ctl_op == `DGN_LANE_OP_ARM);
   wire               ctl_is_stop = (s_ctl_op == `DGN_LANE_OP_STOP);
   wire               ctl_is_rate = (s_ctl_op == `DGN_LANE_OP_RATE);
+  wire               ctl_is_half = (s_ctl_op == `DGN_LANE_OP_HALF_DUMP);
+  wire               ctl_is_secondary = (s_ctl_op == `DGN_LANE_OP_SECONDARY);
+  wire               ctl_is_unknown;
   localparam integer COUNT = CHANNELS;
   localparam [`DGN_SLOT_W:0] CHANNEL_COUNT = COUNT[`DGN_SLOT_W:0];
+
+  assign ctl_is_unknown = !(ctl_is_arm || ctl_is_stop || ctl_is_rate || ctl_is_half ||
+      ctl_is_secondary);
 
   wire ctl_known = ({1'b0, s_ctl_channel} < CHANNEL_COUNT);
   wire rate_known = ({1'b0, s_rate_channel} < CHANNEL_COUNT);
 
-  wire ctl_eligible = s_ctl_valid && !(ctl_is_arm && event_full);
+  // operations that can raise an event wait for the held event to leave
+  wire ctl_eligible = s_ctl_valid && !((ctl_is_arm || ctl_is_secondary) && event_full);
   wire rate_eligible = s_rate_valid && !event_full;
   wire take_rate = rate_eligible && (!ctl_eligible || rate_turn_reg);
   wire take_ctl = ctl_eligible && !take_rate;
@@ -122,7 +143,8 @@ module dgn_lane_command #(
       (frame_seen && (period_gap == {PERIOD_W{1'b0}}) && (frame_position >= arm_position));
 
   // outcomes
-  wire config_drop = !ctl_known || (ctl_is_rate && !ctl_current);
+  wire config_drop = !ctl_known || ctl_is_unknown ||
+      ((ctl_is_rate || ctl_is_secondary) && !ctl_current);
   wire config_write = (state_reg == STATE_CONFIG) && !config_drop && ctl_slot;
   wire arm_write = (state_reg == STATE_ARM) && ctl_slot;
   wire rate_drop = !rate_current;
@@ -197,14 +219,35 @@ module dgn_lane_command #(
   assign finish_enable = arm_write && !arm_missed;
   assign finish_generation = s_ctl_generation;
 
+  assign generation_valid = config_write && ctl_is_half;
+  assign generation_channel = s_ctl_channel;
+  assign generation_value = s_ctl_generation;
+  assign secondary_valid = config_write && ctl_is_secondary;
+  assign secondary_channel = s_ctl_channel;
+  assign secondary_mask = s_ctl_secondary_mask;
+
   // events
   wire rate_late = rate_write && (s_rate_period != rate_row_epoch);
+  wire ctl_late = (s_ctl_period != ctl_row_epoch);
+  wire secondary_late = secondary_valid && ctl_late;
 
-  assign event_valid = (arm_write && arm_missed) || rate_late;
-  assign event_type = rate_late ? `DGN_LANE_EVENT_LATE : `DGN_LANE_EVENT_MISSED;
+  assign event_valid = (arm_write && arm_missed) || rate_late || secondary_late;
+  assign event_type = (rate_late || secondary_late) ? `DGN_LANE_EVENT_LATE : `DGN_LANE_EVENT_MISSED;
   assign event_channel = rate_late ? s_rate_channel : s_ctl_channel;
   assign event_generation = rate_late ? s_rate_generation : s_ctl_generation;
-  assign late_event = rate_late;
+  assign late_event = rate_late || secondary_late;
+
+  // a late index is taken one epoch later and moves on by one period
+  wire [INDEX_W-1:0] data_given = s_ctl_secondary[0+:INDEX_W];
+  wire [INDEX_W-1:0] pilot_given = s_ctl_secondary[INDEX_W+:INDEX_W];
+  wire [INDEX_W:0] data_given_up = {1'b0, data_given} + 1'b1;
+  wire [INDEX_W:0] pilot_given_up = {1'b0, pilot_given} + 1'b1;
+  wire [INDEX_W-1:0] data_late_index =
+      (data_given_up >= {1'b0, sec_data_length}) ? {INDEX_W{1'b0}} : data_given_up[INDEX_W-1:0];
+  wire [INDEX_W-1:0] pilot_late_index =
+      (pilot_given_up >= {1'b0, sec_pilot_length}) ? {INDEX_W{1'b0}} : pilot_given_up[INDEX_W-1:0];
+  wire [INDEX_W-1:0] data_take = ctl_late ? data_late_index : data_given;
+  wire [INDEX_W-1:0] pilot_take = ctl_late ? pilot_late_index : pilot_given;
 
   // row writes
   assign wr_en = arm_write || config_write || rate_write;
@@ -244,6 +287,11 @@ module dgn_lane_command #(
       wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = s_ctl_carrier_rate;
       wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = s_ctl_code_rate;
       wr_mask = MASK_PENDING;
+    end else if (ctl_is_secondary) begin
+      wr_data[`DGN_ROW_TAKE_DATA+:INDEX_W] = data_take;
+      wr_data[`DGN_ROW_TAKE_PILOT+:INDEX_W] = pilot_take;
+      wr_mask = (s_ctl_secondary_mask[0] ? MASK_TAKE_DATA : {ROW_W{1'b0}}) |
+          (s_ctl_secondary_mask[1] ? MASK_TAKE_PILOT : {ROW_W{1'b0}});
     end else begin
       wr_data[`DGN_ROW_HALF_DUMP] = s_ctl_half_dump;
       wr_mask = MASK_HALF_DUMP;

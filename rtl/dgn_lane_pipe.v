@@ -10,6 +10,9 @@ module dgn_lane_pipe (
     input wire                           s0_enable,
     input wire                           s0_started,
     input wire                           s0_tic,
+    input wire [         `DGN_GEN_W-1:0] s0_generation,
+    input wire                           s0_take_data,
+    input wire                           s0_take_pilot,
     input wire [`DGN_ROW_CONFIG_END-1:0] rd_data,
 
     input  wire [   `DGN_SAMPLE_W-1:0] frame_i,
@@ -29,11 +32,11 @@ module dgn_lane_pipe (
     input wire [       `DGN_SEC_W-1:0] sec_pilot,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
 
-    input wire [`DGN_GEN_W-1:0] s2_generation,
-    input wire                  s2_dump_pending,
+    input wire s2_dump_pending,
 
     output wire                   s2_valid,
     output wire [`DGN_SLOT_W-1:0] s2_channel,
+    output wire [ `DGN_GEN_W-1:0] s2_generation,
     output wire                   s2_active,
     output wire                   s2_start,
     output wire                   s2_tic,
@@ -73,21 +76,33 @@ module dgn_lane_pipe (
   reg                   s1_enable_reg;
   reg                   s1_started_reg;
   reg                   s1_tic_reg;
+  reg [ `DGN_GEN_W-1:0] s1_generation_reg;
+  reg                   s1_take_data_reg;
+  reg                   s1_take_pilot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg   <= 1'b0;
-      s1_channel_reg <= {`DGN_SLOT_W{1'b0}};
-      s1_enable_reg  <= 1'b0;
-      s1_started_reg <= 1'b0;
-      s1_tic_reg     <= 1'b0;
+      s1_valid_reg      <= 1'b0;
+      s1_channel_reg    <= {`DGN_SLOT_W{1'b0}};
+      s1_enable_reg     <= 1'b0;
+      s1_started_reg    <= 1'b0;
+      s1_tic_reg        <= 1'b0;
+      s1_take_data_reg  <= 1'b0;
+      s1_take_pilot_reg <= 1'b0;
     end else begin
-      s1_valid_reg   <= s0_valid;
-      s1_channel_reg <= s0_channel;
-      s1_enable_reg  <= s0_enable;
-      s1_started_reg <= s0_started;
-      s1_tic_reg     <= s0_tic;
+      s1_valid_reg      <= s0_valid;
+      s1_channel_reg    <= s0_channel;
+      s1_enable_reg     <= s0_enable;
+      s1_started_reg    <= s0_started;
+      s1_tic_reg        <= s0_tic;
+      s1_take_data_reg  <= s0_take_data;
+      s1_take_pilot_reg <= s0_take_pilot;
     end
+  end
+
+  // taken with the row to keep an operation wholly before or after a sample
+  always @(posedge clk) begin
+    s1_generation_reg <= s0_generation;
   end
 
   // row fields
@@ -114,6 +129,8 @@ module dgn_lane_pipe (
       rd_data[`DGN_ROW_ARM_TIME+`DGN_POSITION_W+:`DGN_PERIOD_LOW_W];
   wire [STATES_W-1:0] init_data = rd_data[`DGN_ROW_INIT_DATA+:STATES_W];
   wire [STATES_W-1:0] init_pilot = rd_data[`DGN_ROW_INIT_PILOT+:STATES_W];
+  wire [INDEX_W-1:0] take_data = rd_data[`DGN_ROW_TAKE_DATA+:INDEX_W];
+  wire [INDEX_W-1:0] take_pilot = rd_data[`DGN_ROW_TAKE_PILOT+:INDEX_W];
 
   // arm time
   wire arm_match = (frame_position == arm_position) && (frame_period == arm_period);
@@ -247,6 +264,9 @@ module dgn_lane_pipe (
   reg                     s2_tic_reg;
   reg                     s2_epoch_reg;
   reg                     s2_half_reg;
+  reg                     s2_take_data_reg;
+  reg                     s2_take_pilot_reg;
+  reg [   `DGN_GEN_W-1:0] s2_generation_reg;
 
   reg [       SUMS_W-1:0] sums_reg;
   reg [      WIPED_W-1:0] wiped_i_reg;
@@ -276,24 +296,30 @@ module dgn_lane_pipe (
   reg                     pilot_sec_reg;
   reg [       RATE_W-1:0] pending_carrier_reg;
   reg [       RATE_W-1:0] code_rate_next_reg;
+  reg [      INDEX_W-1:0] take_data_reg;
+  reg [      INDEX_W-1:0] take_pilot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg   <= 1'b0;
-      s2_channel_reg <= {`DGN_SLOT_W{1'b0}};
-      s2_active_reg  <= 1'b0;
-      s2_start_reg   <= 1'b0;
-      s2_tic_reg     <= 1'b0;
-      s2_epoch_reg   <= 1'b0;
-      s2_half_reg    <= 1'b0;
+      s2_valid_reg      <= 1'b0;
+      s2_channel_reg    <= {`DGN_SLOT_W{1'b0}};
+      s2_active_reg     <= 1'b0;
+      s2_start_reg      <= 1'b0;
+      s2_tic_reg        <= 1'b0;
+      s2_epoch_reg      <= 1'b0;
+      s2_half_reg       <= 1'b0;
+      s2_take_data_reg  <= 1'b0;
+      s2_take_pilot_reg <= 1'b0;
     end else begin
-      s2_valid_reg   <= s1_valid_reg;
-      s2_channel_reg <= s1_channel_reg;
-      s2_active_reg  <= s1_active;
-      s2_start_reg   <= s1_start;
-      s2_tic_reg     <= s1_valid_reg && s1_tic_reg;
-      s2_epoch_reg   <= s1_active && s1_epoch;
-      s2_half_reg    <= s1_active && s1_half;
+      s2_valid_reg      <= s1_valid_reg;
+      s2_channel_reg    <= s1_channel_reg;
+      s2_active_reg     <= s1_active;
+      s2_start_reg      <= s1_start;
+      s2_tic_reg        <= s1_valid_reg && s1_tic_reg;
+      s2_epoch_reg      <= s1_active && s1_epoch;
+      s2_half_reg       <= s1_active && s1_half;
+      s2_take_data_reg  <= s1_take_data_reg;
+      s2_take_pilot_reg <= s1_take_pilot_reg;
     end
   end
 
@@ -326,6 +352,9 @@ module dgn_lane_pipe (
     pilot_sec_reg        <= pilot_sec_chip;
     pending_carrier_reg  <= pending_carrier;
     code_rate_next_reg   <= s1_epoch ? pending_code : code_rate;
+    take_data_reg        <= take_data;
+    take_pilot_reg       <= take_pilot;
+    s2_generation_reg    <= s1_generation_reg;
   end
 
   // correlator terms: data on (Iw, Qw), pilot on (Qw, -Iw)
@@ -384,12 +413,15 @@ module dgn_lane_pipe (
   wire data_wrap = (data_index_up >= {1'b0, sec_data_length});
   wire pilot_wrap = (pilot_index_up >= {1'b0, sec_pilot_length});
 
+  // a taken index replaces the advance and is never a wrap of the symbol count
   wire [INDEX_W-1:0] data_index_new = !s2_epoch_reg ? data_index_reg :
-      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]);
+      (s2_take_data_reg ? take_data_reg :
+      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]));
   wire [INDEX_W-1:0] pilot_index_new = !s2_epoch_reg ? pilot_index_reg :
-      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]);
+      (s2_take_pilot_reg ? take_pilot_reg :
+      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]));
   wire [`DGN_SYMBOL_W-1:0] symbols_new = symbols_reg +
-      {{(`DGN_SYMBOL_W - 1) {1'b0}}, s2_epoch_reg && data_wrap};
+      {{(`DGN_SYMBOL_W - 1) {1'b0}}, s2_epoch_reg && !s2_take_data_reg && data_wrap};
 
   // epoch of the next sample, for the late check at the next read
   wire ahead_carry = (fraction_new_reg > ~code_rate_next_reg);
@@ -401,6 +433,7 @@ module dgn_lane_pipe (
 
   assign s2_valid = s2_valid_reg;
   assign s2_channel = s2_channel_reg;
+  assign s2_generation = s2_generation_reg;
   assign s2_active = s2_valid_reg && s2_active_reg;
   assign s2_start = s2_valid_reg && s2_start_reg;
   assign s2_tic = s2_tic_reg;

@@ -2,9 +2,10 @@
 
 module dgn_loop_regs #(
     parameter CHANNELS = `DGN_CHANNELS,
-    parameter ROW_W = 4,
-    parameter [ROW_W-1:0] ACTIVE_CARRIER_ROW = 4'd12,
-    parameter [ROW_W-1:0] ACTIVE_CODE_ROW = 4'd13
+    parameter ROW_W = 5,
+    parameter [ROW_W-1:0] FILL_FIRST_ROW = 5'd14,
+    parameter [ROW_W-1:0] ACTIVE_CARRIER_ROW = 5'd14,
+    parameter [ROW_W-1:0] ACTIVE_CODE_ROW = 5'd15
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,7 +31,9 @@ module dgn_loop_regs #(
   localparam ADDR_W = `DGN_CHANNEL_W + ROW_W;
   localparam DEPTH = CHANNELS << ROW_W;
   localparam DATA_W = `DGN_DATA_W;
-  localparam ANGLE_FIELD_W = 24;
+  localparam [DATA_W-1:0] DRIFT_MASK = 32'h00FF_FFFF;
+  localparam [DATA_W-1:0] THRESHOLD_MASK = 32'h7FFF_FFFF;
+  localparam [DATA_W-1:0] CN0_CONFIG_MASK = 32'hFFFF_0FFF;
 
   // channel window decode
   localparam OFFSET_W = 7;
@@ -40,13 +43,13 @@ module dgn_loop_regs #(
   localparam [OFFSET_W-1:0] AIDING_COMMIT_OFFSET = `DGN_CH_AIDING_COMMIT;
   localparam [OFFSET_W-1:0] CUSUM_DRIFT_OFFSET = `DGN_CH_CUSUM_DRIFT;
   localparam [OFFSET_W-1:0] CUSUM_THRESHOLD_OFFSET = `DGN_CH_CUSUM_THRESHOLD;
-  localparam [OFFSET_W-1:0] LOCK_CONFIG_OFFSET = `DGN_CH_LOCK_CONFIG;
+  localparam [OFFSET_W-1:0] CN0_CONFIG_OFFSET = `DGN_CH_CN0_CONFIG;
   localparam [ROW_W-1:0] STAGED_CARRIER_ROW = CARRIER_AIDING_OFFSET[ROW_W+1:2];
   localparam [ROW_W-1:0] STAGED_CODE_ROW = CODE_AIDING_OFFSET[ROW_W+1:2];
   localparam [ROW_W-1:0] COMMIT_ROW = AIDING_COMMIT_OFFSET[ROW_W+1:2];
   localparam [ROW_W-1:0] CUSUM_DRIFT_ROW = CUSUM_DRIFT_OFFSET[ROW_W+1:2];
   localparam [ROW_W-1:0] CUSUM_THRESHOLD_ROW = CUSUM_THRESHOLD_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] LAST_HOST_ROW = LOCK_CONFIG_OFFSET[ROW_W+1:2];
+  localparam [ROW_W-1:0] CN0_CONFIG_ROW = CN0_CONFIG_OFFSET[ROW_W+1:2];
 
   // configuration states
   localparam STATE_W = 4;
@@ -81,10 +84,10 @@ module dgn_loop_regs #(
   wire [ROW_W-1:0] cfg_row = offset[ROW_W+1:2];
   wire in_window = s_cfg_addr[`DGN_ADDR_W-1] && (offset >= LOOP_FIRST);
   wire is_commit = cfg_row == COMMIT_ROW;
-  wire bad_access = !in_window || (cfg_row > LAST_HOST_ROW) || (is_commit && !s_cfg_write);
-  wire narrow_row = (cfg_row == CUSUM_DRIFT_ROW) || (cfg_row == CUSUM_THRESHOLD_ROW);
-  wire [          DATA_W-1:0] cfg_wdata = narrow_row ?
-      {{(DATA_W - ANGLE_FIELD_W) {1'b0}}, s_cfg_wdata[ANGLE_FIELD_W-1:0]} : s_cfg_wdata;
+  wire bad_access = !in_window || (is_commit && !s_cfg_write);
+  wire [          DATA_W-1:0] cfg_wdata = (cfg_row == CUSUM_DRIFT_ROW) ? s_cfg_wdata & DRIFT_MASK :
+      (cfg_row == CUSUM_THRESHOLD_ROW) ? s_cfg_wdata & THRESHOLD_MASK :
+      (cfg_row == CN0_CONFIG_ROW) ? s_cfg_wdata & CN0_CONFIG_MASK : s_cfg_wdata;
 
   // commit sequence holds the port so a job never sees half of it
   wire cfg_locked = (state_reg == CFG_HOLD_CARRIER) || (state_reg == CFG_WRITE_CARRIER) ||
@@ -122,7 +125,7 @@ module dgn_loop_regs #(
     end else if (fill_start) begin
       ram_enable = 1'b1;
       ram_write  = 1'b1;
-      ram_addr   = {fill_start_channel, {ROW_W{1'b0}}};
+      ram_addr   = {fill_start_channel, FILL_FIRST_ROW};
       ram_wdata  = {DATA_W{1'b0}};
     end else if (cfg_locked) begin
       ram_enable = (state_reg != CFG_HOLD_CARRIER) && (state_reg != CFG_HOLD_CODE);
@@ -144,7 +147,7 @@ module dgn_loop_regs #(
     end
   end
 
-  // zero fill of a channel on its first access after reset
+  // zero fill of a channel's host and aiding rows on its first access after reset
   always @(*) begin
     fill_next         = fill_reg;
     fill_channel_next = fill_channel_reg;
@@ -160,7 +163,7 @@ module dgn_loop_regs #(
     end else if (fill_start) begin
       fill_next         = 1'b1;
       fill_channel_next = fill_start_channel;
-      fill_row_next     = {{(ROW_W - 1) {1'b0}}, 1'b1};
+      fill_row_next     = FILL_FIRST_ROW + 1'b1;
     end
   end
 

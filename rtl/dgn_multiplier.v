@@ -1,6 +1,6 @@
 module dgn_multiplier #(
     parameter OPERAND_W = 17,
-    parameter TAG_W     = 2
+    parameter TAG_W     = 4
 ) (
     input  wire                          clk,
     input  wire                          rst_n,

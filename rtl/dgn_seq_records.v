@@ -12,6 +12,7 @@ module dgn_seq_records #(
     input  wire [   `DGN_DATA_W-1:0] s_status_word,
     input  wire [   `DGN_RATE_W-1:0] s_status_carrier,
     input  wire [   `DGN_RATE_W-1:0] s_status_code,
+    input  wire [    `DGN_CN0_W-1:0] s_status_cn0,
 
     input  wire                            s_corr_valid,
     output wire                            s_corr_ready,
@@ -20,6 +21,13 @@ module dgn_seq_records #(
     input  wire [         `DGN_DATA_W-1:0] s_corr_epoch,
     input  wire [         `DGN_DATA_W-1:0] s_corr_indices,
     input  wire [`DGN_COHERENT_SUMS_W-1:0] s_corr_sums,
+
+    input  wire                      s_symbol_valid,
+    output wire                      s_symbol_ready,
+    output wire                      s_symbol_locked,
+    input  wire [`DGN_CHANNEL_W-1:0] s_symbol_channel,
+    input  wire [   `DGN_DATA_W-1:0] s_symbol_word,
+    input  wire [   `DGN_DATA_W-1:0] s_symbol_value,
 
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
@@ -34,10 +42,11 @@ module dgn_seq_records #(
   localparam [1:0] OWNER_NONE = 2'd0;
   localparam [1:0] OWNER_STATUS = 2'd1;
   localparam [1:0] OWNER_CORR = 2'd2;
+  localparam [1:0] OWNER_SYMBOL = 2'd3;
 
   localparam integer CORR_SUMS_FIRST = 3;
   localparam POINTER_W = $clog2(STATUS_DEPTH);
-  localparam ENTRY_W = `DGN_CHANNEL_W + `DGN_DATA_W + 2 * `DGN_RATE_W;
+  localparam ENTRY_W = `DGN_CHANNEL_W + `DGN_DATA_W + 2 * `DGN_RATE_W + `DGN_CN0_W;
   localparam [POINTER_W:0] STATUS_FULL = STATUS_DEPTH;
   localparam [`DGN_GEN_W-1:0] HALF_GENERATIONS = 1 << (`DGN_GEN_W - 1);
 
@@ -89,7 +98,7 @@ module dgn_seq_records #(
       .rd_data(fetched),
       .wr_en  (push),
       .wr_addr(write_pointer_reg),
-      .wr_data({s_status_code, s_status_carrier, s_status_word, s_status_channel}),
+      .wr_data({s_status_cn0, s_status_code, s_status_carrier, s_status_word, s_status_channel}),
       .wr_mask({ENTRY_W{1'b1}})
   );
 
@@ -97,6 +106,7 @@ module dgn_seq_records #(
   wire [`DGN_DATA_W-1:0] head_word = head_reg[`DGN_CHANNEL_W+:`DGN_DATA_W];
   wire [`DGN_RATE_W-1:0] head_carrier = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+:`DGN_RATE_W];
   wire [`DGN_RATE_W-1:0] head_code = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+`DGN_RATE_W+:`DGN_RATE_W];
+  wire [`DGN_CN0_W-1:0] head_cn0 = head_reg[ENTRY_W-1-:`DGN_CN0_W];
   wire [`DGN_GEN_W-1:0] head_generation = head_word[4+:`DGN_GEN_W];
   wire [`DGN_GEN_W-1:0] job_age = job_generation - head_generation;
 
@@ -113,7 +123,8 @@ module dgn_seq_records #(
   reg [3:0] word_next;
 
   wire transfer = m_rec_valid && m_rec_ready;
-  wire [6:0] last_word = (owner_reg == OWNER_CORR) ? `DGN_LENGTH_CORRELATION : `DGN_LENGTH_STATUS;
+  wire [6:0] last_word = (owner_reg == OWNER_CORR) ? `DGN_LENGTH_CORRELATION :
+      (owner_reg == OWNER_SYMBOL) ? `DGN_LENGTH_SYMBOL : `DGN_LENGTH_STATUS;
   wire at_last = {3'd0, word_reg} == last_word;
 
   always @(*) begin
@@ -123,6 +134,7 @@ module dgn_seq_records #(
       word_next = 4'd0;
       if (status_valid) owner_next = OWNER_STATUS;
       else if (s_corr_valid) owner_next = OWNER_CORR;
+      else if (s_symbol_valid) owner_next = OWNER_SYMBOL;
     end else if (transfer) begin
       word_next = word_reg + 1'b1;
       if (at_last) owner_next = OWNER_NONE;
@@ -165,6 +177,7 @@ module dgn_seq_records #(
         4'd1: m_rec_data = head_word;
         4'd2: m_rec_data = head_carrier;
         4'd3: m_rec_data = head_code;
+        4'd4: m_rec_data = {{(`DGN_DATA_W - `DGN_CN0_W) {1'b0}}, head_cn0};
         default: ;
       endcase
     end else if (owner_reg == OWNER_CORR) begin
@@ -178,6 +191,16 @@ module dgn_seq_records #(
         4'd2: m_rec_data = s_corr_indices;
         default: m_rec_data = sum_table[word_reg];
       endcase
+    end else if (owner_reg == OWNER_SYMBOL) begin
+      case (word_reg)
+        4'd0: begin
+          m_rec_data[`DGN_RECORD_TYPE]   = `DGN_RECORD_SYMBOL;
+          m_rec_data[`DGN_RECORD_SOURCE] = {1'b0, s_symbol_channel};
+          m_rec_data[`DGN_RECORD_LENGTH] = `DGN_LENGTH_SYMBOL;
+        end
+        4'd1: m_rec_data = s_symbol_word;
+        default: m_rec_data = s_symbol_value;
+      endcase
     end
   end
 
@@ -186,5 +209,7 @@ module dgn_seq_records #(
   assign pop = (owner_reg == OWNER_STATUS) && transfer && m_rec_last;
   assign s_corr_ready = (owner_reg == OWNER_CORR) && transfer && m_rec_last;
   assign s_corr_locked = owner_reg == OWNER_CORR;
+  assign s_symbol_ready = (owner_reg == OWNER_SYMBOL) && transfer && m_rec_last;
+  assign s_symbol_locked = owner_reg == OWNER_SYMBOL;
 
 endmodule

@@ -1,7 +1,8 @@
 `include "dgn_defs.vh"
 
 module dgn_seq_registers #(
-    parameter CHANNELS = `DGN_CHANNELS
+    parameter CHANNELS = `DGN_CHANNELS,
+    parameter ENGINE   = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,11 +19,15 @@ module dgn_seq_registers #(
     input wire [  CHANNELS*`DGN_GEN_W-1:0] generation,
     input wire [             CHANNELS-1:0] missed_arm,
     input wire [             CHANNELS-1:0] loop_late,
+    input wire [             CHANNELS-1:0] locked,
+    input wire [             CHANNELS-1:0] inverted,
+    input wire [             CHANNELS-1:0] pilot_synced,
+    input wire [             CHANNELS-1:0] data_synced,
 
     output wire                      m_command_valid,
     input  wire                      m_command_ready,
     output wire [`DGN_CHANNEL_W-1:0] m_command_channel,
-    output wire                      m_command_stop,
+    output wire [               1:0] m_command_kind,
 
     output wire                      m_rate_valid,
     input  wire                      m_rate_ready,
@@ -32,20 +37,21 @@ module dgn_seq_registers #(
 
     input  wire                        s_ram_request,
     input  wire                        s_ram_write,
-    input  wire [`DGN_CHANNEL_W+4-1:0] s_ram_row,
+    input  wire [`DGN_CHANNEL_W+5-1:0] s_ram_row,
     input  wire [     `DGN_DATA_W-1:0] s_ram_wdata,
     output wire                        s_ram_grant,
     output wire [     `DGN_DATA_W-1:0] ram_rdata
 );
 
-  localparam ROW_W = `DGN_CHANNEL_W + 4;
-  localparam ROWS = CHANNELS * 16;
+  localparam ROW_W = `DGN_CHANNEL_W + 5;
+  localparam ROWS = CHANNELS * 32;
+  localparam HOST_ROWS = CHANNELS * 16;
   localparam CHANNEL_LSB = 7;
 
   localparam [6:0] WORD_RATE_CARRIER_OFFSET = `DGN_CH_RATE_CARRIER;
-  localparam [3:0] WORD_RATE_CARRIER = WORD_RATE_CARRIER_OFFSET[5:2];
+  localparam [4:0] WORD_RATE_CARRIER = {1'b0, WORD_RATE_CARRIER_OFFSET[5:2]};
   localparam [6:0] WORD_CONFIG_OFFSET = `DGN_CH_CONFIG;
-  localparam [3:0] WORD_CONFIG = WORD_CONFIG_OFFSET[5:2];
+  localparam [4:0] WORD_CONFIG = {1'b0, WORD_CONFIG_OFFSET[5:2]};
 
   // SPACING 16, TP 1
   localparam [`DGN_DATA_W-1:0] CONFIG_RESET = 32'h0000_0110;
@@ -63,12 +69,13 @@ module dgn_seq_registers #(
   // address decode
   wire [`DGN_CHANNEL_W-1:0] cfg_channel = s_cfg_addr[CHANNEL_LSB+:`DGN_CHANNEL_W];
   wire [6:0] cfg_offset = s_cfg_addr[6:0];
-  wire [3:0] cfg_word = cfg_offset[5:2];
+  wire [4:0] cfg_word = {1'b0, cfg_offset[5:2]};
   wire cfg_channel_ok = ({1'b0, cfg_channel} < CHANNELS) && s_cfg_addr[`DGN_ADDR_W-1];
   wire is_command = cfg_offset == `DGN_CH_COMMAND;
   wire is_rate_code = cfg_offset == `DGN_CH_RATE_CODE;
   wire is_status = cfg_offset == `DGN_CH_STATUS;
-  wire is_staged = (cfg_offset >= `DGN_CH_CONFIG) && (cfg_offset <= `DGN_CH_RATE_CARRIER);
+  wire is_staged = ((cfg_offset >= `DGN_CH_CONFIG) && (cfg_offset <= `DGN_CH_RATE_CARRIER)) ||
+      ((cfg_offset >= `DGN_CH_PULLIN_CONFIG) && (cfg_offset <= `DGN_CH_SYNC_THRESHOLD));
 
   // config legality
   wire [`DGN_SPACING_W-1:0] new_spacing = s_cfg_wdata[`DGN_CONFIG_SPACING];
@@ -84,19 +91,22 @@ module dgn_seq_registers #(
     endcase
   end
 
-  // pull-in and the CUSUM mode are refused until those states exist
   wire config_ok = (new_spacing >= 5'd4) && (new_spacing <= 5'd16) && interval_ok &&
-      (new_mode != 2'd3) && (new_mode != `DGN_TRACK_DUAL_CUSUM) &&
-      !s_cfg_wdata[`DGN_CONFIG_START_PULLIN];
+      (new_mode != 2'd3);
 
-  wire command_ok = (s_cfg_wdata[1:0] == `DGN_COMMAND_HANDOFF) ||
-      (s_cfg_wdata[1:0] == `DGN_COMMAND_STOP);
+  // aided reacquisition needs the engine
+  wire pullin_ok = (ENGINE != 0) || (s_cfg_wdata[17:16] != `DGN_FALLBACK_REACQUIRE);
+  wire sync_ok = s_cfg_wdata[7:0] != 8'd0;
+
+  wire command_ok = s_cfg_wdata[1:0] != 2'd0;
 
   reg [`DGN_DATA_W-1:0] write_mask;
 
   always @(*) begin
     case (cfg_offset)
-      `DGN_CH_CONFIG:          write_mask = 32'h01FB_7F1F;
+      `DGN_CH_CONFIG:          write_mask = 32'h03FB_7F1F;
+      `DGN_CH_PULLIN_CONFIG:   write_mask = 32'h00F3_FFFF;
+      `DGN_CH_SYNC_CONFIG:     write_mask = 32'h000F_FFFF;
       `DGN_CH_STATUS_INTERVAL: write_mask = 32'h0000_FFFF;
       `DGN_CH_INIT_DATA:       write_mask = 32'h1FFF_1FFF;
       `DGN_CH_INIT_PILOT:      write_mask = 32'h1FFF_1FFF;
@@ -110,16 +120,21 @@ module dgn_seq_registers #(
       (s_cfg_write && is_status) ||
       (!s_cfg_write && (is_command || is_rate_code)) ||
       (s_cfg_write && is_command && !command_ok) ||
-      (s_cfg_write && (cfg_offset == `DGN_CH_CONFIG) && !config_ok);
+      (s_cfg_write && (cfg_offset == `DGN_CH_CONFIG) && !config_ok) ||
+      (s_cfg_write && (cfg_offset == `DGN_CH_PULLIN_CONFIG) && !pullin_ok) ||
+      (s_cfg_write && (cfg_offset == `DGN_CH_SYNC_CONFIG) && !sync_ok);
 
   // channel status word
   wire [`DGN_STATE_W-1:0] status_state = state[cfg_channel*`DGN_STATE_W+:`DGN_STATE_W];
   wire [`DGN_GEN_W-1:0] status_generation = generation[cfg_channel*`DGN_GEN_W+:`DGN_GEN_W];
   wire [`DGN_DATA_W-1:0] status_word = {
-    21'd0,
+    18'd0,
+    data_synced[cfg_channel],
+    pilot_synced[cfg_channel],
+    inverted[cfg_channel],
     loop_late[cfg_channel],
     missed_arm[cfg_channel],
-    1'b0,
+    locked[cfg_channel],
     status_generation,
     1'b0,
     status_state
@@ -137,9 +152,9 @@ module dgn_seq_registers #(
 
   reg command_level_reg;
   reg [`DGN_CHANNEL_W-1:0] command_channel_reg;
-  reg command_stop_reg;
+  reg [1:0] command_kind_reg;
 
-  reg [ROWS-1:0] written_reg;
+  reg [HOST_ROWS-1:0] written_reg;
   reg read_written_reg;
   reg [`DGN_DATA_W-1:0] read_default_reg;
 
@@ -238,18 +253,18 @@ module dgn_seq_registers #(
   always @(posedge clk) begin
     if (command_push) begin
       command_channel_reg <= cfg_channel;
-      command_stop_reg <= s_cfg_wdata[1:0] == `DGN_COMMAND_STOP;
+      command_kind_reg <= s_cfg_wdata[1:0];
     end
   end
 
   assign m_command_valid = command_level_reg;
   assign m_command_channel = command_channel_reg;
-  assign m_command_stop = command_stop_reg;
+  assign m_command_kind = command_kind_reg;
 
   // staging memory, the configuration bus has priority
   reg cfg_ram_active;
   reg cfg_ram_write;
-  reg [3:0] cfg_ram_word;
+  reg [4:0] cfg_ram_word;
   reg [`DGN_DATA_W-1:0] cfg_ram_wdata;
 
   always @(*) begin
@@ -292,17 +307,20 @@ module dgn_seq_registers #(
       .rdata(ram_raw)
   );
 
-  // rows never written since reset read as their reset value
+  // host rows never written since reset read as their reset value, internal rows are
+  // always written before they are read
+  wire [ROW_W-2:0] host_row = {ram_row[ROW_W-1:5], ram_row[3:0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      written_reg <= {ROWS{1'b0}};
+      written_reg <= {HOST_ROWS{1'b0}};
       read_written_reg <= 1'b0;
       read_default_reg <= {`DGN_DATA_W{1'b0}};
     end else begin
-      if (ram_enable && ram_write) written_reg[ram_row] <= 1'b1;
+      if (ram_enable && ram_write && !ram_row[4]) written_reg[host_row] <= 1'b1;
       if (ram_enable && !ram_write) begin
-        read_written_reg <= written_reg[ram_row];
-        read_default_reg <= (ram_row[3:0] == WORD_CONFIG) ? CONFIG_RESET : {`DGN_DATA_W{1'b0}};
+        read_written_reg <= ram_row[4] || written_reg[host_row];
+        read_default_reg <= (ram_row[4:0] == WORD_CONFIG) ? CONFIG_RESET : {`DGN_DATA_W{1'b0}};
       end
     end
   end

@@ -26,9 +26,30 @@ module dgn_seq_sums #(
     input wire [                 LANES*LANE_CHANNELS-1:0] records_enable,
     input wire [                 LANES*LANE_CHANNELS-1:0] loop_enable,
     input wire [LANES*LANE_CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags,
+    input wire [                 LANES*LANE_CHANNELS-1:0] inverted,
+    input wire [                 LANES*LANE_CHANNELS-1:0] symbols_enable,
+    input wire [                   `DGN_SEC_LENGTH_W-1:0] sec_data_length,
 
     input wire                      s_clear_valid,
     input wire [`DGN_CHANNEL_W-1:0] s_clear_channel,
+    input wire                      s_clear_skip,
+
+    output wire                         m_sync_valid,
+    input  wire                         m_sync_done,
+    output wire [   `DGN_CHANNEL_W-1:0] m_sync_channel,
+    output wire                         m_sync_pullin,
+    output wire [       `DGN_SUM_W-1:0] m_sync_pilot,
+    output wire [       `DGN_SUM_W-1:0] m_sync_data,
+    output wire [`DGN_PERIOD_LOW_W-1:0] m_sync_period,
+    input  wire [  `DGN_JOB_TYPE_W-1:0] sync_type,
+    input  wire [                  1:0] sync_transition,
+
+    output wire                      m_symbol_valid,
+    input  wire                      m_symbol_ready,
+    input  wire                      m_symbol_locked,
+    output wire [`DGN_CHANNEL_W-1:0] m_symbol_channel,
+    output wire [   `DGN_DATA_W-1:0] m_symbol_word,
+    output wire [   `DGN_DATA_W-1:0] m_symbol_value,
 
     output wire m_track_valid,
     input  wire m_track_ready,
@@ -41,8 +62,8 @@ module dgn_seq_sums #(
     output wire [    `DGN_JOB_FLAGS_W-1:0] out_flags,
     output wire [         `DGN_DATA_W-1:0] out_epoch,
     output wire [         `DGN_DATA_W-1:0] out_indices,
-    output wire [`DGN_COHERENT_SUMS_W-1:0] out_sums
-
+    output wire [`DGN_COHERENT_SUMS_W-1:0] out_sums,
+    output wire [    `DGN_HALF_SUMS_W-1:0] out_half_sums
 );
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
@@ -51,12 +72,23 @@ module dgn_seq_sums #(
   localparam integer SLOT_LIMIT = LANE_CHANNELS - 1;
   localparam [`DGN_SLOT_W-1:0] SLOT_MASK = SLOT_LIMIT[`DGN_SLOT_W-1:0];
   localparam FIFO_W = $clog2(CHANNELS);
-  localparam ROW_W = `DGN_CHANNEL_W + 4;
+  localparam ROW_W = `DGN_CHANNEL_W + 5;
 
-  // rows of a channel: the twelve sums, then the epoch and index words of the record
-  localparam [3:0] WORD_EPOCH = 4'd12;
-  localparam [3:0] WORD_INDICES = 4'd13;
-  localparam [3:0] WORD_DATA_FIRST = `DGN_SUM_DEI;
+  // rows of a channel: the twelve sums, the epoch and index words of the interval, the
+  // soft symbol sum and count, and the first-half prompts of a pull-in period
+  localparam [4:0] WORD_EPOCH = 5'd12;
+  localparam [4:0] WORD_INDICES = 5'd13;
+  localparam [4:0] WORD_SYMBOL = 5'd14;
+  localparam [4:0] WORD_SYMBOL_COUNT = 5'd15;
+  localparam [4:0] WORD_HALF_FIRST = 5'd16;
+  localparam [4:0] WORD_LAST = 5'd19;
+  localparam [4:0] WORD_DATA_FIRST = `DGN_SUM_DEI;
+
+  // kinds of dump
+  localparam [1:0] KIND_TRACK = 2'd0;
+  localparam [1:0] KIND_HALF = 2'd1;
+  localparam [1:0] KIND_PULLIN = 2'd2;
+  localparam [1:0] KIND_SYNC = 2'd3;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_DROP = 3'd1;
@@ -65,6 +97,7 @@ module dgn_seq_sums #(
   localparam [2:0] S_DUMP_DONE = 3'd4;
   localparam [2:0] S_READ = 3'd5;
   localparam [2:0] S_READ_DONE = 3'd6;
+  localparam [2:0] S_SYNC = 3'd7;
 
   // per-channel views of the shared state
   wire [`DGN_TP_W-1:0] interval_of[0:CHANNELS-1];
@@ -112,8 +145,18 @@ module dgn_seq_sums #(
   reg [CHANNELS-1:0] pending_reg;
   reg [`DGN_TP_W-1:0] position_reg[0:CHANNELS-1];
 
+  // per-channel pull-in half, skipped period and soft symbol progress
+  reg [CHANNELS-1:0] half_seen_reg;
+  reg [CHANNELS-1:0] skip_reg;
+  reg [CHANNELS-1:0] symbol_open_reg;
+  reg [CHANNELS-1:0] symbol_counted_reg;
+  reg [`DGN_SEC_INDEX_W-1:0] symbol_next_reg[0:CHANNELS-1];
+
   // interval queue, one entry per channel at most
   reg [`DGN_CHANNEL_W-1:0] fifo_channel_reg[0:CHANNELS-1];
+  reg [CHANNELS-1:0] fifo_half_reg;
+  reg read_half_reg;
+  reg read_half_next;
   reg [FIFO_W-1:0] fifo_write_reg;
   reg [FIFO_W-1:0] fifo_read_reg;
   reg [FIFO_W:0] fifo_level_reg;
@@ -124,43 +167,79 @@ module dgn_seq_sums #(
   reg [LANE_W-1:0] lane_next;
   reg [`DGN_CHANNEL_W-1:0] channel_reg;
   reg [`DGN_CHANNEL_W-1:0] channel_next;
-  reg [3:0] step_reg;
-  reg [3:0] step_next;
+  reg [4:0] step_reg;
+  reg [4:0] step_next;
   reg [`DGN_TP_W-1:0] period_reg;
   reg [`DGN_TP_W-1:0] period_next;
   reg [`DGN_TP_W-1:0] data_first_reg;
   reg [`DGN_TP_W-1:0] data_first_next;
   reg last_reg;
   reg last_next;
+  reg [1:0] kind_reg;
+  reg [1:0] kind_next;
+  reg track_sums_reg;
+  reg track_sums_next;
+  reg [`DGN_JOB_TYPE_W-1:0] job_type_reg;
+  reg [1:0] transition_reg;
 
   // dump selection, lowest lane first
   reg found;
   reg found_drop;
+  reg found_skip_end;
+  reg [1:0] found_kind;
+  reg found_track_sums;
   reg [LANE_W-1:0] found_lane;
   reg [`DGN_CHANNEL_W-1:0] found_channel;
   reg [`DGN_CHANNEL_W-1:0] candidate_channel;
   reg candidate_drop;
+  reg candidate_aligned;
+  reg [1:0] candidate_kind;
+  reg [`DGN_STATE_W-1:0] candidate_state;
   reg [`DGN_TP_W-1:0] candidate_interval;
+  wire symbol_busy;
   integer lane;
 
   always @(*) begin
     found = 1'b0;
     found_drop = 1'b0;
+    found_skip_end = 1'b0;
+    found_kind = KIND_TRACK;
+    found_track_sums = 1'b0;
     found_lane = 0;
     found_channel = {`DGN_CHANNEL_W{1'b0}};
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
       candidate_channel =
           lane_channel(lane[LANE_W-1:0], s_dump_channel[lane*`DGN_SLOT_W+:`DGN_SLOT_W]);
       candidate_interval = interval_of[candidate_channel];
-      candidate_drop = s_dump_half[lane] ||
-          (s_dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W] !=
-           generation_of[candidate_channel]) ||
-          (state_of[candidate_channel] != `DGN_STATE_TRACK) ||
-          (!aligned_reg[candidate_channel] && !aligned_index(
-          s_dump_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W], candidate_interval));
-      if (s_dump_valid[lane] && (candidate_drop || !pending_reg[candidate_channel])) begin
+      candidate_state = state_of[candidate_channel];
+      candidate_aligned = aligned_reg[candidate_channel] || aligned_index(
+          s_dump_data_index[lane*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W], candidate_interval);
+      candidate_kind = KIND_TRACK;
+      candidate_drop = 1'b1;
+      if (s_dump_half[lane]) begin
+        candidate_kind = KIND_HALF;
+        candidate_drop = candidate_state != `DGN_STATE_PULLIN;
+      end else if (candidate_state == `DGN_STATE_PULLIN) begin
+        candidate_kind = KIND_PULLIN;
+        candidate_drop = !half_seen_reg[candidate_channel];
+      end else if (candidate_state == `DGN_STATE_NH_SYNC) begin
+        candidate_kind = KIND_SYNC;
+        candidate_drop = 1'b0;
+      end else if (candidate_state == `DGN_STATE_TRACK) begin
+        candidate_drop = 1'b0;
+      end
+      if ((s_dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W] != generation_of[candidate_channel]) ||
+          skip_reg[candidate_channel]) begin
+        candidate_drop = 1'b1;
+      end
+      if (s_dump_valid[lane] && (candidate_drop ||
+                                 (!pending_reg[candidate_channel] && !symbol_busy))) begin
         found = 1'b1;
         found_drop = candidate_drop;
+        found_skip_end = skip_reg[candidate_channel] && !s_dump_half[lane] &&
+            (s_dump_generation[lane*`DGN_GEN_W+:`DGN_GEN_W] == generation_of[candidate_channel]);
+        found_kind = candidate_kind;
+        found_track_sums = candidate_aligned;
         found_lane = lane[LANE_W-1:0];
         found_channel = candidate_channel;
       end
@@ -172,6 +251,19 @@ module dgn_seq_sums #(
   wire fifo_empty = fifo_level_reg == 0;
   wire [`DGN_CHANNEL_W-1:0] fifo_head = fifo_channel_reg[fifo_read_reg];
 
+  // a Track dump ends with the symbol rows, a half dump skips the interval words, and only
+  // a pull-in interval is read out with its first-half prompts
+  wire [4:0] dump_last = (kind_reg == KIND_TRACK) ? WORD_SYMBOL_COUNT :
+      (kind_reg == KIND_HALF) ? WORD_LAST : WORD_INDICES;
+  wire [4:0] dump_following = ((kind_reg == KIND_HALF) && (step_reg == WORD_EPOCH - 1'b1)) ?
+      WORD_HALF_FIRST : step_reg + 1'b1;
+  wire [4:0] read_last = read_half_reg ? WORD_LAST : WORD_INDICES;
+  wire [4:0] read_following = (read_half_reg && (step_reg == WORD_INDICES)) ? WORD_HALF_FIRST :
+      step_reg + 1'b1;
+  wire [`DGN_TP_W-1:0] found_period = aligned_reg[found_channel] ? position_reg[found_channel] :
+      {`DGN_TP_W{1'b0}};
+  wire single_period = (found_kind != KIND_TRACK);
+
   always @(*) begin
     sums_state_next = sums_state_reg;
     lane_next = lane_reg;
@@ -180,28 +272,40 @@ module dgn_seq_sums #(
     period_next = period_reg;
     data_first_next = data_first_reg;
     last_next = last_reg;
+    kind_next = kind_reg;
+    track_sums_next = track_sums_reg;
+    read_half_next = read_half_reg;
 
     case (sums_state_reg)
       S_IDLE: begin
-        step_next = 4'd0;
+        step_next = 5'd0;
         if (found) begin
           lane_next = found_lane;
           channel_next = found_channel;
-          period_next = aligned_reg[found_channel] ? position_reg[found_channel] : 7'd0;
-          data_first_next = (found_interval > 7'd10) ? found_interval - 7'd10 : 7'd0;
-          last_next = (period_next + 1'b1) == found_interval;
-          sums_state_next = found_drop ? S_DROP : S_DUMP;
+          kind_next = found_kind;
+          track_sums_next = found_track_sums;
+          period_next = single_period ? {`DGN_TP_W{1'b0}} : found_period;
+          data_first_next = single_period ? {`DGN_TP_W{1'b0}} :
+              (found_interval > 7'd10) ? found_interval - 7'd10 : 7'd0;
+          last_next = single_period || ((found_period + 1'b1) == found_interval);
+          if (found_drop) sums_state_next = S_DROP;
+          else if ((found_kind == KIND_PULLIN) || (found_kind == KIND_SYNC))
+            sums_state_next = S_SYNC;
+          else sums_state_next = S_DUMP;
         end else if (!fifo_empty && !out_busy) begin
           channel_next = fifo_head;
+          read_half_next = fifo_half_reg[fifo_read_reg];
           sums_state_next = S_READ;
         end
       end
 
       S_DROP: sums_state_next = S_IDLE;
 
+      S_SYNC: if (m_sync_done) sums_state_next = S_DUMP;
+
       S_DUMP: begin
-        step_next = step_reg + 1'b1;
-        if (step_reg == WORD_INDICES) sums_state_next = S_DUMP_DRAIN;
+        step_next = dump_following;
+        if (step_reg == dump_last) sums_state_next = S_DUMP_DRAIN;
       end
 
       S_DUMP_DRAIN: sums_state_next = S_DUMP_DONE;
@@ -209,8 +313,8 @@ module dgn_seq_sums #(
       S_DUMP_DONE: sums_state_next = S_IDLE;
 
       S_READ: begin
-        step_next = step_reg + 1'b1;
-        if (step_reg == WORD_INDICES) sums_state_next = S_READ_DONE;
+        step_next = read_following;
+        if (step_reg == read_last) sums_state_next = S_READ_DONE;
       end
 
       S_READ_DONE: sums_state_next = S_IDLE;
@@ -224,10 +328,13 @@ module dgn_seq_sums #(
       sums_state_reg <= S_IDLE;
       lane_reg <= 0;
       channel_reg <= {`DGN_CHANNEL_W{1'b0}};
-      step_reg <= 4'd0;
+      step_reg <= 5'd0;
       period_reg <= {`DGN_TP_W{1'b0}};
       data_first_reg <= {`DGN_TP_W{1'b0}};
       last_reg <= 1'b0;
+      kind_reg <= KIND_TRACK;
+      track_sums_reg <= 1'b0;
+      read_half_reg <= 1'b0;
     end else begin
       sums_state_reg <= sums_state_next;
       lane_reg <= lane_next;
@@ -236,6 +343,9 @@ module dgn_seq_sums #(
       period_reg <= period_next;
       data_first_reg <= data_first_next;
       last_reg <= last_next;
+      kind_reg <= kind_next;
+      track_sums_reg <= track_sums_next;
+      read_half_reg <= read_half_next;
     end
   end
 
@@ -248,39 +358,65 @@ module dgn_seq_sums #(
 
   // dump payload of the lane being served
   wire [`DGN_DUMP_SUMS_W-1:0] lane_sums = s_dump_sums[lane_reg*`DGN_DUMP_SUMS_W+:`DGN_DUMP_SUMS_W];
-  wire [`DGN_SUM_W-1:0] sum_table[0:15];
+  wire [`DGN_SUM_W-1:0] sum_table[0:31];
 
   generate
-    for (g = 0; g < 16; g = g + 1) begin : g_sum_table
+    for (g = 0; g < 32; g = g + 1) begin : g_sum_table
       if (g < `DGN_SUMS) begin : g_sum
         assign sum_table[g] = lane_sums[g*`DGN_SUM_W+:`DGN_SUM_W];
+      end else if (g == WORD_SYMBOL) begin : g_symbol
+        assign sum_table[g] = lane_sums[`DGN_SUM_DPI*`DGN_SUM_W+:`DGN_SUM_W];
+      end else if (g == WORD_HALF_FIRST + `DGN_HALF_PI) begin : g_half_pi
+        assign sum_table[g] = lane_sums[`DGN_SUM_PPI*`DGN_SUM_W+:`DGN_SUM_W];
+      end else if (g == WORD_HALF_FIRST + `DGN_HALF_PQ) begin : g_half_pq
+        assign sum_table[g] = lane_sums[`DGN_SUM_PPQ*`DGN_SUM_W+:`DGN_SUM_W];
+      end else if (g == WORD_HALF_FIRST + `DGN_HALF_DI) begin : g_half_di
+        assign sum_table[g] = lane_sums[`DGN_SUM_DPI*`DGN_SUM_W+:`DGN_SUM_W];
+      end else if (g == WORD_HALF_FIRST + `DGN_HALF_DQ) begin : g_half_dq
+        assign sum_table[g] = lane_sums[`DGN_SUM_DPQ*`DGN_SUM_W+:`DGN_SUM_W];
       end else begin : g_meta
         assign sum_table[g] = {`DGN_SUM_W{1'b0}};
       end
     end
   endgenerate
 
+  // an inverted channel has every pilot and data sum negated, and only Track wipes
   wire [`DGN_SUM_W-1:0] dump_sum = sum_table[step_reg];
   wire pilot_word = step_reg < WORD_DATA_FIRST;
-  wire chip_negative = pilot_word ? s_dump_pilot_chip[lane_reg] : s_dump_data_chip[lane_reg];
+  wire chip_negative = (kind_reg == KIND_TRACK) &&
+      (pilot_word ? s_dump_pilot_chip[lane_reg] : s_dump_data_chip[lane_reg]);
+  wire negate = chip_negative ^ inverted[channel_reg];
   wire [`DGN_COHERENT_W-1:0] dump_extended = {
     {(`DGN_COHERENT_W - `DGN_SUM_W) {dump_sum[`DGN_SUM_W-1]}}, dump_sum
   };
-  wire [`DGN_COHERENT_W-1:0] dump_product = chip_negative ? -dump_extended : dump_extended;
+  wire [`DGN_COHERENT_W-1:0] dump_product = negate ? -dump_extended : dump_extended;
+  wire [`DGN_PERIOD_LOW_W-1:0] lane_period =
+      s_dump_period[lane_reg*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W];
+  wire [`DGN_SEC_INDEX_W-1:0] lane_data_index =
+      s_dump_data_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W];
   wire [`DGN_DATA_W-1:0] dump_epoch = {
-    s_dump_period[lane_reg*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W],
-    s_dump_position[lane_reg*`DGN_POSITION_W+:`DGN_POSITION_W]
+    lane_period, s_dump_position[lane_reg*`DGN_POSITION_W+:`DGN_POSITION_W]
   };
   wire [`DGN_DATA_W-1:0] dump_indices = {
-    3'd0,
+    job_type_reg,
     s_dump_pilot_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W],
-    3'd0,
-    s_dump_data_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W],
+    1'b0,
+    transition_reg,
+    lane_data_index,
     4'd0,
     generation_of[channel_reg],
     1'b0,
     interval_of[channel_reg]
   };
+
+  // soft symbols: whole symbols, data index 0 to Ld - 1, in Track
+  wire symbol_start = lane_data_index == {`DGN_SEC_INDEX_W{1'b0}};
+  wire symbol_continue = !symbol_start && symbol_open_reg[channel_reg] &&
+      (lane_data_index == symbol_next_reg[channel_reg]);
+  wire symbol_take = (kind_reg == KIND_TRACK) && (symbol_start || symbol_continue);
+  wire [`DGN_SEC_INDEX_W-1:0] symbol_after = lane_data_index + 1'b1;
+  wire symbol_complete = symbol_take && (symbol_after == sec_data_length);
+  wire symbol_emit = symbol_complete && symbols_enable[channel_reg];
 
   // word modes: pilot over the whole interval, data over its last min(TP, 10) periods
   reg word_write;
@@ -288,31 +424,54 @@ module dgn_seq_sums #(
   reg [`DGN_DATA_W-1:0] word_value;
 
   always @(*) begin
-    word_write = 1'b1;
+    word_write = 1'b0;
     word_add   = 1'b0;
     word_value = dump_product;
-    if (step_reg == WORD_EPOCH) begin
+    if (step_reg < WORD_EPOCH) begin
+      case (kind_reg)
+        KIND_TRACK: begin
+          if (pilot_word) begin
+            word_write = track_sums_reg;
+            word_add   = track_sums_reg && (period_reg != 0);
+          end else begin
+            word_write = track_sums_reg && (period_reg >= data_first_reg);
+            word_add   = track_sums_reg && (period_reg > data_first_reg);
+          end
+        end
+        KIND_PULLIN: begin
+          word_write = 1'b1;
+          word_add   = 1'b1;
+        end
+        default: word_write = 1'b1;
+      endcase
+    end else if (step_reg == WORD_EPOCH) begin
       word_value = dump_epoch;
+      word_write = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
     end else if (step_reg == WORD_INDICES) begin
       word_value = dump_indices;
-    end else if (pilot_word) begin
-      word_add = period_reg != 0;
+      word_write = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
+    end else if (step_reg == WORD_SYMBOL) begin
+      word_write = symbol_take;
+      word_add   = symbol_continue;
+    end else if (step_reg == WORD_SYMBOL_COUNT) begin
+      word_value = {{(`DGN_DATA_W - 1) {1'b0}}, 1'b1};
+      word_write = symbol_emit;
+      word_add   = symbol_counted_reg[channel_reg];
     end else begin
-      word_write = period_reg >= data_first_reg;
-      word_add   = period_reg > data_first_reg;
+      word_write = kind_reg == KIND_HALF;
     end
   end
 
   // read, add, write pipeline
   reg b_valid_reg;
   reg b_add_reg;
-  reg [3:0] b_word_reg;
+  reg [4:0] b_word_reg;
   reg [`DGN_DATA_W-1:0] b_value_reg;
   reg c_valid_reg;
-  reg [3:0] c_word_reg;
+  reg [4:0] c_word_reg;
   reg [`DGN_DATA_W-1:0] c_value_reg;
   reg r_valid_reg;
-  reg [3:0] r_word_reg;
+  reg [4:0] r_word_reg;
 
   wire issue = sums_state_reg == S_DUMP;
   wire read_issue = sums_state_reg == S_READ;
@@ -342,7 +501,7 @@ module dgn_seq_sums #(
   wire ram_read = (issue && word_add) || read_issue;
 
   dgn_ram_1r1w #(
-      .DEPTH (CHANNELS * 16),
+      .DEPTH (CHANNELS * 32),
       .WIDTH (`DGN_DATA_W),
       .ADDR_W(ROW_W)
   ) u_sums (
@@ -356,34 +515,84 @@ module dgn_seq_sums #(
       .wr_mask({`DGN_DATA_W{1'b1}})
   );
 
+  // pull-in and NH sync dumps visit the synchronization engine first
+  wire [`DGN_SUM_W-1:0] lane_pilot_prompt = lane_sums[`DGN_SUM_PPI*`DGN_SUM_W+:`DGN_SUM_W];
+  wire [`DGN_SUM_W-1:0] lane_data_prompt = lane_sums[`DGN_SUM_DPI*`DGN_SUM_W+:`DGN_SUM_W];
+
+  assign m_sync_valid = sums_state_reg == S_SYNC;
+  assign m_sync_channel = channel_reg;
+  assign m_sync_pullin = kind_reg == KIND_PULLIN;
+  assign m_sync_pilot = inverted[channel_reg] ? -lane_pilot_prompt : lane_pilot_prompt;
+  assign m_sync_data = inverted[channel_reg] ? -lane_data_prompt : lane_data_prompt;
+  assign m_sync_period = lane_period;
+
+  always @(posedge clk) begin
+    if (sums_state_reg == S_IDLE) begin
+      job_type_reg   <= `DGN_JOB_TRACK;
+      transition_reg <= 2'd0;
+    end else if ((sums_state_reg == S_SYNC) && m_sync_done) begin
+      job_type_reg   <= sync_type;
+      transition_reg <= sync_transition;
+    end
+  end
+
   // interval end and queue
   wire dump_current = s_dump_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W] == generation_of[channel_reg];
   wire dump_done = (sums_state_reg == S_DUMP_DONE) && dump_current &&
       !(s_clear_valid && (s_clear_channel == channel_reg));
-  wire interval_end = dump_done && last_reg;
-  wire end_push = interval_end && (records_enable[channel_reg] || loop_enable[channel_reg]);
+  wire track_done = dump_done && (kind_reg == KIND_TRACK);
+  wire interval_end = dump_done && (kind_reg != KIND_HALF) && last_reg &&
+      ((kind_reg != KIND_TRACK) || track_sums_reg);
+  wire end_push = interval_end && ((kind_reg != KIND_TRACK) || records_enable[channel_reg] ||
+                                   loop_enable[channel_reg]);
   wire read_done = sums_state_reg == S_READ_DONE;
+  reg skip_end_reg;
+  wire drop_skip_end = (sums_state_reg == S_DROP) && skip_end_reg;
   integer channel;
+
+  always @(posedge clk) begin
+    if (sums_state_reg == S_IDLE) skip_end_reg <= found_skip_end;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aligned_reg <= {CHANNELS{1'b0}};
       pending_reg <= {CHANNELS{1'b0}};
+      half_seen_reg <= {CHANNELS{1'b0}};
+      skip_reg <= {CHANNELS{1'b0}};
+      symbol_open_reg <= {CHANNELS{1'b0}};
+      symbol_counted_reg <= {CHANNELS{1'b0}};
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         position_reg[channel] <= {`DGN_TP_W{1'b0}};
+        symbol_next_reg[channel] <= {`DGN_SEC_INDEX_W{1'b0}};
       end
       fifo_write_reg <= {FIFO_W{1'b0}};
       fifo_read_reg  <= {FIFO_W{1'b0}};
       fifo_level_reg <= {(FIFO_W + 1) {1'b0}};
     end else begin
-      if (s_clear_valid) begin
-        aligned_reg[s_clear_channel]  <= 1'b0;
-        position_reg[s_clear_channel] <= {`DGN_TP_W{1'b0}};
-      end
+      if (drop_skip_end) skip_reg[channel_reg] <= 1'b0;
 
-      if (dump_done) begin
+      if (dump_done && track_sums_reg && (kind_reg == KIND_TRACK)) begin
         aligned_reg[channel_reg]  <= 1'b1;
         position_reg[channel_reg] <= last_reg ? {`DGN_TP_W{1'b0}} : period_reg + 1'b1;
+      end
+
+      if (dump_done && (kind_reg == KIND_HALF)) half_seen_reg[channel_reg] <= 1'b1;
+      if (dump_done && (kind_reg == KIND_PULLIN)) half_seen_reg[channel_reg] <= 1'b0;
+
+      if (track_done) begin
+        symbol_open_reg[channel_reg] <= symbol_take && !symbol_complete;
+        symbol_next_reg[channel_reg] <= symbol_after;
+        if (symbol_emit) symbol_counted_reg[channel_reg] <= 1'b1;
+      end
+
+      if (s_clear_valid) begin
+        aligned_reg[s_clear_channel] <= 1'b0;
+        position_reg[s_clear_channel] <= {`DGN_TP_W{1'b0}};
+        half_seen_reg[s_clear_channel] <= 1'b0;
+        skip_reg[s_clear_channel] <= s_clear_skip;
+        symbol_open_reg[s_clear_channel] <= 1'b0;
+        symbol_counted_reg[s_clear_channel] <= 1'b0;
       end
 
       if (end_push) begin
@@ -402,17 +611,64 @@ module dgn_seq_sums #(
   end
 
   always @(posedge clk) begin
-    if (end_push) fifo_channel_reg[fifo_write_reg] <= channel_reg;
+    if (end_push) begin
+      fifo_channel_reg[fifo_write_reg] <= channel_reg;
+      fifo_half_reg[fifo_write_reg] <= kind_reg == KIND_PULLIN;
+    end
   end
 
+  // soft symbol record, held until the records unit takes it
+  reg symbol_valid_reg;
+  reg [`DGN_CHANNEL_W-1:0] symbol_channel_reg;
+  reg [`DGN_PERIOD_LOW_W-1:0] symbol_period_reg;
+  reg [`DGN_DATA_W-1:0] symbol_value_reg;
+  reg [`DGN_PERIOD_LOW_W-1:0] symbol_count_reg;
+  reg [`DGN_GEN_W-1:0] symbol_generation_reg;
+  wire symbol_current = symbol_generation_reg == generation_of[symbol_channel_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_valid_reg <= 1'b0;
+    end else if (track_done && symbol_emit) begin
+      symbol_valid_reg <= 1'b1;
+    end else if (m_symbol_ready || (!symbol_current && !m_symbol_locked)) begin
+      symbol_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_valid_reg && (c_word_reg == WORD_SYMBOL)) symbol_value_reg <= c_value_reg;
+    if (c_valid_reg && (c_word_reg == WORD_SYMBOL_COUNT))
+      symbol_count_reg <= c_value_reg[`DGN_PERIOD_LOW_W-1:0] - 1'b1;
+    if (track_done) begin
+      symbol_channel_reg <= channel_reg;
+      symbol_period_reg <= lane_period;
+      symbol_generation_reg <= generation_of[channel_reg];
+    end
+  end
+
+  // a symbol of an older generation is dropped unless it is already on its port
+  assign symbol_busy = symbol_valid_reg;
+  assign m_symbol_valid = symbol_valid_reg && (symbol_current || m_symbol_locked);
+  assign m_symbol_channel = symbol_channel_reg;
+  assign m_symbol_word = {symbol_period_reg, symbol_count_reg};
+  assign m_symbol_value = symbol_value_reg;
+
   // finished interval, held until its loop job and record are out
-  reg [`DGN_DATA_W-1:0] out_word_reg[0:WORD_INDICES];
+  reg [`DGN_DATA_W-1:0] out_word_reg[0:WORD_LAST];
   reg [`DGN_CHANNEL_W-1:0] out_channel_reg;
   reg [`DGN_JOB_FLAGS_W-1:0] out_flags_reg;
   reg need_job_reg;
   reg need_record_reg;
 
-  wire read_current = ram_rdata[11:8] == generation_of[channel_reg];
+  // the index word is the last read of a Track interval, still on the memory port
+  wire read_landing = r_word_reg == WORD_INDICES;
+  wire [`DGN_GEN_W-1:0] read_generation = read_landing ? ram_rdata[11:8] :
+      out_word_reg[WORD_INDICES][11:8];
+  wire [`DGN_JOB_TYPE_W-1:0] read_type = read_landing ? ram_rdata[31:29] :
+      out_word_reg[WORD_INDICES][31:29];
+  wire read_current = read_generation == generation_of[channel_reg];
+  wire read_track = read_type == `DGN_JOB_TRACK;
   wire out_current = out_word_reg[WORD_INDICES][11:8] == generation_of[out_channel_reg];
 
   always @(posedge clk) begin
@@ -429,8 +685,8 @@ module dgn_seq_sums #(
       need_job_reg <= 1'b0;
       need_record_reg <= 1'b0;
     end else if (read_done) begin
-      need_job_reg <= read_current && loop_enable[channel_reg];
-      need_record_reg <= read_current && records_enable[channel_reg];
+      need_job_reg <= read_current && (!read_track || loop_enable[channel_reg]);
+      need_record_reg <= read_current && read_track && records_enable[channel_reg];
     end else begin
       if (m_track_ready || (!out_current && !m_track_locked)) need_job_reg <= 1'b0;
       if (m_corr_ready || (!out_current && !m_corr_locked)) need_record_reg <= 1'b0;
@@ -448,6 +704,9 @@ module dgn_seq_sums #(
   generate
     for (g = 0; g < `DGN_SUMS; g = g + 1) begin : g_out
       assign out_sums[g*`DGN_COHERENT_W+:`DGN_COHERENT_W] = out_word_reg[g];
+    end
+    for (g = 0; g < 4; g = g + 1) begin : g_half
+      assign out_half_sums[g*`DGN_COHERENT_W+:`DGN_COHERENT_W] = out_word_reg[WORD_HALF_FIRST+g];
     end
   endgenerate
 

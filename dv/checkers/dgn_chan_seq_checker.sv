@@ -30,14 +30,18 @@ module dgn_chan_seq_checker #(
     input logic [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
     input logic [       LANES*`DGN_GEN_W-1:0] s_event_generation,
 
-    input logic [         LANES-1:0] m_ctl_valid,
-    input logic [         LANES-1:0] m_ctl_ready,
-    input logic [`DGN_LANE_OP_W-1:0] m_ctl_op,
-    input logic [   `DGN_SLOT_W-1:0] m_ctl_channel,
-    input logic [    `DGN_GEN_W-1:0] m_ctl_generation,
-    input logic [   `DGN_RATE_W-1:0] m_ctl_carrier_rate,
-    input logic [   `DGN_RATE_W-1:0] m_ctl_code_rate,
-    input logic [              31:0] m_ctl_arm_time,
+    input logic [             LANES-1:0] m_ctl_valid,
+    input logic [             LANES-1:0] m_ctl_ready,
+    input logic [    `DGN_LANE_OP_W-1:0] m_ctl_op,
+    input logic [       `DGN_SLOT_W-1:0] m_ctl_channel,
+    input logic [        `DGN_GEN_W-1:0] m_ctl_generation,
+    input logic [       `DGN_RATE_W-1:0] m_ctl_carrier_rate,
+    input logic [       `DGN_RATE_W-1:0] m_ctl_code_rate,
+    input logic [                  31:0] m_ctl_arm_time,
+    input logic                          m_ctl_half_dump,
+    input logic [                   1:0] m_ctl_secondary_mask,
+    input logic [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
+    input logic [2*`DGN_SEC_INDEX_W-1:0] m_ctl_secondary,
 
     input logic                            m_job_valid,
     input logic                            m_job_ready,
@@ -47,6 +51,7 @@ module dgn_chan_seq_checker #(
     input logic [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
     input logic [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
     input logic [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
+    input logic [    `DGN_HALF_SUMS_W-1:0] m_job_half_sums,
     input logic [         `DGN_RATE_W-1:0] m_job_init_carrier,
     input logic [         `DGN_RATE_W-1:0] m_job_init_code,
 
@@ -62,15 +67,27 @@ module dgn_chan_seq_checker #(
     input logic [`DGN_DATA_W-1:0] m_rec_data,
     input logic                   m_rec_last,
 
-    input logic [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] generation,
-    input logic [           LANES*LANE_CHANNELS-1:0] records_enable,
-    input logic [           LANES*LANE_CHANNELS-1:0] loop_enable,
-    input logic [           LANES*LANE_CHANNELS-1:0] job_pending,
-    input logic                                      interval_end,
-    input logic [                `DGN_CHANNEL_W-1:0] interval_end_channel,
-    input logic [           $clog2(COMMAND_DEPTH):0] command_level,
-    input logic [     $clog2(LANES*LANE_CHANNELS):0] interval_level,
-    input logic [            $clog2(STATUS_DEPTH):0] status_level
+    input logic [  LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] generation,
+    input logic [LANES*LANE_CHANNELS*`DGN_STATE_W-1:0] state,
+    input logic [             LANES*LANE_CHANNELS-1:0] inverted,
+    input logic                                        lock_change_event,
+    input logic [             LANES*LANE_CHANNELS-1:0] locked,
+    input logic                                        sync_valid,
+    input logic                                        sync_done,
+    input logic [                  `DGN_CHANNEL_W-1:0] sync_channel,
+    input logic                                        symbol_valid,
+    input logic                                        symbol_ready,
+    input logic [                     `DGN_DATA_W-1:0] symbol_word,
+    input logic [                     `DGN_DATA_W-1:0] symbol_value,
+    input logic                                        interval_other,
+    input logic [             LANES*LANE_CHANNELS-1:0] records_enable,
+    input logic [             LANES*LANE_CHANNELS-1:0] loop_enable,
+    input logic [             LANES*LANE_CHANNELS-1:0] job_pending,
+    input logic                                        interval_end,
+    input logic [                  `DGN_CHANNEL_W-1:0] interval_end_channel,
+    input logic [             $clog2(COMMAND_DEPTH):0] command_level,
+    input logic [       $clog2(LANES*LANE_CHANNELS):0] interval_level,
+    input logic [              $clog2(STATUS_DEPTH):0] status_level
 );
 
   localparam int CHANNELS = LANES * LANE_CHANNELS;
@@ -117,6 +134,33 @@ module dgn_chan_seq_checker #(
       {m_job_type, m_job_channel, m_job_generation, m_job_flags,
                             m_job_period, m_job_sums, m_job_init_carrier, m_job_init_code}
   ));
+  a_job_half_stable :
+  assert property (m_job_valid && !m_job_ready |=> $stable(m_job_half_sums));
+
+  // second-part lane operations
+  a_ctl_new_stable :
+  assert property (|(m_ctl_valid & ~m_ctl_ready) |=> $stable(
+      {m_ctl_half_dump, m_ctl_secondary_mask, m_ctl_period, m_ctl_secondary}
+  ));
+  a_secondary_mask :
+  assert property (|m_ctl_valid && (m_ctl_op == `DGN_LANE_OP_SECONDARY) |->
+                   m_ctl_secondary_mask != 2'b00);
+  a_ctl_op_known :
+  assert property (|m_ctl_valid |-> m_ctl_op <= `DGN_LANE_OP_SECONDARY);
+  a_job_type_known :
+  assert property (m_job_valid |-> m_job_type <= `DGN_JOB_RESUME);
+
+  // the synchronization engine answers each dump once
+  a_sync_done_started :
+  assert property (sync_done |-> sync_valid);
+  a_sync_held :
+  assert property (sync_valid && !sync_done |=> sync_valid && $stable(sync_channel));
+
+  // soft symbol port
+  a_symbol_stable :
+  assert property (symbol_valid && !symbol_ready |=> $stable({symbol_word, symbol_value}));
+  a_symbol_ready_valid :
+  assert property (symbol_ready |-> symbol_valid);
 
   a_result_stable :
   assert property (s_result_valid && !s_result_ready |=> s_result_valid && $stable(
@@ -207,7 +251,9 @@ module dgn_chan_seq_checker #(
                    ((header_type == `DGN_RECORD_CORRELATION) &&
                     (header_length == `DGN_LENGTH_CORRELATION)) ||
                    ((header_type == `DGN_RECORD_STATUS) &&
-                    (header_length == `DGN_LENGTH_STATUS)));
+                    (header_length == `DGN_LENGTH_STATUS)) ||
+                   ((header_type == `DGN_RECORD_SYMBOL) &&
+                    (header_length == `DGN_LENGTH_SYMBOL)));
   a_header_source :
   assert property (rec_header |-> (int'(header_source) < CHANNELS) &&
                    (m_rec_data[`DGN_RECORD_SEQUENCE] == 16'd0));
@@ -302,6 +348,94 @@ module dgn_chan_seq_checker #(
     end
   end
 
+  // channel states: only a start, a missed arm and the steps of pull-in and NH sync keep
+  // the generation, every other change (handoff, stop, fallback, mode change) advances it
+  logic [`DGN_STATE_W-1:0] last_state[CHANNELS];
+  logic [CHANNELS-1:0] state_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_seen <= '0;
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        last_state[channel] <= state[channel*`DGN_STATE_W+:`DGN_STATE_W];
+        state_seen[channel] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_state
+    wire [`DGN_STATE_W-1:0] now = state[channel*`DGN_STATE_W+:`DGN_STATE_W];
+    wire [`DGN_GEN_W-1:0] now_generation = generation[channel*`DGN_GEN_W+:`DGN_GEN_W];
+    // NH sync is only entered at the end of pull-in; Track after NH sync comes from the
+    // synchronization or from a mode change, and an armed channel starts, misses its arm
+    // or takes a command
+    wire step = (last_state[channel] == `DGN_STATE_PULLIN) && (now == `DGN_STATE_NH_SYNC);
+    wire kept = step || (last_state[channel] == `DGN_STATE_ARMED) ||
+        ((last_state[channel] == `DGN_STATE_NH_SYNC) && (now == `DGN_STATE_TRACK));
+    a_state_known :
+    assert property (now <= `DGN_STATE_TRACK);
+    a_state_generation :
+    assert property (state_seen[channel] && (now != last_state[channel]) && !kept |->
+                     now_generation != $past(
+        now_generation
+    ));
+    a_state_step :
+    assert property (state_seen[channel] && (now != last_state[channel]) && step |->
+                     now_generation == $past(
+        now_generation
+    ));
+    // only Track and NH sync of a synchronized pilot negate the sums
+    a_inverted_state :
+    assert property (inverted[channel] |-> (now != `DGN_STATE_PULLIN) && (now != `DGN_STATE_ARMED));
+  end
+
+  // one FLL or Costas job per pull-in or NH sync period
+  logic [1:0] other_credit[CHANNELS];
+  logic [`DGN_GEN_W-1:0] other_generation[CHANNELS];
+  wire other_transfer = m_job_valid && m_job_ready &&
+      ((m_job_type == `DGN_JOB_FLL) || (m_job_type == `DGN_JOB_COSTAS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        other_credit[channel] <= '0;
+        other_generation[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic [1:0] credit;
+        logic [`DGN_GEN_W-1:0] current;
+        current = generation[channel*`DGN_GEN_W+:`DGN_GEN_W];
+        credit  = other_credit[channel];
+        if (other_transfer && (int'(m_job_channel) == channel) && track_current &&
+            (credit != 0)) begin
+          credit--;
+        end
+        if (interval_other && (int'(interval_end_channel) == channel)) credit++;
+        if (current != other_generation[channel]) credit = '0;
+        other_credit[channel] <= credit;
+        other_generation[channel] <= current;
+      end
+    end
+  end
+
+  a_other_job_per_period :
+  assert property (other_transfer && track_current |-> other_credit[m_job_channel] != 0);
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_other
+    a_other_backlog :
+    assert property (other_credit[channel] <= 2'd2);
+  end
+
+  // every lock change raises LOCK_CHANGE, and only Track holds a lock
+  a_lock_event :
+  assert property (locked != $past(locked) |-> lock_change_event);
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_lock
+    a_lock_in_track :
+    assert property (locked[channel] |->
+                     state[channel*`DGN_STATE_W+:`DGN_STATE_W] == `DGN_STATE_TRACK);
+  end
+
   a_corr_at_interval_end :
   assert property (corr_start |-> record_credit[header_channel] != 0);
 
@@ -354,6 +488,10 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .m_ctl_carrier_rate   (m_ctl_carrier_rate),
     .m_ctl_code_rate      (m_ctl_code_rate),
     .m_ctl_arm_time       (m_ctl_arm_time),
+    .m_ctl_half_dump      (m_ctl_half_dump),
+    .m_ctl_secondary_mask (m_ctl_secondary_mask),
+    .m_ctl_period         (m_ctl_period),
+    .m_ctl_secondary      (m_ctl_secondary),
     .m_job_valid          (m_job_valid),
     .m_job_ready          (m_job_ready),
     .m_job_type           (m_job_type),
@@ -362,6 +500,7 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .m_job_flags          (m_job_flags),
     .m_job_period         (m_job_period),
     .m_job_sums           (m_job_sums),
+    .m_job_half_sums      (m_job_half_sums),
     .m_job_init_carrier   (m_job_init_carrier),
     .m_job_init_code      (m_job_init_code),
     .s_result_valid       (s_result_valid),
@@ -375,10 +514,22 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .m_rec_data           (m_rec_data),
     .m_rec_last           (m_rec_last),
     .generation           (generation),
+    .state                (state),
+    .inverted             (inverted),
+    .lock_change_event    (lock_change_event),
+    .locked               (locked),
+    .sync_valid           (sync_valid),
+    .sync_done            (sync_done),
+    .sync_channel         (sync_channel),
+    .symbol_valid         (symbol_valid),
+    .symbol_ready         (symbol_ready),
+    .symbol_word          (symbol_word),
+    .symbol_value         (symbol_value),
+    .interval_other       (u_sums.interval_end && (u_sums.kind_reg != 2'd0)),
     .records_enable       (records_enable),
     .loop_enable          (loop_enable),
     .job_pending          (job_pending),
-    .interval_end         (u_sums.interval_end),
+    .interval_end         (u_sums.interval_end && (u_sums.kind_reg == 2'd0)),
     .interval_end_channel (u_sums.channel_reg),
     .command_level        (u_registers.command_level_reg),
     .interval_level       (u_sums.fifo_level_reg),

@@ -16,31 +16,53 @@ module dgn_lane_checker #(
     input logic [   CHANNELS-1:0] started,
     input logic [   CHANNELS-1:0] epoch_ahead,
     input logic [   CHANNELS-1:0] tic_active,
+    input logic [   CHANNELS-1:0] take_data,
+    input logic [   CHANNELS-1:0] take_pilot,
+
+    input logic [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
+    input logic [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
 
     input logic                   ram_rd_en,
     input logic [`DGN_SLOT_W-1:0] ram_rd_addr,
+    // whole rows come in, only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ `DGN_ROW_W-1:0] rd_data,
     input logic                   ram_wr_en,
     input logic [`DGN_SLOT_W-1:0] ram_wr_addr,
     input logic [ `DGN_ROW_W-1:0] ram_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ `DGN_ROW_W-1:0] ram_wr_mask,
 
-    input logic                   pipe_wr_en,
-    input logic                   s2_epoch,
-    input logic                   command_wr_en,
-    input logic [`DGN_SLOT_W-1:0] command_wr_channel,
-    input logic [ `DGN_ROW_W-1:0] command_wr_mask,
+    input logic                         pipe_wr_en,
+    input logic                         s2_epoch,
+    input logic                         s2_take_data,
+    input logic                         s2_take_pilot,
+    input logic                         command_wr_en,
+    input logic [      `DGN_SLOT_W-1:0] command_wr_channel,
+    input logic [       `DGN_ROW_W-1:0] command_wr_mask,
+    input logic                         secondary_valid,
+    input logic [      `DGN_SLOT_W-1:0] secondary_channel,
+    input logic [                  1:0] secondary_mask,
+    input logic                         generation_valid,
+    input logic                         finish_valid,
+    input logic [      `DGN_SLOT_W-1:0] finish_channel,
+    input logic                         command_event_valid,
+    input logic [`DGN_LANE_EVENT_W-1:0] command_event_type,
+    input logic                         late_event,
 
-    input logic                      s_ctl_valid,
-    input logic                      s_ctl_ready,
-    input logic [`DGN_LANE_OP_W-1:0] s_ctl_op,
-    input logic [   `DGN_SLOT_W-1:0] s_ctl_channel,
-    input logic [    `DGN_GEN_W-1:0] s_ctl_generation,
-    input logic                      s_rate_valid,
-    input logic                      s_rate_ready,
-    input logic [   `DGN_SLOT_W-1:0] s_rate_channel,
-    input logic [    `DGN_GEN_W-1:0] s_rate_generation,
-    input logic [ 2*`DGN_RATE_W-1:0] s_rate_rates,
+    input logic                          s_ctl_valid,
+    input logic                          s_ctl_ready,
+    input logic [    `DGN_LANE_OP_W-1:0] s_ctl_op,
+    input logic [       `DGN_SLOT_W-1:0] s_ctl_channel,
+    input logic [        `DGN_GEN_W-1:0] s_ctl_generation,
+    input logic [                   1:0] s_ctl_secondary_mask,
+    input logic [ `DGN_PERIOD_LOW_W-1:0] s_ctl_period,
+    input logic [2*`DGN_SEC_INDEX_W-1:0] s_ctl_secondary,
+    input logic                          s_rate_valid,
+    input logic                          s_rate_ready,
+    input logic [       `DGN_SLOT_W-1:0] s_rate_channel,
+    input logic [        `DGN_GEN_W-1:0] s_rate_generation,
+    input logic [     2*`DGN_RATE_W-1:0] s_rate_rates,
 
     input logic                         m_dump_valid,
     input logic                         m_dump_ready,
@@ -62,6 +84,7 @@ module dgn_lane_checker #(
 
   localparam int ROW_W = `DGN_ROW_W;
   localparam int RATE_W = `DGN_RATE_W;
+  localparam int INDEX_W = `DGN_SEC_INDEX_W;
   localparam logic [ROW_W-1:0] ONES = '1;
   localparam logic [ROW_W-1:0] MASK_RUNNING = ONES >> (ROW_W - `DGN_ROW_RUNNING_END);
   localparam logic [ROW_W-1:0] MASK_RATES =
@@ -115,6 +138,21 @@ module dgn_lane_checker #(
           (pipe_wr_en && (ram_wr_addr == channel) && ((ram_wr_mask & MASK_TIC) == MASK_TIC))
           ##1 tic_active[channel]);
 
+      // a recorded index appears only through a SECONDARY operation and ends with the channel
+      a_take_data_source :
+      assert property (!take_data[channel] ##1 take_data[channel] |-> $past(
+          secondary_valid && (secondary_channel == channel) && secondary_mask[0]
+      ));
+
+      a_take_pilot_source :
+      assert property (!take_pilot[channel] ##1 take_pilot[channel] |-> $past(
+          secondary_valid && (secondary_channel == channel) && secondary_mask[1]
+      ));
+
+      a_take_cleared_by_finish :
+      assert property (finish_valid && (finish_channel == channel) |=>
+          !take_data[channel] && !take_pilot[channel]);
+
       // a command never writes the running state of an enabled channel
       a_command_keeps_running :
       assert property (command_wr_en && (command_wr_channel == channel) && enable[channel] |->
@@ -136,6 +174,63 @@ module dgn_lane_checker #(
       rd_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] + rd_data[`DGN_ROW_CODE_RATE+:RATE_W]
   ));
 
+  // secondary indices move only at an epoch, where a SECONDARY correction replaces the advance
+  wire [INDEX_W-1:0] written_data_index = ram_wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W];
+  wire [INDEX_W-1:0] written_pilot_index = ram_wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W];
+  wire [`DGN_SYMBOL_W-1:0] written_symbols = ram_wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W];
+
+  // row fields as read for the sample being written back
+  logic [INDEX_W-1:0] read_data_index;
+  logic [INDEX_W-1:0] read_pilot_index;
+  logic [INDEX_W-1:0] read_take_data;
+  logic [INDEX_W-1:0] read_take_pilot;
+  logic [`DGN_SYMBOL_W-1:0] read_symbols;
+
+  always_ff @(posedge clk) begin
+    read_data_index <= rd_data[`DGN_ROW_DATA_INDEX+:INDEX_W];
+    read_pilot_index <= rd_data[`DGN_ROW_PILOT_INDEX+:INDEX_W];
+    read_take_data <= rd_data[`DGN_ROW_TAKE_DATA+:INDEX_W];
+    read_take_pilot <= rd_data[`DGN_ROW_TAKE_PILOT+:INDEX_W];
+    read_symbols <= rd_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W];
+  end
+
+  function automatic logic [INDEX_W-1:0] advanced(logic [INDEX_W-1:0] index,
+                                                  logic [`DGN_SEC_LENGTH_W-1:0] length);
+    return (int'(index) + 1 >= int'(length)) ? '0 : index + 1'b1;
+  endfunction
+
+  a_take_only_at_epoch :
+  assert property (pipe_wr_en && (s2_take_data || s2_take_pilot) |-> s2_epoch);
+
+  a_indices_between_epochs :
+  assert property (pipe_wr_en && !s2_epoch |-> (written_data_index == read_data_index) &&
+      (written_pilot_index == read_pilot_index) && (written_symbols == read_symbols));
+
+  wire [INDEX_W-1:0] usual_data_index = advanced(read_data_index, sec_data_length);
+  wire [INDEX_W-1:0] usual_pilot_index = advanced(read_pilot_index, sec_pilot_length);
+
+  a_data_index_at_epoch :
+  assert property (pipe_wr_en && s2_epoch |->
+      written_data_index == (s2_take_data ? read_take_data : usual_data_index));
+
+  a_pilot_index_at_epoch :
+  assert property (pipe_wr_en && s2_epoch |->
+      written_pilot_index == (s2_take_pilot ? read_take_pilot : usual_pilot_index));
+
+  // a taken data index is never a wrap of the symbol count
+  a_symbols_at_epoch :
+  assert property (pipe_wr_en && s2_epoch |-> written_symbols ==
+      read_symbols + ((!s2_take_data && (written_data_index == '0)) ? 1 : 0));
+
+  // every late pulse is a LATE event
+  a_late_is_event :
+  assert property (late_event |-> command_event_valid &&
+      (command_event_type == `DGN_LANE_EVENT_LATE));
+
+  // the generation changes through HALF_DUMP or a finish, never both at once
+  a_generation_one_source :
+  assert property (!(generation_valid && finish_valid));
+
   // handshakes
   a_ctl_ready_with_valid :
   assert property (s_ctl_ready |-> s_ctl_valid);
@@ -145,7 +240,7 @@ module dgn_lane_checker #(
 
   a_ctl_hold :
   assert property (s_ctl_valid && !s_ctl_ready |=> s_ctl_valid && $stable(
-      {s_ctl_op, s_ctl_channel, s_ctl_generation}
+      {s_ctl_op, s_ctl_channel, s_ctl_generation, s_ctl_secondary_mask, s_ctl_period, s_ctl_secondary}
   ));
 
   a_rate_hold :
@@ -183,53 +278,71 @@ endmodule
 bind dgn_lane dgn_lane_checker #(
     .CHANNELS(CHANNELS)
 ) u_lane_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_frame_valid     (s_frame_valid),
-    .frame_tic         (frame_tic_reg),
-    .age               (age_reg),
-    .read_busy         (read_busy),
-    .read_channel      (read_channel),
-    .enable            (enable_reg),
-    .started           (started_reg),
-    .epoch_ahead       (epoch_ahead_reg),
-    .tic_active        (tic_active_reg),
-    .ram_rd_en         (ram_rd_en),
-    .ram_rd_addr       (ram_rd_addr),
-    .rd_data           (rd_data),
-    .ram_wr_en         (ram_wr_en),
-    .ram_wr_addr       (ram_wr_addr),
-    .ram_wr_data       (ram_wr_data),
-    .ram_wr_mask       (ram_wr_mask),
-    .pipe_wr_en        (pipe_wr_en),
-    .s2_epoch          (u_pipe.s2_epoch_reg),
-    .command_wr_en     (command_wr_en),
-    .command_wr_channel(command_wr_channel),
-    .command_wr_mask   (command_wr_mask),
-    .s_ctl_valid       (s_ctl_valid),
-    .s_ctl_ready       (s_ctl_ready),
-    .s_ctl_op          (s_ctl_op),
-    .s_ctl_channel     (s_ctl_channel),
-    .s_ctl_generation  (s_ctl_generation),
-    .s_rate_valid      (s_rate_valid),
-    .s_rate_ready      (s_rate_ready),
-    .s_rate_channel    (s_rate_channel),
-    .s_rate_generation (s_rate_generation),
-    .s_rate_rates      ({s_rate_code, s_rate_carrier}),
-    .m_dump_valid      (m_dump_valid),
-    .m_dump_ready      (m_dump_ready),
-    .m_dump_sums       (m_dump_sums),
-    .m_dump_channel    (m_dump_channel),
-    .m_dump_generation (m_dump_generation),
-    .m_dump_position   (m_dump_position),
-    .m_tic_valid       (m_tic_valid),
-    .m_tic_ready       (m_tic_ready),
-    .m_tic_channel     (m_tic_channel),
-    .m_tic_active      (m_tic_active),
-    .m_tic_fraction    (m_tic_fraction),
-    .m_event_valid     (m_event_valid),
-    .m_event_ready     (m_event_ready),
-    .m_event_type      (m_event_type),
-    .m_event_channel   (m_event_channel),
-    .m_event_generation(m_event_generation)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_frame_valid       (s_frame_valid),
+    .frame_tic           (frame_tic_reg),
+    .age                 (age_reg),
+    .read_busy           (read_busy),
+    .read_channel        (read_channel),
+    .enable              (enable_reg),
+    .started             (started_reg),
+    .epoch_ahead         (epoch_ahead_reg),
+    .tic_active          (tic_active_reg),
+    .take_data           (take_data_reg),
+    .take_pilot          (take_pilot_reg),
+    .sec_data_length     (sec_data_length),
+    .sec_pilot_length    (sec_pilot_length),
+    .ram_rd_en           (ram_rd_en),
+    .ram_rd_addr         (ram_rd_addr),
+    .rd_data             (rd_data),
+    .ram_wr_en           (ram_wr_en),
+    .ram_wr_addr         (ram_wr_addr),
+    .ram_wr_data         (ram_wr_data),
+    .ram_wr_mask         (ram_wr_mask),
+    .pipe_wr_en          (pipe_wr_en),
+    .s2_epoch            (u_pipe.s2_epoch_reg),
+    .s2_take_data        (u_pipe.s2_take_data_reg),
+    .s2_take_pilot       (u_pipe.s2_take_pilot_reg),
+    .command_wr_en       (command_wr_en),
+    .command_wr_channel  (command_wr_channel),
+    .command_wr_mask     (command_wr_mask),
+    .secondary_valid     (secondary_valid),
+    .secondary_channel   (secondary_channel),
+    .secondary_mask      (secondary_mask),
+    .generation_valid    (generation_valid),
+    .finish_valid        (finish_valid),
+    .finish_channel      (finish_channel),
+    .command_event_valid (command_event_valid),
+    .command_event_type  (command_event_type),
+    .late_event          (late_event),
+    .s_ctl_valid         (s_ctl_valid),
+    .s_ctl_ready         (s_ctl_ready),
+    .s_ctl_op            (s_ctl_op),
+    .s_ctl_channel       (s_ctl_channel),
+    .s_ctl_generation    (s_ctl_generation),
+    .s_ctl_secondary_mask(s_ctl_secondary_mask),
+    .s_ctl_period        (s_ctl_period),
+    .s_ctl_secondary     (s_ctl_secondary),
+    .s_rate_valid        (s_rate_valid),
+    .s_rate_ready        (s_rate_ready),
+    .s_rate_channel      (s_rate_channel),
+    .s_rate_generation   (s_rate_generation),
+    .s_rate_rates        ({s_rate_code, s_rate_carrier}),
+    .m_dump_valid        (m_dump_valid),
+    .m_dump_ready        (m_dump_ready),
+    .m_dump_sums         (m_dump_sums),
+    .m_dump_channel      (m_dump_channel),
+    .m_dump_generation   (m_dump_generation),
+    .m_dump_position     (m_dump_position),
+    .m_tic_valid         (m_tic_valid),
+    .m_tic_ready         (m_tic_ready),
+    .m_tic_channel       (m_tic_channel),
+    .m_tic_active        (m_tic_active),
+    .m_tic_fraction      (m_tic_fraction),
+    .m_event_valid       (m_event_valid),
+    .m_event_ready       (m_event_ready),
+    .m_event_type        (m_event_type),
+    .m_event_channel     (m_event_channel),
+    .m_event_generation  (m_event_generation)
 );

@@ -22,6 +22,7 @@ module dgn_loop_proc_checker #(
     input logic [    `DGN_JOB_FLAGS_W-1:0] s_job_flags,
     input logic [   `DGN_PERIOD_LOW_W-1:0] s_job_period,
     input logic [`DGN_COHERENT_SUMS_W-1:0] s_job_sums,
+    input logic [    `DGN_HALF_SUMS_W-1:0] s_job_half_sums,
     input logic [         `DGN_RATE_W-1:0] s_job_init_carrier,
     input logic [         `DGN_RATE_W-1:0] s_job_init_code,
 
@@ -33,12 +34,16 @@ module dgn_loop_proc_checker #(
     input logic [      `DGN_RATE_W-1:0] m_rate_code,
     input logic [`DGN_PERIOD_LOW_W-1:0] m_rate_period,
 
-    input logic                      m_result_valid,
-    input logic                      m_result_ready,
-    input logic [`DGN_CHANNEL_W-1:0] m_result_channel,
-    input logic [    `DGN_GEN_W-1:0] m_result_generation,
-    input logic [   `DGN_RATE_W-1:0] m_result_carrier_rate,
-    input logic [   `DGN_RATE_W-1:0] m_result_code_rate
+    input logic                         m_result_valid,
+    input logic                         m_result_ready,
+    input logic [   `DGN_CHANNEL_W-1:0] m_result_channel,
+    input logic [       `DGN_GEN_W-1:0] m_result_generation,
+    input logic [      `DGN_RATE_W-1:0] m_result_carrier_rate,
+    input logic [      `DGN_RATE_W-1:0] m_result_code_rate,
+    input logic [`DGN_PERIOD_LOW_W-1:0] m_result_period,
+    input logic                         m_result_lock,
+    input logic                         m_result_lock_change,
+    input logic [       `DGN_CN0_W-1:0] m_result_cn0
 );
 
   default clocking @(posedge clk);
@@ -60,6 +65,7 @@ module dgn_loop_proc_checker #(
         s_job_flags,
         s_job_period,
         s_job_sums,
+        s_job_half_sums,
         s_job_init_carrier,
         s_job_init_code
       }
@@ -72,7 +78,16 @@ module dgn_loop_proc_checker #(
 
   result_stable :
   assert property (m_result_valid && !m_result_ready |=> m_result_valid && $stable(
-      {m_result_channel, m_result_generation, m_result_carrier_rate, m_result_code_rate}
+      {
+        m_result_channel,
+        m_result_generation,
+        m_result_carrier_rate,
+        m_result_code_rate,
+        m_result_period,
+        m_result_lock,
+        m_result_lock_change,
+        m_result_cn0
+      }
   ));
 
   cfg_stable :
@@ -96,14 +111,16 @@ module dgn_loop_proc_checker #(
 
   result_of_job :
   assert property (m_result_valid |-> s_job_valid && m_result_channel == s_job_channel &&
-      m_result_generation == s_job_generation);
+      m_result_generation == s_job_generation && m_result_period == s_job_period);
 
   result_rates :
   assert property (m_result_valid |-> m_result_carrier_rate == m_rate_carrier &&
       m_result_code_rate == m_rate_code);
 
-  // one rate write, then one result, per current track job
+  // one rate write, then one result, per current TRACK, FLL or COSTAS job
   logic [`DGN_GEN_W-1:0] generation[CHANNELS];
+  logic [CHANNELS-1:0] started;
+  logic [CHANNELS-1:0] locked;
   logic [1:0] rate_count;
   logic [1:0] result_count;
   logic [1:0] rate_count_next;
@@ -114,17 +131,25 @@ module dgn_loop_proc_checker #(
   assign rate_count_next   = rate_count + rate_fire;
   assign result_count_next = result_count + result_fire;
   wire current = generation[s_job_channel] == s_job_generation;
-  wire track_current = s_job_type == `DGN_JOB_TRACK && current;
+  wire is_track = s_job_type == `DGN_JOB_TRACK;
+  wire loop_type = is_track || s_job_type == `DGN_JOB_FLL || s_job_type == `DGN_JOB_COSTAS;
+  wire sets_generation = s_job_type == `DGN_JOB_INIT || s_job_type == `DGN_JOB_STOP ||
+      s_job_type == `DGN_JOB_RESUME;
+  wire clears_lock = s_job_type == `DGN_JOB_INIT || s_job_type == `DGN_JOB_RESUME;
+  wire track_current = loop_type && current;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int channel = 0; channel < CHANNELS; channel++) generation[channel] <= '0;
+      started      <= '0;
+      locked       <= '0;
       rate_count   <= '0;
       result_count <= '0;
     end else if (job_fire) begin
-      if (s_job_type == `DGN_JOB_INIT || s_job_type == `DGN_JOB_STOP) begin
-        generation[s_job_channel] <= s_job_generation;
-      end
+      if (sets_generation) generation[s_job_channel] <= s_job_generation;
+      if (s_job_type == `DGN_JOB_INIT) started[s_job_channel] <= 1'b1;
+      if (clears_lock) locked[s_job_channel] <= 1'b0;
+      if (is_track && current) locked[s_job_channel] <= m_result_lock;
       rate_count   <= '0;
       result_count <= '0;
     end else begin
@@ -138,6 +163,14 @@ module dgn_loop_proc_checker #(
 
   result_after_rate :
   assert property (result_fire |-> rate_count == 1 && result_count == 0 && track_current);
+
+  // lock belongs to TRACK results, and a change is a change against the last one
+  pullin_unlocked :
+  assert property (m_result_valid && !is_track |-> !m_result_lock && !m_result_lock_change);
+
+  lock_change_flag :
+  assert property (m_result_valid && is_track && started[s_job_channel] |->
+      m_result_lock_change == (m_result_lock != locked[s_job_channel]));
 
   job_outputs :
   assert property (job_fire |-> track_current ?
@@ -183,6 +216,7 @@ bind dgn_loop_proc dgn_loop_proc_checker #(
     .s_job_flags          (s_job_flags),
     .s_job_period         (s_job_period),
     .s_job_sums           (s_job_sums),
+    .s_job_half_sums      (s_job_half_sums),
     .s_job_init_carrier   (s_job_init_carrier),
     .s_job_init_code      (s_job_init_code),
     .m_rate_valid         (m_rate_valid),
@@ -197,5 +231,9 @@ bind dgn_loop_proc dgn_loop_proc_checker #(
     .m_result_channel     (m_result_channel),
     .m_result_generation  (m_result_generation),
     .m_result_carrier_rate(m_result_carrier_rate),
-    .m_result_code_rate   (m_result_code_rate)
+    .m_result_code_rate   (m_result_code_rate),
+    .m_result_period      (m_result_period),
+    .m_result_lock        (m_result_lock),
+    .m_result_lock_change (m_result_lock_change),
+    .m_result_cn0         (m_result_cn0)
 );

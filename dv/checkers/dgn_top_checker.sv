@@ -42,8 +42,9 @@ module dgn_top_checker (
         `DGN_CH_STATUS: return ACCESS_READ;
         default:
         if (offset <= `DGN_CH_RATE_CARRIER ||
+            (offset >= `DGN_CH_PULLIN_CONFIG && offset <= `DGN_CH_SYNC_THRESHOLD) ||
             (offset >= `DGN_CH_CARRIER_COEF0 && offset <= `DGN_CH_CODE_AIDING) ||
-            (offset >= `DGN_CH_CUSUM_DRIFT && offset <= `DGN_CH_LOCK_CONFIG))
+            (offset >= `DGN_CH_CUSUM_DRIFT && offset <= `DGN_CH_CN0_CONFIG))
           return ACCESS_BOTH;
         else return ACCESS_NONE;
       endcase

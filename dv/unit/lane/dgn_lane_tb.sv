@@ -143,6 +143,8 @@ module dgn_lane_tb;
       .s_ctl_arm_time    (ctl_arm_time),
       .s_ctl_spacing     (ctl_spacing),
       .s_ctl_half_dump   (ctl_half_dump),
+      .s_ctl_secondary_mask(2'b00),
+      .s_ctl_period        ({`DGN_PERIOD_LOW_W{1'b0}}),
       .s_rate_valid      (rate_valid),
       .s_rate_ready      (rate_ready),
       .s_rate_channel    (rate_channel),
