@@ -2,8 +2,6 @@ include tools/tools.mk
 
 TOP         := dgn_top
 RTL_LIST    := rtl/dgn.f
-ENGINE_TOP  := dgn_acq_engine
-ENGINE_LIST := rtl/dgn_acq.f
 MACRO_LIST  := rtl/macros.f
 MACRO_FILES := $(shell grep -v '^\s*\#' $(MACRO_LIST) 2>/dev/null)
 JOBS        ?= $(shell nproc)
@@ -19,25 +17,19 @@ ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 
-# the acquisition engine's core is linted on its own until it joins the top
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -Irtl \
 	  rtl/lint_waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
-	verilator --lint-only -Wall --top-module $(ENGINE_TOP) -Irtl \
-	  rtl/lint_waivers.vlt -f $(MACRO_LIST) -f $(ENGINE_LIST)
 
 lint-slang:
 	slang --top $(TOP) -Irtl -Wextra -Werror \
 	  -f $(MACRO_LIST) -f $(RTL_LIST)
-	slang --top $(ENGINE_TOP) -Irtl -Wextra -Werror \
-	  -f $(MACRO_LIST) -f $(ENGINE_LIST)
 
 test:
 	python3 dv/tests/run_suite.py --jobs $(JOBS)
 
 elab:
 	$(DGN_ELAB) --top $(TOP) -I rtl $(addprefix --ours ,$(MACRO_FILES)) -f $(RTL_LIST)
-	$(DGN_ELAB) --top $(ENGINE_TOP) -I rtl $(addprefix --ours ,$(MACRO_FILES)) -f $(ENGINE_LIST)
 
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)

@@ -149,7 +149,8 @@ Global registers
 Register        Offset  Type  Fields
 ==============  ======  ====  ========================================================
 ID              0x000   RO    0x4447_4E01
-CAPABILITY      0x004   RO    [7:0] channels (16), [11:8] lanes (2), [16] engine built
+CAPABILITY      0x004   RO    [7:0] channels (16), [11:8] lanes (2), [16] engine built,
+                              [17] aided reacquisition built
 DATA_TAPS       0x010   RW    [12:0] first LFSR taps, [28:16] second LFSR taps
 PILOT_TAPS      0x014   RW    as DATA_TAPS, pilot component
 CODE_LENGTH     0x018   RW    [13:0] truncation length L, [29:16] short cycle S
@@ -175,8 +176,8 @@ Reset values are 0 except for these:
 ==============  ============  ==========================================
 Register        Reset         Meaning
 ==============  ============  ==========================================
-CAPABILITY      0x0000_0210   16 channels, 2 lanes, bit 16 set when the
-                              acquisition engine is built
+CAPABILITY      0x0001_0210   16 channels, 2 lanes, the acquisition
+                              engine, no aided reacquisition
 DATA_TAPS       0x18ED_1B00   L5 taps
 PILOT_TAPS      0x18ED_1B00   L5 taps
 CODE_LENGTH     0x1FFE_27F6   L = 10,230, S = 8,190
@@ -265,7 +266,7 @@ Bits     Field            Meaning
 A CONFIG value with an illegal SPACING, TP or TRACK_MODE returns an error
 and is not written. PULLIN_CONFIG's fallback is 0 pull-in again, 1 code
 only, 2 aided reacquisition through the engine, 3 stop. A value of 2 is
-refused with an error while CAPABILITY[16] is 0. CONFIG, the INIT registers, ARM_TIME and the LFSR
+refused with an error while CAPABILITY[17] is 0. CONFIG, the INIT registers, ARM_TIME and the LFSR
 states are read when a handoff is carried out. Changing them later has no
 effect on a running channel until its next handoff. The filter
 coefficients are read by every loop job and can change at any time.
@@ -895,7 +896,8 @@ the capture boundary, so an offset that drifts across the boundary keeps
 the right secondary chip. The peak list and the noise floor leave out the
 offsets past the code end.
 
-Jobs are numbered by the count of pushes modulo 16. A job starts on the
+A job's number is the count of accepted pushes before its own, modulo
+16, so the first job after a core reset is number 0. A job starts on the
 capture that follows its start, and is refused at its start (JOB_REFUSED,
 no record) when R is 0, above 19 or above the period budget, when M, the
 bin count or the block count is 0, when K is above 1 in a dual-component

@@ -24,6 +24,15 @@ rtl/dgn_loop_log_table.v
 rtl/dgn_loop_select.v
 rtl/dgn_loop_regs.v
 rtl/dgn_loop_proc.v
+rtl/dgn_acq_capture.v
+rtl/dgn_acq_replay.v
+rtl/dgn_acq_taps.v
+rtl/dgn_acq_drain.v
+rtl/dgn_acq_core.v
+rtl/dgn_acq_sched.v
+rtl/dgn_acq_peaks.v
+rtl/dgn_acq_jobs.v
+rtl/dgn_acq_engine.v
 rtl/dgn_apb_regs.v
 rtl/dgn_irq.v
 rtl/dgn_meas_latch.v

@@ -160,8 +160,9 @@ module dgn_acq_capture #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire writing = write_reg && (write_bank_reg == bank);
-      wire reading = read_enable && (read_bank == bank);
+      // no access in reset, where the write register may still hold its power-up value
+      wire writing = rst_n && write_reg && (write_bank_reg == bank);
+      wire reading = rst_n && read_enable && (read_bank == bank);
 
       dgn_ram_1p #(
           .DEPTH (WORDS),

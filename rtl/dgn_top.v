@@ -74,6 +74,9 @@ module dgn_top #(
   wire                               cfg_loop_error;
   wire [            `DGN_DATA_W-1:0] cfg_loop_rdata;
   wire                               cfg_engine_valid;
+  wire                               cfg_engine_ack;
+  wire                               cfg_engine_error;
+  wire [            `DGN_DATA_W-1:0] cfg_engine_rdata;
 
   // sample frame
   wire                               frame_valid;
@@ -186,6 +189,15 @@ module dgn_top #(
   wire                               seq_rec_ready;
   wire [            `DGN_DATA_W-1:0] seq_rec_data;
   wire                               seq_rec_last;
+
+  // search records and events
+  wire                               engine_rec_valid;
+  wire                               engine_rec_ready;
+  wire [            `DGN_DATA_W-1:0] engine_rec_data;
+  wire                               engine_rec_last;
+  wire                               search_done_event;
+  wire                               search_skip_event;
+  wire                               job_refused_event;
 
   dgn_sample_front u_sample_front (
       .fe_clk           (fe_clk),
@@ -429,9 +441,42 @@ module dgn_top #(
       .m_result_cn0         (result_cn0)
   );
 
+  dgn_acq_engine u_acq_engine (
+      .clk              (core_clk),
+      .rst_n            (core_rst_sync_n),
+      .s_frame_valid    (frame_valid),
+      .s_frame_i        (frame_i),
+      .s_frame_q        (frame_q),
+      .s_frame_tic      (frame_tic),
+      .s_frame_position (frame_position),
+      .s_frame_period   (frame_period),
+      .data_taps_a      (data_taps_a),
+      .data_taps_b      (data_taps_b),
+      .pilot_taps_a     (pilot_taps_a),
+      .pilot_taps_b     (pilot_taps_b),
+      .code_length      (code_length),
+      .short_cycle      (short_cycle),
+      .sec_pilot        (sec_pilot),
+      .sec_pilot_length (sec_pilot_length),
+      .s_cfg_valid      (cfg_engine_valid),
+      .s_cfg_write      (cfg_write),
+      .s_cfg_addr       (cfg_addr),
+      .s_cfg_wdata      (cfg_wdata),
+      .s_cfg_ack        (cfg_engine_ack),
+      .s_cfg_error      (cfg_engine_error),
+      .s_cfg_rdata      (cfg_engine_rdata),
+      .m_rec_valid      (engine_rec_valid),
+      .m_rec_ready      (engine_rec_ready),
+      .m_rec_data       (engine_rec_data),
+      .m_rec_last       (engine_rec_last),
+      .search_done_event(search_done_event),
+      .search_skip_event(search_skip_event),
+      .job_refused_event(job_refused_event)
+  );
+
   dgn_host_port #(
       .LANES (LANES),
-      .ENGINE(0)
+      .ENGINE(1)
   ) u_host_port (
       .clk               (core_clk),
       .rst_n             (core_rst_sync_n),
@@ -462,9 +507,9 @@ module dgn_top #(
       .m_cfg_loop_error  (cfg_loop_error),
       .m_cfg_loop_rdata  (cfg_loop_rdata),
       .m_cfg_engine_valid(cfg_engine_valid),
-      .m_cfg_engine_ack  (1'b0),
-      .m_cfg_engine_error(1'b0),
-      .m_cfg_engine_rdata({`DGN_DATA_W{1'b0}}),
+      .m_cfg_engine_ack  (cfg_engine_ack),
+      .m_cfg_engine_error(cfg_engine_error),
+      .m_cfg_engine_rdata(cfg_engine_rdata),
       .data_taps_a       (data_taps_a),
       .data_taps_b       (data_taps_b),
       .pilot_taps_a      (pilot_taps_a),
@@ -498,10 +543,10 @@ module dgn_top #(
       .s_seq_rec_ready   (seq_rec_ready),
       .s_seq_rec_data    (seq_rec_data),
       .s_seq_rec_last    (seq_rec_last),
-      .s_engine_rec_valid(1'b0),
-      .s_engine_rec_ready(),
-      .s_engine_rec_data ({`DGN_DATA_W{1'b0}}),
-      .s_engine_rec_last (1'b0),
+      .s_engine_rec_valid(engine_rec_valid),
+      .s_engine_rec_ready(engine_rec_ready),
+      .s_engine_rec_data (engine_rec_data),
+      .s_engine_rec_last (engine_rec_last),
       .sample_drop_event (sample_drop_event),
       .sample_gap_event  (sample_gap_event),
       .tic_overrun_event (tic_overrun_event),
@@ -510,9 +555,9 @@ module dgn_top #(
       .state_change_event(state_change_event),
       .lock_change_event (lock_change_event),
       .missed_arm_event  (missed_arm_event),
-      .search_done_event (1'b0),
-      .search_skip_event (1'b0),
-      .job_refused_event (1'b0)
+      .search_done_event (search_done_event),
+      .search_skip_event (search_skip_event),
+      .job_refused_event (job_refused_event)
   );
 
 endmodule

@@ -4,7 +4,3 @@
 // dgn_sync, the peer-domain hold of the sample FIFO
 lint_off -rule SYNCASYNCNET -file "*rtl/dgn_top.v" -match "*fe_rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/dgn_top.v" -match "*core_rst_n*"
-
-// the acquisition engine is not built yet; its host port inputs are tied off
-lint_off -rule PINCONNECTEMPTY -file "*rtl/dgn_top.v" -match "*s_engine_rec_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dgn_top.v" -match "*cfg_engine_valid*"

@@ -2,6 +2,9 @@ dv/tb/dgn_tb_pkg.sv
 +incdir+rtl
 -f rtl/macros.f
 -f rtl/dgn.f
+dv/checkers/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_jobs_checker.sv
+dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_chan_seq_checker.sv
 dv/checkers/dgn_host_port_checker.sv
 dv/checkers/dgn_lane_checker.sv

@@ -42,7 +42,7 @@ class _Context:
 class Dgn:
     """Bit-exact model of dgn; a new instance is the state after a core reset."""
 
-    def __init__(self, slow=False, batch=65536, engine=False):
+    def __init__(self, slow=False, batch=65536, engine=True):
         self.slow = slow
         self.engine_built = engine
         self.batch = batch
@@ -331,8 +331,6 @@ class Dgn:
     def _write_channel(self, channel, offset, data):
         if offset in regs.CHANNEL_STORAGE:
             legal = regs.CHANNEL_LEGAL.get(offset)
-            if self.engine is not None and offset == regs.PULLIN_CONFIG:
-                legal = None
             if legal is not None and not legal(data):
                 return True
             channel.regs[offset] = data & regs.CHANNEL_STORAGE[offset][0]

@@ -359,8 +359,8 @@ class Engine:
         if addr == JOB_PUSH:
             if len(self.queue) >= QUEUE_DEPTH:
                 return True, events
-            self.pushes += 1
             self.queue.append(Job(self.staged, self.pushes & 0xF))
+            self.pushes += 1
             if self.run is None:
                 self._start_next(self.last_period, code, events)
             return False, events

@@ -4,6 +4,7 @@ CHANNELS = 16
 LANES = 2
 FIFO_DEPTH = 1024
 ENGINE_BUILT = 0
+REACQUIRE_BUILT = 0
 
 ID_VALUE = 0x4447_4E01
 CAPABILITY_VALUE = CHANNELS | (LANES << 8) | (ENGINE_BUILT << 16)
@@ -218,7 +219,7 @@ def config_legal(value):
 
 
 def pullin_config_legal(value):
-    return ENGINE_BUILT or field(value, 17, 16) != FALLBACK_REACQUIRE
+    return REACQUIRE_BUILT or field(value, 17, 16) != FALLBACK_REACQUIRE
 
 
 def sync_config_legal(value):

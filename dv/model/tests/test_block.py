@@ -1,6 +1,7 @@
 import numpy as np
 import pytest
 
+from dgnmodel import Dgn
 from dgnmodel import ModelError, NotBuiltError, regs
 from dgnmodel.regs import make_config
 
@@ -12,7 +13,7 @@ LOOK_AHEAD = 4
 
 RESET_VALUES = {
     regs.ID: 0x4447_4E01,
-    regs.CAPABILITY: 0x0000_0210,
+    regs.CAPABILITY: 0x0001_0210,
     regs.DATA_TAPS: 0x18ED_1B00,
     regs.PILOT_TAPS: 0x18ED_1B00,
     regs.CODE_LENGTH: 0x1FFE_27F6,
@@ -379,7 +380,7 @@ def test_core_reset_clears_everything():
 
 
 def test_units_not_built_raise():
-    dgn = new_block()
+    dgn = Dgn(engine=False)
     setup_code(dgn, length=16)
     with pytest.raises(NotBuiltError):
         dgn.write(regs.SEARCH_BASE + 0x30, 1)

@@ -326,7 +326,7 @@ def test_noise_floor_leaves_out_duplicates():
     order = sorted(range(32), key=lambda o: (-energy[o], -o))[:4]
     assert record.words[4::2] == [o for o in order]
     assert record.words[5::2] == [int(energy[o]) for o in order]
-    assert record.words[0] == 0x11
+    assert record.words[0] == 0x10
 
 
 def detection_job(stop):
@@ -346,13 +346,13 @@ def detection_job(stop):
 def test_stop_on_detection():
     dgn, (record,) = detection_job(stop=True)
     # groups of two pairs from period 1: bin 0, then bin 1 where the signal is, then bin 2
-    assert record.words[0] == 0x11
+    assert record.words[0] == 0x10
     assert record.words[1] == 3 and record.words[3] == 4
     assert record.words[4] == 1 << 16 | 2
     assert status(dgn) == 0
 
     dgn, (record,) = detection_job(stop=False)
-    assert record.words[0] == 0x11
+    assert record.words[0] == 0x10
     assert record.words[1] == 5 and record.words[3] == 6
     assert record.words[4] == 1 << 16 | 2
 
@@ -382,7 +382,7 @@ def test_cancel_leaves_nothing_behind():
     dgn, cancelled = scenario(True)
     _, fresh = scenario(False)
     assert len(cancelled) == 1 and len(fresh) == 1
-    assert cancelled[0].words[0] == 0x13 and fresh[0].words[0] == 0x11
+    assert cancelled[0].words[0] == 0x12 and fresh[0].words[0] == 0x10
     assert cancelled[0].words[1:] == fresh[0].words[1:]
     assert dgn.read(regs.IRQ_STATUS)[0] & DONE
 
@@ -414,8 +414,8 @@ def test_queue_of_fifteen_and_numbering():
     assert status(dgn) == eng.STATUS_BUSY | 15
     run_periods(dgn, 40, length, rng)
     found = peak_records(dgn.records())
-    # numbers 1 to 16, the last wrapping to 0; a refused push takes none
-    assert [r.words[0] & 0xF for r in found] == [n & 0xF for n in range(1, 17)]
+    # numbers 0 to 15; a refused push takes none
+    assert [r.words[0] & 0xF for r in found] == [n & 0xF for n in range(16)]
     # each job starts while the previous one ends, so jobs are two periods apart
     assert [r.words[1] for r in found] == [1 + 2 * n for n in range(16)]
     assert status(dgn) == 0
@@ -423,9 +423,9 @@ def test_queue_of_fifteen_and_numbering():
 
 def test_registers():
     assert Dgn(engine=True).read(regs.CAPABILITY) == (0x0001_0210, False)
-    assert Dgn().read(regs.CAPABILITY) == (0x0000_0210, False)
+    assert Dgn(engine=False).read(regs.CAPABILITY) == (0x0000_0210, False)
     with pytest.raises(NotBuiltError):
-        Dgn().read(eng.JOB_STATUS)
+        Dgn(engine=False).read(eng.JOB_STATUS)
     dgn = Dgn(engine=True)
     for address, mask in eng.STAGING.items():
         assert dgn.read(address) == (0, False)
@@ -439,8 +439,8 @@ def test_registers():
         assert dgn.write(address, 1)
     assert dgn.write(eng.JOB_PUSH, 1, strobe=0x7)
     assert status(dgn) == 0
-    # fallback 2 is legal once the engine is built
-    assert not dgn.write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
+    # fallback 2 stays refused while aided reacquisition is not built
+    assert dgn.write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
     assert Dgn().write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
 
 

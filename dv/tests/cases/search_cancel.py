@@ -52,6 +52,6 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
-assert record[2][0] == 0x13 and record[2][1] == 10 + 4 and record[2][3] == 6
+assert record[2][0] == 0x12 and record[2][1] == 10 + 4 and record[2][3] == 6
 assert case.model.engine.ties == 0
 case.finish()

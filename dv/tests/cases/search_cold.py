@@ -47,7 +47,7 @@ case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
 words = record[2]
-assert words[0] == 0x11 and words[3] == GROUPS * TERMS
+assert words[0] == 0x10 and words[3] == GROUPS * TERMS
 assert words[1] == REFERENCE + (GROUPS - 1) * TERMS
 assert case.model.engine.ties == 0
 

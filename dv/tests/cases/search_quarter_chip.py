@@ -39,7 +39,7 @@ case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
 words = record[2]
-assert words[0] == 0x11 and words[1] == REFERENCE and words[3] == 2
+assert words[0] == 0x10 and words[1] == REFERENCE and words[3] == 2
 assert case.model.engine.ties == 0
 
 # the 0 Hz bin has no code Doppler, so both straddling cells are in its list

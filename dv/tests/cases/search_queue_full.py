@@ -44,7 +44,7 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 found = case.expected_records(5, 31)
-assert [record[2][0] & 0xF for record in found] == [n & 0xF for n in range(1, 17)]
+assert [record[2][0] & 0xF for record in found] == [n & 0xF for n in range(16)]
 assert [record[2][1] for record in found] == [58] + [67 + 2 * n for n in range(15)]
 assert case.model.engine.ties == 0
 case.finish()

@@ -62,6 +62,6 @@ case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
 # eleven pushes, refused ones included
-assert record[2][0] & 0xF == 11 and record[2][3] == 2
+assert record[2][0] & 0xF == 10 and record[2][3] == 2
 assert case.model.engine.ties == 0
 case.finish()

@@ -43,9 +43,9 @@ case.read(IRQ_STATUS, mask=SEARCH_BITS)
 case.signal(2 * SAMPLES, [satellite], CN0)
 
 first, second = case.expected_records(5, 31)
-assert first[2][0] == 0x11 and first[2][1] == REFERENCE + 2 and first[2][3] == 4
+assert first[2][0] == 0x10 and first[2][1] == REFERENCE + 2 and first[2][3] == 4
 assert first[2][4] >> 16 == 1
 # the stopped job ends while period 6 is captured, so the next one starts with period 7
-assert second[2][0] == 0x12 and second[2][1] == 7 + 2 and second[2][3] == 3
+assert second[2][0] == 0x11 and second[2][1] == 7 + 2 and second[2][3] == 3
 assert case.model.engine.ties == 0
 case.finish()

@@ -62,7 +62,7 @@ assert all(len(group) * 64 == 1216 for group in run.groups)
 
 best_bin = words[4] >> 16
 best_offset = words[4] & 0xFFFF
-assert words[0] == 0x11
+assert words[0] == 0x10
 assert BINS["first_bin"] + BINS["bin_step"] * best_bin == doppler
 assert min(abs(best_offset - start), 2 * LENGTH - abs(best_offset - start)) < 2
 case.finish()

@@ -8,7 +8,7 @@ rtl/dgn_code_gen.v
 rtl/dgn_ram_1p.v
 rtl/dgn_ram_1r1w.v
 -f rtl/macros.f
-dv/unit/engine/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_engine_checker.sv
 dv/checkers/dgn_ram_1r1w_checker.sv
 dv/checkers/dgn_ram_1p_checker.sv
 dv/unit/engine/dgn_acq_core_tb.sv

@@ -130,11 +130,12 @@ module dgn_loop_tb;
   int jobs = 0;
   int line_number = 0;
   int ready_percent = 100;
+  int shown_errors = 20;
   longint unsigned cycle = 0;
 
   task automatic fail(input string message);
     errors++;
-    if (errors <= 20) $display("loop: line %0d: %s", line_number, message);
+    if (errors <= shown_errors) $display("loop: line %0d: %s", line_number, message);
   endtask
 
   // every field is compared at 64 bits
@@ -324,6 +325,7 @@ module dgn_loop_tb;
 
     if (!$value$plusargs("case=%s", folder)) $fatal(1, "loop: +case=FOLDER is missing");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("shown_errors=%d", shown_errors));
     void'($urandom(seed));
     file = $fopen({folder, "/ops.txt"}, "r");
     if (file == 0) $fatal(1, "loop: cannot open %s/ops.txt", folder);

@@ -25,6 +25,11 @@ ALL_CHECKS = 7
 WRITE, READ, NOMINAL_OP, JOB, IDLE = range(5)
 
 
+def require(condition, message):
+    if not condition:
+        raise RuntimeError("loop_stim: " + message)
+
+
 def address(channel, offset):
     return CHANNEL_BASE + CHANNEL_STRIDE * channel + offset
 
@@ -212,6 +217,11 @@ def random_sums(rng, limit_bits=32):
     return [random_value(rng, limit_bits) for _ in range(12)]
 
 
+def random_flags(rng):
+    """Any filter flags with a legal TRACK_MODE; mode 3 is refused in CONFIG."""
+    return rng.randrange(8) | rng.randrange(3) << 3
+
+
 def random_channel(channel, rng, jobs):
     """Random registers and jobs, stale generations and saturating filters."""
     stream = Stream(channel)
@@ -224,8 +234,9 @@ def random_channel(channel, rng, jobs):
                 if offset in (loopref.CUSUM_DRIFT, loopref.CUSUM_THRESHOLD):
                     value = rng.randrange(1 << rng.choice((8, 16, 22, 24, 31)))
                 elif offset == loopref.LOCK_CONFIG:
-                    value = lock_word(rng.randrange(4096), rng.randrange(1, 8),
-                                      rng.randrange(1, 8), rng.randrange(0, 40))
+                    # a count of 0 turns its change off
+                    value = lock_word(rng.randrange(4096), rng.randrange(8),
+                                      rng.randrange(8), rng.randrange(0, 40))
                 elif offset == loopref.CN0_CONFIG:
                     value = (rng.randrange(0, 9) | rng.randrange(16) << 8
                              | rng.randrange(1 << 16) << 16 | rng.randrange(16) << 12)
@@ -236,7 +247,7 @@ def random_channel(channel, rng, jobs):
             stream.write(loopref.AIDING_COMMIT, rng.randrange(1 << 32))
 
     random_registers()
-    stream.job(Job(INIT, channel, generation, rng.randrange(32), period,
+    stream.job(Job(INIT, channel, generation, random_flags(rng), period,
                    init_carrier=rng.randrange(1 << 32), init_code=rng.randrange(1 << 32)))
     for _ in range(jobs):
         period += rng.randrange(1, 30)
@@ -258,9 +269,79 @@ def random_channel(channel, rng, jobs):
             job_generation = (generation + rng.randrange(1, 16)) % 16
         sums = random_sums(rng, 31 if kind == FLL else 32)
         half = [random_value(rng, 31) for _ in range(4)]
-        stream.job(Job(kind, channel, job_generation, rng.randrange(32) & 0x17
-                       | rng.randrange(3) << 3, period, sums, half,
+        stream.job(Job(kind, channel, job_generation, random_flags(rng), period, sums, half,
                        rng.randrange(1 << 32), rng.randrange(1 << 32)))
+    return stream
+
+
+def rules_channel(channel, rng):
+    """Lock counts of 0, C/N0 before the lock test, and what RESUME and INIT keep."""
+    stream = Stream(channel)
+    stream.coefficients(*(rng.randrange(-(1 << 20), 1 << 20) for _ in range(6)))
+    generation = rng.randrange(16)
+    period = rng.randrange(1 << 16)
+
+    def track(i, q, spread, mode=0):
+        nonlocal period
+        period += 10
+        sums = [rng.randrange(-(1 << 12), 1 << 12) for _ in range(12)]
+        sums[2] = i + rng.randrange(-spread, spread + 1)
+        sums[3] = q + rng.randrange(-spread, spread + 1)
+        return stream.job(Job(TRACK, channel, generation, flags(mode), period, sums))
+
+    def hit(spread=64):
+        return track(1 << 20, 1 << 14, spread)
+
+    def miss(spread=64):
+        return track(1 << 14, 1 << 20, spread)
+
+    stream.write(loopref.CN0_CONFIG, cn0_word(4, 10, 0.01))
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 2, 0))
+    stream.job(Job(INIT, channel, generation, flags(), period,
+                   init_carrier=rng.randrange(1 << 20), init_code=NOMINAL))
+    outcomes = [hit() for _ in range(4)]
+    require([o.lock_change for o in outcomes] == [0, 1, 0, 0] and outcomes[3].cn0 > 0, "no lock after two hits")
+
+    # misses 0: a locked channel stays locked
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 0, 0))
+    outcomes = [miss() for _ in range(6)]
+    require(all(o.lock == 1 for o in outcomes), "a count of 0 unlocked")
+    # the misses in a row went on counting, so the first one after the count is set unlocks
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 5, 0))
+    outcomes = [miss() for _ in range(2)]
+    require([o.lock_change for o in outcomes] == [1, 0], "misses went uncounted while the count was 0")
+
+    # hits 0: an unlocked channel never locks
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 0, 2, 0))
+    outcomes = [hit() for _ in range(70)]
+    require(not any(o.lock for o in outcomes), "a count of 0 locked")
+
+    # resume keeps the estimate and clears the lock and the moments
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 1, 1, 0))
+    stream.write(loopref.CN0_CONFIG, cn0_word(3, 10, 0.01))
+    outcome = hit()
+    require(outcome.lock == 1 and outcome.cn0 > 0, "no lock before RESUME")
+    estimate = outcome.cn0
+    generation = (generation + 1) % 16
+    stream.job(Job(RESUME, channel, generation, flags(), period))
+    outcomes = [miss(1 << 18) for _ in range(3)]
+    require(all(o.lock == 0 and o.lock_change == 0 for o in outcomes), "RESUME kept the lock")
+    require(outcomes[0].cn0 == outcomes[1].cn0 == estimate != outcomes[2].cn0, "RESUME did not keep the estimate")
+    estimate = outcomes[2].cn0
+    require(estimate >> 4 < 255, "estimate too high for the C/N0 minimum")
+
+    # the estimate made by a job is the one its lock test sees
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 1, 1, (estimate >> 4) + 1))
+    stream.write(loopref.CN0_CONFIG, cn0_word(2, 10, 0.01))
+    outcomes = [hit(0) for _ in range(2)]
+    require(outcomes[0].lock == 0 and outcomes[1].lock_change == 1, "lock did not see its own job's estimate")
+
+    # a handoff sets the estimate to 0
+    generation = (generation + 1) % 16
+    stream.job(Job(INIT, channel, generation, flags(), period, init_code=NOMINAL))
+    outcomes = [track(1 << 20, rng.randrange(-(1 << 20), 1 << 20), 1 << 16, mode=1)
+                for _ in range(3)]
+    require(outcomes[0].cn0 == 0 and outcomes[0].lock == 0, "INIT kept the estimate")
     return stream
 
 
@@ -311,11 +392,11 @@ def check_and_write(ops, folder):
         kind = op[0]
         if kind == WRITE:
             _, addr, data, error = op
-            assert int(reference.write(addr, data)) == error
+            require(int(reference.write(addr, data)) == error, "write error differs")
             lines.append("0 %03x %08x %x" % (addr, data, error))
         elif kind == READ:
             _, addr, data, error = op
-            assert reference.read(addr) == (data, bool(error))
+            require(reference.read(addr) == (data, bool(error)), "read differs")
             lines.append("1 %03x %08x %x" % (addr, data, error))
         elif kind == NOMINAL_OP:
             reference.code_nominal = op[1]
@@ -327,7 +408,7 @@ def check_and_write(ops, folder):
             outcome = reference.job(job.kind, job.channel, job.generation, job.flags,
                                     job.sums, job.half_sums, job.init_carrier, job.init_code)
             if job.outcome is not None:
-                assert vars(outcome) == vars(job.outcome), "channels are not independent"
+                require(vars(outcome) == vars(job.outcome), "channels are not independent")
             jobs += 1
             fields = [job.kind, job.channel, job.generation, job.flags, job.period]
             fields += [v & 0xFFFF_FFFF for v in job.sums + job.half_sums]
@@ -353,8 +434,8 @@ def nominal_phase(rng, channels, jobs):
         sums = random_sums(rng, 31 if kind == FLL else 32)
         half = [random_value(rng, 31) for _ in range(4)]
         generation = stream.reference.channels[stream.channel].generation
-        ops.append((JOB, Job(kind, stream.channel, generation, rng.randrange(32) & 0x17
-                             | rng.randrange(3) << 3, rng.randrange(1 << 16), sums, half)))
+        ops.append((JOB, Job(kind, stream.channel, generation, random_flags(rng),
+                             rng.randrange(1 << 16), sums, half)))
     ops.append((NOMINAL_OP, NOMINAL))
     return ops
 
@@ -367,6 +448,7 @@ def build(folder, seed, quick=False):
     streams = [sample_channel(channels[0], seed, rng),
                correlator_channel(channels[1], seed, rng, jobs=60 if quick else 150)]
     streams += [random_channel(c, rng, 40 if quick else 120) for c in channels[2:8]]
+    streams.append(rules_channel(channels[12], rng))
     ops += merge(streams, rng)
     ops += nominal_phase(rng, channels[8:12], 60 if quick else 200)
     return check_and_write(ops, folder)

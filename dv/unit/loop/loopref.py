@@ -1,21 +1,21 @@
-"""Fixed-point loop of one channel, bit-exact to the interface specification.
+"""Loop processor of one channel at its job and configuration ports.
 
-Track jobs in TRACK_MODE 0 and 2 run the reference model's own loop
-(dgnmodel.loop.LoopState.job).  The parts that the model does not build yet
-(CUSUM, FLL, Costas, lock and C/N0) are written here from the specification
-on the model's primitives.
+Every job type runs the reference model's own functions (dgnmodel.loop):
+LoopState for the filters of TRACK, FLL and Costas jobs, Cusum for
+TRACK_MODE 1, Cn0, lock_hit and LockDetector for lock and C/N0.  What is
+written here is what the model keeps in its sequencer or does not have at
+this port: the loop registers, the job generation, the C/N0 minimum of the
+lock test and the split of a FLL job's sums into its two halves.
 """
 
-import math
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from dgnmodel.loop import (DPI, DPQ, PPI, PPQ, LoopState,  # noqa: E402
-                           atan2_cordic, carrier_aid, clamp_rate, code_discriminator,
-                           normalize_shift, sat32)
-from dgnmodel.regs import MASK32, s32  # noqa: E402
+from dgnmodel.loop import (DPI, DPQ, PPI, PPQ, Cn0, Cusum, LockDetector,  # noqa: E402
+                           LoopState, lock_hit)
+from dgnmodel.regs import MASK32, Cn0Config, LockConfig, s32  # noqa: E402
 
 # job types and flags
 TRACK, INIT, STOP, FLL, COSTAS, RESUME = range(6)
@@ -44,35 +44,8 @@ REGISTER_MASKS = {0x40: MASK32, 0x44: MASK32, 0x48: MASK32, 0x4C: MASK32, 0x50: 
                   0x68: 0x7FFF_FFFF, 0x6C: MASK32, 0x70: MASK32, 0x74: MASK32,
                   0x78: MASK32, 0x7C: 0xFFFF_0FFF}
 
-ANGLE_MASK = (1 << 24) - 1
-HALF_CYCLE = 1 << 23
-QUARTER_LIMIT = 1 << 21
-INT31_MAX = (1 << 31) - 1
-CN0_SCALE = 49321
-LG_TABLE = tuple(int(round(256 * math.log2(1 + m / 64))) for m in range(64))
-
-
-def wrap24(value):
-    """Maps an angle into [-2^23, 2^23) modulo 2^24."""
-    value &= ANGLE_MASK
-    return value - (1 << 24) if value >= HALF_CYCLE else value
-
-
-def fold(x, y):
-    return (x, y) if x >= 0 else (-x, -y)
-
-
-def lg(value):
-    position = value.bit_length() - 1
-    if position >= 6:
-        mantissa = (value >> (position - 6)) & 63
-    else:
-        mantissa = (value << (6 - position)) & 63
-    return 256 * position + LG_TABLE[mantissa]
-
-
-def isqrt(value):
-    return math.isqrt(value)
+# the prompt sums a FLL job carries for its first half
+HALF_PROMPTS = (PPI, PPQ, DPI, DPQ)
 
 
 class Config:
@@ -97,6 +70,19 @@ class Outcome:
         self.cn0 = cn0
 
 
+def fll_halves(sums, half_sums):
+    """Twelve-sum first and second halves whose prompts match the job's.
+
+    Only the prompts reach the FLL discriminator and only the total reaches
+    the code loop, so the other sums are put in the second half.
+    """
+    first = [0] * 12
+    for index, value in zip(HALF_PROMPTS, half_sums):
+        first[index] = value
+    second = [total - part for total, part in zip(sums, first)]
+    return first, second
+
+
 class ChannelLoop:
     """Registers and loop state of one channel."""
 
@@ -104,19 +90,9 @@ class ChannelLoop:
         self.registers = {offset: 0 for offset in REGISTER_MASKS}
         self.generation = 0
         self.loop = LoopState()
-        self.clear_tracking()
-        self.cn0 = 0
-
-    def clear_tracking(self):
-        self.gp = 0
-        self.gn = 0
-        self.h = 0
-        self.locked = 0
-        self.hits = 0
-        self.misses = 0
-        self.s2 = 0
-        self.s4 = 0
-        self.count = 0
+        self.cusum = Cusum()
+        self.lock = LockDetector()
+        self.cn0 = Cn0()
 
     # configuration port
 
@@ -153,169 +129,54 @@ class ChannelLoop:
             self.generation = generation
             self.loop.init(s32(init_carrier), init_code & MASK32, code_nominal,
                            config.carrier_aided)
-            self.clear_tracking()
-            self.cn0 = 0
+            self.cusum.clear()
+            self.lock = LockDetector()
+            self.cn0 = Cn0()
             return Outcome()
         if kind == STOP:
             self.generation = generation
             return Outcome()
         if kind == RESUME:
+            # integrators and the C/N0 estimate stay
             self.generation = generation
-            self.clear_tracking()
+            self.cusum.clear()
+            self.lock.locked = False
+            self.lock.clear_runs()
+            self.cn0.restart()
             return Outcome()
         if generation != self.generation:
             return Outcome()
         if kind == TRACK:
             return self.track(sums, config, code_nominal)
         if kind == FLL:
-            return self.pullin(sums, config, code_nominal, self.fll_error(sums, half_sums),
-                               costas=False)
-        if kind == COSTAS:
-            x, y = fold(sums[PPI], sums[PPQ])
-            return self.pullin(sums, config, code_nominal, atan2_cordic(y, x), costas=True)
-        raise ValueError("job type %d" % kind)
+            first, second = fll_halves(sums, half_sums)
+            carrier_rate, code_rate, _, _ = self.loop.fll_job(
+                first, second, self.signed(FLL_COEF), self.coefficients(), code_nominal,
+                config)
+        elif kind == COSTAS:
+            carrier_rate, code_rate, _, _ = self.loop.costas_job(
+                sums, self.signed(PULLIN_COEF0), self.signed(PULLIN_COEF1),
+                self.coefficients(), code_nominal, config)
+        else:
+            raise ValueError("job type %d" % kind)
+        # lock comes from Track only, so a pull-in result reports none
+        return Outcome(carrier_rate, code_rate, 0, 0, self.cn0.estimate, outputs=True)
 
     def track(self, sums, config, code_nominal):
-        if config.track_mode == 1:
-            carrier_rate, code_rate = self.cusum_job(sums, config, code_nominal)
-        else:
-            carrier_rate, code_rate, _, _ = self.loop.job(sums, self.coefficients(),
-                                                          code_nominal, config)
-        self.measure_cn0(sums)
-        lock, change = self.measure_lock(sums)
-        return Outcome(carrier_rate, code_rate, lock, change, self.cn0, outputs=True)
+        carrier_rate, code_rate, _, _ = self.loop.job(
+            sums, self.coefficients(), code_nominal, config, cusum=self.cusum,
+            cusum_drift=self.registers[CUSUM_DRIFT],
+            cusum_threshold=self.registers[CUSUM_THRESHOLD])
 
-    def cusum_job(self, sums, config, code_nominal):
-        ep = atan2_cordic(sums[PPQ], sums[PPI])
-        x, y = fold(sums[DPI], sums[DPQ])
-        ea = atan2_cordic(y, x)
-        drift = self.registers[CUSUM_DRIFT]
-        threshold = self.registers[CUSUM_THRESHOLD]
-        ed = wrap24(ea + self.h)
-        dd = wrap24(ed - ep)
-        self.gp = min(INT31_MAX, max(0, self.gp + dd - drift))
-        self.gn = min(INT31_MAX, max(0, self.gn - dd - drift))
-        if self.gp >= threshold or self.gn >= threshold:
-            self.h ^= HALF_CYCLE
-            self.gp = 0
-            self.gn = 0
-            ed = wrap24(ea + self.h)
-            dd = wrap24(ed - ep)
-        ec = (ep + ed) >> 1 if abs(dd) < QUARTER_LIMIT else ep
-        c0, c1, c2 = self.coefficients()[:3]
-        loop = self.loop
-        t0 = (c0 * ec) >> 32
-        t1 = (c1 * ec) >> 32
-        t2 = (c2 * ec) >> 32
-        if config.carrier_order3:
-            loop.w2c = sat32(loop.w2c + t2)
-            loop.w1c = sat32(loop.w1c + loop.w2c + t1)
-        else:
-            loop.w1c = sat32(loop.w1c + t1)
-        carrier_rate = sat32(loop.carrier_aiding + sat32(loop.w1c + t0))
-        return carrier_rate, self.code_update(sums, config, code_nominal, carrier_rate)
+        cn0 = Cn0Config(self.registers[CN0_CONFIG])
+        self.cn0.job(sums, cn0.intervals, cn0.shift, cn0.offset)
 
-    def code_update(self, sums, config, code_nominal, carrier_rate):
-        _, _, _, k0, k1, _ = self.coefficients()
-        loop = self.loop
-        ed = code_discriminator(sums)
-        u0 = (k0 * ed) >> 32
-        u1 = (k1 * ed) >> 32
-        if config.code_order2:
-            loop.w1d = sat32(loop.w1d + u1)
-        out_d = sat32(loop.w1d + u0)
-        aid = carrier_aid(carrier_rate) if config.carrier_aided else 0
-        return clamp_rate(code_nominal + loop.code_aiding + aid + out_d)
-
-    @staticmethod
-    def fll_error(sums, half_sums):
-        first = list(half_sums)
-        second = [sums[PPI] - first[0], sums[PPQ] - first[1],
-                  sums[DPI] - first[2], sums[DPQ] - first[3]]
-        values = first + second
-        shift = 0
-        while any(not -16384 <= (v >> shift) <= 16383 for v in values):
-            shift += 1
-        pi1, pq1, di1, dq1, pi2, pq2, di2, dq2 = [v >> shift for v in values]
-        cross = (pi1 * pq2 - pi2 * pq1) + (di1 * dq2 - di2 * dq1)
-        dot = (pi1 * pi2 + pq1 * pq2) + (di1 * di2 + dq1 * dq2)
-        return atan2_cordic(cross, dot)
-
-    def pullin(self, sums, config, code_nominal, error, costas):
-        loop = self.loop
-        if costas:
-            p0 = self.signed(PULLIN_COEF0)
-            p1 = self.signed(PULLIN_COEF1)
-            loop.w1c = sat32(loop.w1c + ((p1 * error) >> 32))
-            out_c = sat32(loop.w1c + ((p0 * error) >> 32))
-        else:
-            loop.w1c = sat32(loop.w1c + ((self.signed(FLL_COEF) * error) >> 32))
-            out_c = loop.w1c
-        carrier_rate = sat32(loop.carrier_aiding + out_c)
-        code_rate = self.code_update(sums, config, code_nominal, carrier_rate)
-        return Outcome(carrier_rate, code_rate, 0, 0, self.cn0, outputs=True)
-
-    # lock and c/n0
-
-    def measure_cn0(self, sums):
-        config = self.registers[CN0_CONFIG]
-        intervals = config & 0xFF
-        if intervals == 0:
-            self.s2 = 0
-            self.s4 = 0
-            self.count = 0
-            return
-        shift = (config >> 8) & 0xF
-        u = max(-2048, min(2047, sums[PPI] >> shift))
-        v = max(-2048, min(2047, sums[PPQ] >> shift))
-        power = u * u + v * v
-        self.s2 += power
-        self.s4 += power * power
-        self.count += 1
-        if self.count < intervals:
-            return
-        d = 2 * self.s2 * self.s2 - intervals * self.s4
-        if d <= 0:
-            estimate = 0
-        else:
-            r = isqrt(d)
-            e = self.s2 - r
-            if e <= 0:
-                estimate = 65535
-            else:
-                offset = config >> 16
-                offset -= (1 << 16) if offset >> 15 else 0
-                estimate = (((lg(r) - lg(e)) * CN0_SCALE) >> 18) + offset
-                estimate = max(0, min(65535, estimate))
-        self.cn0 = estimate
-        self.s2 = 0
-        self.s4 = 0
-        self.count = 0
-
-    def measure_lock(self, sums):
-        config = self.registers[LOCK_CONFIG]
-        threshold = config & 0xFFF
-        hits_needed = (config >> 12) & 0x3F
-        misses_needed = (config >> 18) & 0x3F
-        cn0_minimum = (config >> 24) & 0xFF
-        shift = normalize_shift(sums)
-        a = (sums[PPI] >> shift) ** 2
-        b = (sums[PPQ] >> shift) ** 2
-        hit = (a - b) * 4096 >= threshold * (a + b) and (self.cn0 >> 4) >= cn0_minimum
-        before = self.locked
-        if self.locked:
-            self.misses = 0 if hit else self.misses + 1
-            if self.misses >= misses_needed:
-                self.locked = 0
-                self.misses = 0
-                self.hits = 0
-        else:
-            self.hits = self.hits + 1 if hit else 0
-            if self.hits >= hits_needed:
-                self.locked = 1
-                self.hits = 0
-                self.misses = 0
-        return self.locked, int(self.locked != before)
+        lock = LockConfig(self.registers[LOCK_CONFIG])
+        hit = (lock_hit(sums, lock.threshold)
+               and self.cn0.estimate >> 4 >= lock.cn0_minimum)
+        changed = self.lock.job(hit, lock.hits, lock.misses)
+        return Outcome(carrier_rate, code_rate, int(self.lock.locked), int(changed),
+                       self.cn0.estimate, outputs=True)
 
 
 class LoopProcessor:
