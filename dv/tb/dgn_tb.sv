@@ -757,6 +757,15 @@ module dgn_tb;
         finish_run();
       end
       begin
+        // the design's flops start random, and memory enables and handshakes
+        // hold those values until the first reset edges of both clocks
+        $assertoff(0, u_dut);
+        #(CORE_HALF / 2);
+        repeat (2) @(posedge fe_clk);
+        repeat (4) @(posedge core_clk);
+        $asserton(0, u_dut);
+      end
+      begin
         // resets fall after time 0 so that asynchronous resets see an edge
         #(CORE_HALF / 2);
         fe_rst_n   = 1'b0;
