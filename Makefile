@@ -8,6 +8,7 @@ JOBS        ?= $(shell nproc)
 BUILD       := build
 
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean
 

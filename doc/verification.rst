@@ -469,3 +469,14 @@ two channels. dv/formal/README.rst lists every property with the checker
 property it repeats, its size, its engine and whether it is a full proof
 or a bounded check with its depth. The target is not yet part of
 ``make ci``.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once in Verilator with
+line and branch coverage, runs every top-level case on it, and reports
+line and branch coverage per RTL file of rtl/dgn.f against the 90% goal.
+dv/coverage/README.rst describes the run and dv/coverage/waivers.txt
+lists every exclusion with its reason. The target is not yet part of
+``make ci``: its longest cases take about twenty minutes in Verilator.
+

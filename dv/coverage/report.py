@@ -286,7 +286,7 @@ def report(arguments):
         lines.append("")
         lines.append("cover points of the testbench:")
         for point in sorted(user, key=lambda point: (point.file, point.line)):
-            lines.append("  %-14s %10d  %s:%d" % (point.label, point.count, point.file,
+            lines.append("  %-24s %10d  %s:%d" % (point.label, point.count, point.file,
                                                   point.line))
 
     full = list(lines)
