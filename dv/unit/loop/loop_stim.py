@@ -300,7 +300,8 @@ def rules_channel(channel, rng):
     stream.job(Job(INIT, channel, generation, flags(), period,
                    init_carrier=rng.randrange(1 << 20), init_code=NOMINAL))
     outcomes = [hit() for _ in range(4)]
-    require([o.lock_change for o in outcomes] == [0, 1, 0, 0] and outcomes[3].cn0 > 0, "no lock after two hits")
+    require([o.lock_change for o in outcomes] == [0, 1, 0, 0] and outcomes[3].cn0 > 0,
+            "no lock after two hits")
 
     # misses 0: a locked channel stays locked
     stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 0, 0))
@@ -309,7 +310,8 @@ def rules_channel(channel, rng):
     # the misses in a row went on counting, so the first one after the count is set unlocks
     stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 5, 0))
     outcomes = [miss() for _ in range(2)]
-    require([o.lock_change for o in outcomes] == [1, 0], "misses went uncounted while the count was 0")
+    require([o.lock_change for o in outcomes] == [1, 0],
+            "misses went uncounted while the count was 0")
 
     # hits 0: an unlocked channel never locks
     stream.write(loopref.LOCK_CONFIG, lock_word(2048, 0, 2, 0))
@@ -326,7 +328,8 @@ def rules_channel(channel, rng):
     stream.job(Job(RESUME, channel, generation, flags(), period))
     outcomes = [miss(1 << 18) for _ in range(3)]
     require(all(o.lock == 0 and o.lock_change == 0 for o in outcomes), "RESUME kept the lock")
-    require(outcomes[0].cn0 == outcomes[1].cn0 == estimate != outcomes[2].cn0, "RESUME did not keep the estimate")
+    require(outcomes[0].cn0 == outcomes[1].cn0 == estimate != outcomes[2].cn0,
+            "RESUME did not keep the estimate")
     estimate = outcomes[2].cn0
     require(estimate >> 4 < 255, "estimate too high for the C/N0 minimum")
 
@@ -334,7 +337,8 @@ def rules_channel(channel, rng):
     stream.write(loopref.LOCK_CONFIG, lock_word(2048, 1, 1, (estimate >> 4) + 1))
     stream.write(loopref.CN0_CONFIG, cn0_word(2, 10, 0.01))
     outcomes = [hit(0) for _ in range(2)]
-    require(outcomes[0].lock == 0 and outcomes[1].lock_change == 1, "lock did not see its own job's estimate")
+    require(outcomes[0].lock == 0 and outcomes[1].lock_change == 1,
+            "lock did not see its own job's estimate")
 
     # a handoff sets the estimate to 0
     generation = (generation + 1) % 16
