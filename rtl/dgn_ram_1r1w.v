@@ -1,7 +1,9 @@
 module dgn_ram_1r1w #(
     parameter DEPTH  = 8,
     parameter WIDTH  = 32,
-    parameter ADDR_W = 3
+    parameter ADDR_W = 3,
+    // 1 maps even a small array to macros, where its ports would make flops costly
+    parameter MACROS = 0
 ) (
     input  wire              clk,
     input  wire              rd_en,
@@ -81,7 +83,7 @@ module dgn_ram_1r1w #(
   endfunction
 
   generate
-    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    if (DEPTH * WIDTH <= FLOP_LIMIT && MACROS == 0) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] read_reg;
 

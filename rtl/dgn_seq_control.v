@@ -527,10 +527,13 @@ module dgn_seq_control #(
   wire fallback_read = (bg_state_reg == B_FALLBACK) && !rates_read;
   reg  fallback_read_reg;
 
+
+  // a macro, where flops with their read mux cost about 3,000 cells
   dgn_ram_1r1w #(
       .DEPTH (CHANNELS),
       .WIDTH (RATES_W),
-      .ADDR_W(`DGN_CHANNEL_W)
+      .ADDR_W(`DGN_CHANNEL_W),
+      .MACROS(1)
   ) u_latest_rates (
       .clk    (clk),
       .rd_en  (rates_read || fallback_read),

@@ -87,10 +87,12 @@ module dgn_seq_records #(
     if (fetch_reg) head_reg <= fetched;
   end
 
+  // a macro, where flops with their read mux cost about 12,000 cells
   dgn_ram_1r1w #(
       .DEPTH (STATUS_DEPTH),
       .WIDTH (ENTRY_W),
-      .ADDR_W(POINTER_W)
+      .ADDR_W(POINTER_W),
+      .MACROS(1)
   ) u_status_queue (
       .clk    (clk),
       .rd_en  (fetch),
