@@ -10,11 +10,15 @@ BUILD       := build
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth clean
+.PHONY: all ci formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal-all
+
+# the proofs run side by side
+formal-all:
+	$(MAKE) -j $(JOBS) formal
 
 lint: lint-verilator lint-slang
 
@@ -34,6 +38,9 @@ elab:
 
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)
+
+loop-accuracy:
+	python3 dv/unit/loop/accuracy.py --runs 100 --seconds 20
 
 synth:
 	$(MAKE) -f tools/synth.mk synth

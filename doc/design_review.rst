@@ -3,9 +3,7 @@ Design review
 
 The plan was reviewed twice by reviewers who had no part in it, working
 concrete cases through it. Each row below is a fault that held for the
-plan, with the change made and the test or run that covers it. Cases of
-the acquisition engine are settled in the specification and wait for the
-engine's tests, because the engine is not yet part of the block.
+plan, with the change made and the test or run that covers it.
 
 First review
 ------------
@@ -27,7 +25,10 @@ First review
      - R is a job field checked at the job's start against R (2L + 63 +
        set-up) <= 40L; drains overlap the next replay; a replay that cannot
        finish is skipped and counted.
-     - not yet run: engine tests (engine not built into the block)
+     - search_target (1,207 chips, R = 19, 400 periods, no skip),
+       search_refused (listed as a known failure for the time of the
+       refusal), engine unit testbench (a job at the budget and one over
+       it, with skips counted)
    * - 2
      - A loop job, dump or search result of a channel that is handed off
        or stopped arrives after the change and overwrites the new state.
@@ -52,27 +53,29 @@ First review
      - high
      - Peaks are checked after every group; a job can stop on detection;
        otherwise the host runs a refine job before a handoff.
-     - not yet run: engine tests
+     - search_stop (stop on detection after the first group); the
+       handoff from a peak is not built yet
    * - 5
      - Before NH sync a sign-free discriminator on 1 ms prompts has a
        range of 250 Hz, so a signal 260 Hz off settles 500 Hz away.
      - high
      - The lane dumps at the half period in pull-in and the FLL uses a
        four-quadrant discriminator across the two halves (1 kHz).
-     - not yet run: pull-in tests (second part of the sequencer)
+     - pullin_250hz, pullin_260hz
    * - 6
      - One shared 10 ms window for NH10 sync lets a data symbol change
        make a wrong phase win.
      - high
      - Every hypothesis squares its sum at its own boundary.
-     - not yet run: NH sync tests (second part of the sequencer)
+     - nh10_symbols, nh20_threshold
    * - 7
      - 256 full-width tap accumulators cost about 20,700 cells and break
        the 45,000-cell target.
      - high
      - 9-bit partial counters spill in rotation into 19-bit sums held in
        two-port register files.
-     - not yet run: synthesis of the correlator bank
+     - synthesis of the tap sums alone: 11,460 cells against 13,000
+       (doc/acquisition.rst); make synth: the engine at 24,577 cells
    * - 8
      - A 1,000-bit lane row needs 16 to 22 two-port macros per lane.
      - medium
@@ -119,14 +122,18 @@ Second review
      - high
      - Every job carries a reference period and is advanced by the periods
        elapsed when it starts.
-     - not yet run: specified, engine not built
+     - not yet run: the reference period is built and checked in the
+       engine testbench, but no top-level case queues a reacquisition
+       behind another job, because aided reacquisition is not built
    * - 4
      - When the code start drifts across the capture boundary the NH wipe
        switches one chip late for most of the capture.
      - high
      - The code start is kept unwrapped and the NH index steps at every
        crossing of the boundary.
-     - not yet run: specified, engine not built
+     - not yet run: pilot-only jobs run in the engine testbench, but no
+       case drifts a code start across the boundary, and coherent
+       reacquisition (K > 1) is not built
    * - 5
      - A handoff that lands after its arm position starts a period late
        with the old secondary index.

@@ -480,3 +480,31 @@ dv/coverage/README.rst describes the run and dv/coverage/waivers.txt
 lists every exclusion with its reason. The target is not yet part of
 ``make ci``: its longest cases take about twenty minutes in Verilator.
 
+Loop accuracy
+-------------
+
+``make loop-accuracy`` runs dv/unit/loop/accuracy.py: 100 runs of 20 s
+with C/N0 drawn uniformly from 25 to 40 dB-Hz and binned, 20 ms
+predetection, a 10 Hz PLL and a 1 Hz DLL, following the Monte Carlo
+method of A Software Receiver for GPS-IIF L5 Signal. Each run closes the
+fixed-point loop (the model's loop, to which the loop processor is
+bit-exact in dv/unit/loop) and the floating-point loop on interval sums
+formed from their own carrier and code errors. The expected values are
+the PLL and DLL variance expressions of that paper. Phase is in rad and
+code in chips.
+
+===========  ====  ==============================  ================================  =====
+C/N0 dB-Hz   Runs  Phase: fixed, float, expected   Code: fixed, float, expected      Slips
+===========  ====  ==============================  ================================  =====
+25 to 28     16    0.2654, 0.2652, 0.2395          0.04636, 0.04652, 0.04857         0
+28 to 31     17    0.1659, 0.1657, 0.1609          0.03040, 0.03023, 0.03161         0
+31 to 34     30    0.1111, 0.1105, 0.1086          0.02121, 0.02118, 0.02096         0
+34 to 37     17    0.0734, 0.0728, 0.0725          0.01367, 0.01364, 0.01386         0
+37 to 40     20    0.0562, 0.0554, 0.0543          0.01060, 0.01049, 0.01036         0
+===========  ====  ==============================  ================================  =====
+
+Every bin is within 20% of the expressions (the lowest bin's phase is 11%
+above) and within 5% of the floating-point loop. The interval sums are
+formed from the errors, not from sample-level dumps, because a full-length
+code at 20 ms would need about 10^9 samples a run.
+
