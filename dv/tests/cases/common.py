@@ -489,3 +489,50 @@ def hand_off(case, channel, satellite, earliest, config, status_interval=0, coef
                             coefficients, block_offset, doppler_error)
     case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
     return start
+
+
+IRQ_ALL = 0x3FFF
+
+
+def read_irq_status(case):
+    case.read(IRQ_STATUS, expect_error=False)
+
+
+def irq_bits(case):
+    case.sync()
+    return case.model.host.irq_status
+
+
+def exercise_interrupt(case, bit, settle=40):
+    """One set bit: kept by writes of zeros and of other ones, masked, then cleared."""
+    if not irq_bits(case) & bit:
+        raise AssertionError("the scenario did not set %04x" % bit)
+    case.write(IRQ_ENABLE, 0, expect_error=False)
+    read_irq_status(case)
+    case.write(IRQ_STATUS, 0, expect_error=False)
+    read_irq_status(case)
+    case.write(IRQ_STATUS, IRQ_ALL & ~bit, expect_error=False)
+    read_irq_status(case)
+    if not irq_bits(case) & bit:
+        raise AssertionError("writes to other bits cleared %04x" % bit)
+
+    # the pin stays low while only other bits are enabled, and rises with its own
+    case.write(IRQ_ENABLE, IRQ_ALL & ~bit, expect_error=False)
+    read_irq_status(case)
+    case.wait(24)
+    read_irq_status(case)
+    case.write(IRQ_ENABLE, bit, expect_error=False)
+    read_irq_status(case)
+    case.wait(24)
+    read_irq_status(case)
+    if not case.model.irq:
+        raise AssertionError("irq is not expected high for %04x" % bit)
+
+    case.write(IRQ_STATUS, bit, expect_error=False)
+    read_irq_status(case)
+    case.wait(24)
+    read_irq_status(case)
+    case.write(IRQ_ENABLE, 0, expect_error=False)
+    if settle:
+        case.idle(settle)
+

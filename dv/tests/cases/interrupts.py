@@ -1,14 +1,14 @@
-from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, FIFO_THRESHOLD, HANDOFF, IRQ_ENABLE,
-                    IRQ_FIFO_LEVEL, IRQ_MISSED_ARM, IRQ_SAMPLE_GAP, IRQ_STATE_CHANGE,
-                    IRQ_STATUS, IRQ_TIC_LATCHED, IRQ_TIC_OVERRUN, OBSERVABLES, STOP, Case,
-                    config_value, hand_off, random_signal)
+from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, Case, FIFO_THRESHOLD, HANDOFF, IRQ_ENABLE,
+                    IRQ_FIFO_LEVEL, IRQ_MISSED_ARM, IRQ_SAMPLE_GAP, IRQ_STATE_CHANGE, IRQ_STATUS,
+                    IRQ_TIC_LATCHED, IRQ_TIC_OVERRUN, OBSERVABLES, STOP, config_value,
+                    exercise_interrupt, hand_off, irq_bits, random_signal, read_irq_status)
 
 LENGTH = 1023
 SAMPLES = 4 * LENGTH
 ALL = 0x3FFF
 
-# no event of the block as built sets these: the sample rate is locked to the core clock, so
-# the sample FIFO cannot overflow, and the acquisition engine is not in the block
+# nothing in this case sets these: the sample rate is locked to the core clock, so the
+# sample FIFO cannot overflow, and no search job runs (the search cases cover bits 2, 12, 13)
 IRQ_SEARCH_DONE = 1 << 2
 IRQ_SAMPLE_OVERFLOW = 1 << 6
 IRQ_SEARCH_SKIP = 1 << 12
@@ -21,45 +21,15 @@ model = case.model
 
 
 def status():
-    case.read(IRQ_STATUS, expect_error=False)
+    read_irq_status(case)
 
 
 def status_bits():
-    case.sync()
-    return model.host.irq_status
+    return irq_bits(case)
 
 
 def exercise(bit):
-    """One set bit: kept by writes of zeros and of other ones, masked, then cleared."""
-    if not status_bits() & bit:
-        raise AssertionError("the scenario did not set %04x" % bit)
-    case.write(IRQ_ENABLE, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, ALL & ~bit, expect_error=False)
-    status()
-    if not status_bits() & bit:
-        raise AssertionError("writes to other bits cleared %04x" % bit)
-
-    # the pin stays low while only other bits are enabled, and rises with its own
-    case.write(IRQ_ENABLE, ALL & ~bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    if not model.irq:
-        raise AssertionError("irq is not expected high for %04x" % bit)
-
-    case.write(IRQ_STATUS, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, 0, expect_error=False)
-    case.idle(40)
+    exercise_interrupt(case, bit)
 
 
 case.idle(30)

@@ -1,6 +1,6 @@
 from common import (CARRIER_COEF0, CARRIER_COEF1, CHANNEL_STATUS, CODE_COEF0, COMMAND, CONFIG,
-                    HANDOFF, IRQ_ENABLE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG, STATUS,
-                    STATUS_INTERVAL, Case, config_value)
+                    Case, HANDOFF, IRQ_ENABLE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG, STATUS,
+                    STATUS_INTERVAL, config_value, exercise_interrupt, irq_bits, read_irq_status)
 from dgnmodel.signal import Signal, handoff
 
 LENGTH = 1023
@@ -27,44 +27,15 @@ def lock_config(threshold, hits, misses, cn0_minimum=0):
 
 
 def status():
-    case.read(IRQ_STATUS, expect_error=False)
+    read_irq_status(case)
 
 
 def status_bits():
-    case.sync()
-    return model.host.irq_status
+    return irq_bits(case)
 
 
 def exercise(bit):
-    """One set bit: kept by writes of zeros and of other ones, masked, then cleared."""
-    if not status_bits() & bit:
-        raise AssertionError("the scenario did not set %04x" % bit)
-    case.write(IRQ_ENABLE, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, ALL & ~bit, expect_error=False)
-    status()
-    if not status_bits() & bit:
-        raise AssertionError("writes to other bits cleared %04x" % bit)
-
-    # the pin stays low while only other bits are enabled, and rises with its own
-    case.write(IRQ_ENABLE, ALL & ~bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    if not model.irq:
-        raise AssertionError("irq is not expected high for %04x" % bit)
-
-    case.write(IRQ_STATUS, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, 0, expect_error=False)
+    exercise_interrupt(case, bit, settle=0)
 
 
 def mid_interval():

@@ -1,7 +1,7 @@
-from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, CONFIG, DUMP_LOSSES, HANDOFF,
-                    INIT_CODE_RATE, IRQ_DUMP_OVERRUN, IRQ_ENABLE, IRQ_LOOP_LATE,
-                    IRQ_STATE_CHANGE, IRQ_STATUS, STATUS, STOP, CORRELATION, Case,
-                    config_value)
+from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, CONFIG, CORRELATION, Case, DUMP_LOSSES,
+                    HANDOFF, INIT_CODE_RATE, IRQ_DUMP_OVERRUN, IRQ_ENABLE, IRQ_LOOP_LATE,
+                    IRQ_STATE_CHANGE, IRQ_STATUS, STATUS, STOP, config_value, exercise_interrupt,
+                    irq_bits, read_irq_status)
 
 LENGTH = 16
 SAMPLES = 4 * LENGTH
@@ -13,45 +13,15 @@ model = case.model
 
 
 def status():
-    case.read(IRQ_STATUS, expect_error=False)
+    read_irq_status(case)
 
 
 def status_bits():
-    case.sync()
-    return model.host.irq_status
+    return irq_bits(case)
 
 
 def exercise(bit):
-    """One set bit: kept by writes of zeros and of other ones, masked, then cleared."""
-    if not status_bits() & bit:
-        raise AssertionError("the scenario did not set %04x" % bit)
-    case.write(IRQ_ENABLE, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, 0, expect_error=False)
-    status()
-    case.write(IRQ_STATUS, ALL & ~bit, expect_error=False)
-    status()
-    if not status_bits() & bit:
-        raise AssertionError("writes to other bits cleared %04x" % bit)
-
-    # the pin stays low while only other bits are enabled, and rises with its own
-    case.write(IRQ_ENABLE, ALL & ~bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    if not model.irq:
-        raise AssertionError("irq is not expected high for %04x" % bit)
-
-    case.write(IRQ_STATUS, bit, expect_error=False)
-    status()
-    case.wait(24)
-    status()
-    case.write(IRQ_ENABLE, 0, expect_error=False)
-    case.idle(40)
+    exercise_interrupt(case, bit)
 
 
 def start(channel, records):
