@@ -125,14 +125,22 @@ module dgn_acq_drain #(
     read_tap_reg  <= tap_reg;
   end
 
+  // fill the slot range with zero entries to keep the read defined, since
+  // the slot counter never passes SLOT_LAST
+  localparam SLOT_ENTRIES = 8;
+
   // gated sums to correlations: 2 A - W, with W from the totals or, for the
   // pilot alone, from the data entries of the same tap
-  wire [4*SUM_W-1:0] slot_sums[0:TAPS_PER_ROW-1];
+  wire [4*SUM_W-1:0] slot_sums[0:SLOT_ENTRIES-1];
 
   genvar slot;
   generate
-    for (slot = 0; slot < TAPS_PER_ROW; slot = slot + 1) begin : g_slot
-      assign slot_sums[slot] = sums_data[slot*4*SUM_W+:4*SUM_W];
+    for (slot = 0; slot < SLOT_ENTRIES; slot = slot + 1) begin : g_slot
+      if (slot < TAPS_PER_ROW) begin : g_used
+        assign slot_sums[slot] = sums_data[slot*4*SUM_W+:4*SUM_W];
+      end else begin : g_spare
+        assign slot_sums[slot] = {4 * SUM_W{1'b0}};
+      end
     end
   endgenerate
 

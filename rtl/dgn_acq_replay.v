@@ -78,6 +78,12 @@ module dgn_acq_replay #(
   wire              step_last = (step_reg == steps_last);
   wire              running = (state_reg == STATE_RUN);
 
+  // pad the start to the range of bit_reg - 1 to keep the read defined, since
+  // only bits ADDRESS_W - 1 down to 0 are ever selected
+  localparam START_BITS = 16;
+
+  wire [START_BITS-1:0] start_bits = {{(START_BITS - ADDRESS_W) {1'b0}}, start_reg};
+
   assign s_start_ready = (state_reg == STATE_IDLE);
 
   always @(*) begin
@@ -122,7 +128,7 @@ module dgn_acq_replay #(
     if (state_reg == STATE_PHASE) begin
       if (bit_reg != 4'd0) begin
         product_reg <= {product_reg[`DGN_PHASE_W-2:0], 1'b0} +
-            (start_reg[bit_reg-1'b1] ? rate_reg : {`DGN_RATE_W{1'b0}});
+            (start_bits[bit_reg-1'b1] ? rate_reg : {`DGN_RATE_W{1'b0}});
       end else begin
         address_reg <= start_reg;
         phase_reg   <= phase_zero_reg + product_reg;

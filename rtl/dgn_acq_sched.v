@@ -194,6 +194,12 @@ module dgn_acq_sched #(
   wire [`DGN_SEC_LENGTH_W-1:0] index_before = (index_now == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : index_now - 1'b1;
 
+  // pad the code with zeros to the full index range to keep the read defined,
+  // because the register refuses lengths past 20 and the pad is never selected
+  localparam SEC_CHIPS = 1 << `DGN_SEC_LENGTH_W;
+
+  wire [SEC_CHIPS-1:0] sec_chips = {{(SEC_CHIPS - `DGN_SEC_W) {1'b0}}, sec_pilot};
+
   // the check R (2L + 63 + 64) <= 40 L
   wire [MOD_W-1:0] period_clocks = {1'b0, code_length, 5'b00000} + {3'b000, code_length, 3'b000};
   wire [MOD_W-1:0] check_product = {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
@@ -446,8 +452,8 @@ module dgn_acq_sched #(
 
         STATE_INDEX: begin
           address_reg         <= remainder_reg[ADDRESS_W-1:0];
-          m_replay_sec_first  <= sec_pilot[index_now];
-          m_replay_sec_second <= sec_pilot[index_before];
+          m_replay_sec_first  <= sec_chips[index_now];
+          m_replay_sec_second <= sec_chips[index_before];
           state_reg           <= STATE_WAIT;
         end
 
