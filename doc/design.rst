@@ -127,7 +127,7 @@ TIC readout
 
 After a frame with the TIC tag, each lane presents all its channels in
 order on the tic port, each with an active flag and the TIC fields, and
-marks the last one. The host port turns the active ones into observables
+marks the last one. Every field of an inactive channel's item is zero. The host port turns the active ones into observables
 records in channel order and keeps tic_block high from the TIC frame until
 the last record is written or dropped. The sample front removes a TIC tag
 that arrives while tic_block is high and pulses tic_overrun_event.

@@ -605,7 +605,7 @@ module dgn_lane_tb;
       end
     end
 
-  // tic scoreboard, in order; inactive channels carry no fields
+  // tic scoreboard, in order; inactive channels carry zero fields
   initial
     forever begin
       @(posedge clk);
@@ -635,7 +635,7 @@ module dgn_lane_tb;
                  expected_tic_channel[tic_next],
                  expected_tic_flags[tic_next]
                  ));
-          else if (tic_active && seen !== expected_tic[tic_next])
+          else if (seen !== (tic_active ? expected_tic[tic_next] : {TIC_W{1'b0}}))
             fail($sformatf(
                  "tic item %0d of channel %0d\n  seen     %h\n  expected %h",
                  tic_next,

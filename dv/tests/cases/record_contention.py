@@ -1,0 +1,76 @@
+from common import (CHANNEL_STATUS, CORRELATION, IRQ_STATUS, IRQ_TIC_LATCHED, IRQ_TIC_OVERRUN,
+                    OBSERVABLES, PERIOD_COUNT, RECORD_DROPS, Case, config_value, hand_off,
+                    random_signal)
+from dgnmodel import engine
+
+LENGTH = 32
+SAMPLES = 4 * LENGTH
+SIZES = 5
+SEARCH_BITS = 1 << 2 | 1 << 12 | 1 << 13
+
+case = Case()
+rng = case.rng
+case.idle(30)
+case.setup_codes(length=LENGTH, short_cycle=LENGTH)
+
+# epochs one sample apart, so the sequencer queues sixteen records every period
+satellites = []
+for channel in range(16):
+    satellite = random_signal(rng, LENGTH, short_cycle=LENGTH)
+    satellite.code_phase0 = (0.5 + 0.25 * channel - 8.75) % LENGTH
+    satellite.doppler = 0.0
+    satellites.append(satellite)
+
+for channel, satellite in enumerate(satellites):
+    config = config_value(spacing=rng.randint(4, 16), tp=1, records=1)
+    hand_off(case, channel, satellite, 3 * SAMPLES, config)
+    case.idle(20)
+# hand the model half periods at a time, because it drains the output FIFO only when it
+# syncs and sixteen channels on this short code would overflow it within a longer stretch
+while case.signal_time < 3 * SAMPLES + 40:
+    case.signal(min(SAMPLES // 2, 3 * SAMPLES + 40 - case.signal_time), satellites, 45.0)
+    case.sync()
+
+# a tic in most periods, moved across the burst of epochs, and search jobs of many sizes,
+# so peak lists also end at many points of the burst
+PERIODS = 40
+jobs = 0
+tics = 0
+for period in range(PERIODS):
+    target = case.next_epoch(0) + rng.randint(-12, 24)
+    if case.line_of(target) - 3 < case.line:
+        target += SAMPLES
+    if period % 8 != 7:
+        case.tic_on(target, satellites, 45.0)
+        tics += 1
+    case.signal(SAMPLES // 4, satellites, 45.0)
+
+    # the queue is kept short of full
+    if case.model.read(engine.JOB_STATUS)[0] & 0xF < 8:
+        count = case.model.read(PERIOD_COUNT)[0]
+        for address, data in engine.job_writes(first_bin=-1000 * (period % SIZES),
+                                               bin_count=1 + period % SIZES, bin_step=1000,
+                                               first_block=period % 2,
+                                               block_count=1 + (period // SIZES) % 2,
+                                               replays=6 - (period // 10) % 3, reference=count):
+            case.write(address, data, expect_error=False)
+        case.write(engine.JOB_PUSH, 0, expect_error=False)
+        jobs += 1
+
+    case.signal(SAMPLES // 4, satellites, 45.0)
+    case.read(IRQ_STATUS, mask=IRQ_TIC_OVERRUN | IRQ_TIC_LATCHED)
+    case.write(IRQ_STATUS, IRQ_TIC_LATCHED, expect_error=False)
+
+for _ in range(80):
+    case.signal(SAMPLES // 2, satellites, 45.0)
+    case.sync()
+case.read(engine.JOB_STATUS)
+case.read(IRQ_STATUS, mask=SEARCH_BITS)
+for channel in range(16):
+    case.read_channel(channel, CHANNEL_STATUS, mask=0x7F7)
+case.read(RECORD_DROPS, expect_error=False)
+
+assert case.expected_count(OBSERVABLES) == 16 * tics
+assert case.expected_count(CORRELATION) >= 16 * PERIODS
+assert case.expected_count(5, 31) == jobs
+case.finish()
