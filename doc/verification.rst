@@ -328,6 +328,10 @@ search_cancel            JOB_CANCEL during replays, then a new job with
 search_queue_full        fifteen waiting jobs and a refused sixteenth push
 search_target            target 1: a 40-group window at M = 10 on a
                          1,207-chip code, 1,216 cells a period, 400 periods
+record_contention        sixteen channels with records every period, TICs
+                         and search jobs, so the record sources contend
+reset_sequences          core and front-end resets back to back, nested and
+                         long, with samples presented during them
 =======================  ====================================================
 
 dv/tests/cases/common.py is not a case. It holds the register names and
