@@ -375,16 +375,15 @@ module dgn_chan_seq_checker #(
         ((last_state[channel] == `DGN_STATE_NH_SYNC) && (now == `DGN_STATE_TRACK));
     a_state_known :
     assert property (now <= `DGN_STATE_TRACK);
+    // compare with the registered generation rather than $past(now_generation), because
+    // $past of a wire declared in a generate loop shares one register across iterations
+    // in Verilator 5.052, which compared every channel with channel 0
     a_state_generation :
     assert property (state_seen[channel] && (now != last_state[channel]) && !kept |->
-                     now_generation != $past(
-        now_generation
-    ));
+                     now_generation != last_generation[channel]);
     a_state_step :
     assert property (state_seen[channel] && (now != last_state[channel]) && step |->
-                     now_generation == $past(
-        now_generation
-    ));
+                     now_generation == last_generation[channel]);
     // only Track and NH sync of a synchronized pilot negate the sums
     a_inverted_state :
     assert property (inverted[channel] |-> (now != `DGN_STATE_PULLIN) && (now != `DGN_STATE_ARMED));
