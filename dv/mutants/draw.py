@@ -1,12 +1,9 @@
 #!/usr/bin/env python3
 import argparse
-import pathlib
 import re
 import subprocess
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+from run import COLUMNS, ROOT, TABLE, read_rows
 
 # a row's fault is the first of these that fits its line, from its id on
 OPERATORS = [
@@ -66,13 +63,6 @@ def mutate(text, start):
     return None
 
 
-def read_table():
-    if not TABLE.exists():
-        return []
-    lines = TABLE.read_text().splitlines()
-    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
@@ -84,7 +74,7 @@ def main():
                         help="add rows for a unit whose drawn lines are gone")
     args = parser.parse_args()
 
-    table = read_table()
+    table = read_rows() if TABLE.exists() else []
     if any(row["unit"] == args.unit for row in table) and not args.replace:
         raise SystemExit(f"{args.unit} already has rows; draws only add units")
 

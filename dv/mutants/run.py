@@ -61,6 +61,10 @@ def run_row(row):
         return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
     log = (result.stdout + result.stderr).strip().splitlines()
     tail = log[-1] if log else ""
+    if result.returncode == 2:
+        return row, "error", tail
+    if result.returncode == 3:
+        return row, "error", "a test ran into its wall-clock time-out: " + tail
     if result.returncode != 0:
         shutil.rmtree(copy)
         return row, "killed", tail

@@ -43,6 +43,7 @@ def known_failures():
 
 def run(name, command):
     start = time.monotonic()
+    timed_out = False
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
                                 timeout=TIMEOUT_S)
@@ -51,8 +52,10 @@ def run(name, command):
     except subprocess.TimeoutExpired:
         output = f"wall-clock time-out after {TIMEOUT_S} s\n"
         passed = False
+        timed_out = True
     (LOGS / f"{name}.log").write_text(output)
-    return name, passed, time.monotonic() - start, output.strip().splitlines()[-1:] or [""]
+    tail = output.strip().splitlines()[-1:] or [""]
+    return name, passed, timed_out, time.monotonic() - start, tail
 
 
 def main():
@@ -71,9 +74,10 @@ def main():
     known = known_failures()
     LOGS.mkdir(parents=True, exist_ok=True)
 
-    passed = failed = expected = 0
+    passed = failed = expected = timeouts = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, seconds, tail in pool.map(lambda item: run(*item), tests.items()):
+        for name, ok, timed_out, seconds, tail in pool.map(lambda item: run(*item),
+                                                            tests.items()):
             if ok:
                 passed += 1
                 verdict = "PASS" if name not in known else "PASS (listed as known failure)"
@@ -82,12 +86,16 @@ def main():
                 verdict = f"KNOWN FAILURE ({known[name]})"
             else:
                 failed += 1
+                timeouts += timed_out
                 verdict = "FAIL"
             print(f"{verdict:<10} {name:<28} {seconds:7.1f} s  {tail[0]}", flush=True)
 
     if expected:
         print(f"{expected} known failures, listed in dv/tests/known_failures.txt")
     print(f"tests: {passed} passed, {failed} failed")
+    # a time-out is no verdict on the design, which the mutant runner needs to know
+    if timeouts:
+        return 3
     return 1 if failed else 0
 
 
