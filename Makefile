@@ -30,8 +30,9 @@ lint-slang:
 	slang --top $(TOP) -Irtl -Wextra -Werror \
 	  -f $(MACRO_LIST) -f $(RTL_LIST)
 
+# ONLY names tests to run instead of the whole suite
 test:
-	python3 dv/tests/run_suite.py --jobs $(JOBS)
+	python3 dv/tests/run_suite.py --jobs $(JOBS) $(addprefix --only ,$(ONLY))
 
 elab:
 	$(DGN_ELAB) --top $(TOP) -I rtl $(addprefix --ours ,$(MACRO_FILES)) -f $(RTL_LIST)
