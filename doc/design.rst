@@ -191,24 +191,182 @@ Memories
 
 dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH, and dgn_ram_1r1w also
 MACROS, which maps a smaller array to macros where its read multiplexer
-would make flops costly (the sequencer's status queue and latest rates).
+would make flops costly (the sequencer's status queue and context).
 An array of more than 4,096 bits is built from ASAP7 fake macros (fakeram7 for one port,
 fakeregfile for one read and one write port with a write mask), tiled in
 depth and width. A smaller one is built from flops. Both have one clock of
 read latency. Simulation models of the macros are in rtl/macros/.
 
-Sequencer state
----------------
+Sequencer
+---------
 
-The sequencer keeps its staging registers, start rates, arm time, pending
-rates and the latest status rates in one small memory per purpose, the
-coherent sums with the symbol sum and the half-period prompts in a
-two-port memory, and the NH sync hypotheses (running sums, energies and
-progress for twenty pilot and ten data phases per channel) in a
-1,024 by 64 two-port memory that is updated one hypothesis per clock with
-a single squarer. A channel's state changes, and its fallbacks, act when
-the loop result of the deciding job arrives, so their status records
-carry that job's rates.
+The sequencer is one serial event processor. Every per-channel field
+lives in a context row of its channel, and one event at a time is read,
+computed and written back. Events of one channel are served in the order
+they arrived, so a channel never sees a later event before an earlier
+one. The only per-channel flops are the generation numbers, which the
+dump, event and result checks need in the clock an item appears, and
+they have one writer, the processor.
+
+Context row
+~~~~~~~~~~~
+
+Word 0 of a channel's context holds its state and positions. The other
+three words hold the start rates, the latest rates and the counters, so a
+channel's context is four 64-bit words.
+
+=====  =======  ====================================================
+Bits   Width    Field
+=====  =======  ====================================================
+2:0    3        state (0 Idle, 1 Armed, 2 Pull-in, 3 NH sync, 4 Track,
+                5 Reacquire, unused until aided reacquisition is built)
+4:3    2        pending job kind (0 INIT, 1 STOP, 2 RESUME, 3 reserved
+                for the acquisition job of a reacquisition)
+5      1        job pending
+6      1        Track or Pull-in record pending
+7      1        missed arm
+8      1        late rate write
+9      1        locked
+10     1        inverted
+11     1        pilot synchronized
+12     1        data synchronized
+19:13  7        interval TP from CONFIG
+20     1        records enable
+21     1        loop enable
+22     1        start in pull-in
+23     1        symbols enable
+28:24  5        job flags (carrier aided, order 3, code order 2, mode)
+35:29  7        period within the interval
+36     1        interval aligned
+37     1        first half seen
+38     1        period skipped after a mode change
+43:39  5        next symbol index
+44     1        symbol open
+45     1        symbol counted
+46     1        pull-in progress valid
+47     1        sync progress valid
+48     1        interval waiting for read-out
+63:49  15       spare
+=====  =======  ====================================================
+
+=====  ====================================================
+Word   Contents
+=====  ====================================================
+1      start carrier rate [31:0], start code rate [63:32]
+2      latest carrier rate [31:0], latest code rate [63:32]
+3      arm period [15:0], loop jobs since the last periodic
+       status record [31:16], latest C/N0 [47:32]
+=====  ====================================================
+
+Events
+~~~~~~
+
+The processor takes one event when it is idle, in this order of
+priority:
+
+1. a host command (ARM, STOP, mode change), a host RATE_CODE write or a
+   STATUS read from the configuration bus
+2. a lane event (START, MISSED, LATE), lane 0 first
+3. a loop result
+4. a dump, lane 0 first
+5. a pending loop job (INIT, STOP, RESUME)
+6. a finished interval to issue as a loop job and a correlation record
+
+A lane event is held in one register per lane until it is served, so the
+lane's event port keeps its one-clock handshake. A dump is held by its lane
+until the processor raises s_dump_ready. A host command and a STATUS read
+go first because the configuration bus must answer within 48 clocks. Items
+stamped with an old generation are dropped by the generation flops in
+the clock they are taken.
+
+Datapath
+~~~~~~~~
+
+An event reads the channel's context word 0 in its first clock and
+writes it back in its last. Between them the processor steps through the
+event's microcode with one 32-bit adder and one 32-bit magnitude
+comparator. Operands come from the context, the staging memory, the
+event payload or a constant, and products (the margin times the second
+energy) are formed by shift and add over eight clocks. A dump adds its
+twelve sums, negated by the secondary chip and the channel's inversion,
+into the sums memory one word per clock through a read, add and write
+pipeline of three clocks. An NH sync dump updates the pilot and then the
+data hypotheses one per clock through the same adder and one 16-bit
+squarer, ranks them with the comparator and writes the component's
+progress row. Every stage is registered for the 2,444 ps period, and
+the controls of every macro come from flops.
+
+A finished interval is read out once. The loop job port carries the
+twelve sums and four half-period prompts in parallel, so they are loaded
+one word per clock into the job payload register, and the correlation
+record is streamed to the arbiter word by word from the sums memory with
+one word read ahead.
+
+Memories
+~~~~~~~~
+
+==============  ===========  ========  ===========================================
+Memory          Words        Ports     Macro
+==============  ===========  ========  ===========================================
+staging         512 x 32     1p        2 fakeram7_256x32 (host rows 0 to 15 of
+                                       each channel, 16 to 31 spare)
+context         64 x 64      1r1w      1 fakeregfile_64x64 (MACROS=1)
+sums            256 x 64     1r1w      2 fakeregfile_128x64, two 32-bit words a
+                                       row under the write mask
+hypotheses      1,024 x 64   1r1w      8 fakeregfile_128x64
+status queue    32 x 116     1r1w      3 fakeregfile_32x46 (MACROS=1)
+==============  ===========  ========  ===========================================
+
+A channel's sums take rows 0 to 9 of its 16 sums rows: the twelve
+coherent sums, the epoch and index words of the interval, the symbol sum
+and count, and the four first-half prompts. The hypotheses memory holds
+twenty pilot and ten data hypotheses of each channel ({energy, last
+window negative, sum}) and one progress row per component.
+
+Cycle budget
+~~~~~~~~~~~~
+
+=====================  =========  ==============================================
+Event                  Clocks     Notes
+=====================  =========  ==============================================
+Track dump             24         context, 16 sums rows, context write-back
+Pull-in dump           30         adds the progress row and the job kind
+NH sync dump           100        two components, 20 and 10 hypotheses, margin
+loop result            20         counter, latest rates, status push, move
+ARM                    40         8 staging reads, lane ARM, Armed record
+STOP or mode change    30         lane operation, Idle or Track record
+finished interval      24         16 words to the job register, record start
+=====================  =========  ==============================================
+
+With sixteen channels in NH sync the worst case is every channel's dump
+in one epoch, about 1,600 clocks of work. A lane holds one pending dump
+per channel and an epoch that finds its channel's dump still pending loses
+it, so a dump must be served within one code period of its channel. On
+the shortest test codes (1,023 chips at ten clocks per sample) a period
+is more than 10,000 clocks.
+
+Area
+~~~~
+
+============================================  ======
+Part                                          Cells
+============================================  ======
+processor control and microcode             1,100
+adder, comparator, operand and result muxes 600
+generation flops and item checks            250
+lane event registers and dump selection     500
+job payload register                        1,100
+record stream and status queue head         400
+configuration registers and STATUS          550
+============================================  ======
+
+The estimate is 4,500 cells. The job payload register is the largest
+part, because the job port is parallel and its payload must stay stable
+until the loop processor finishes the job.
+
+A channel's state changes, and its fallbacks, act when the loop result
+of the deciding job arrives, so their status records carry that job's
+rates.
 
 Loop processor state
 --------------------
