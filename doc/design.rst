@@ -168,23 +168,106 @@ the output FIFO's registered free-space count, then either writes every
 word or drops every word, each word reaching the FIFO one clock after the
 arbiter takes it. Sources are served in rotation.
 
-Sample frame and slots
-----------------------
+Tracking lane
+-------------
 
-In each lane, slots 0 to 7 of a frame read channels 0 to 7 from the
-context register file, and slots 8 and 9 are spare read slots. Slot k is
-read k+1 clocks after the frame strobe. A channel's write-back lands two
-clocks after its read, well before the channel's slot in the next frame,
-so the pipeline needs no forwarding. Enable, start, generation and the
-period of the latest epoch sit in flops beside the register file, because
-the generation check must be atomic and memories have no reset. The write port's free
-slots are the two that its write-back does not use. A spare access to a
-row is issued only in a slot where the other port does not address that
-row. Of the two spare slots one always qualifies, and dgn_ram_1r1w asserts
-that its two ports never address one row in the same clock. When no frame
-has started for ten clocks and the pipeline has drained, every clock is a
-spare slot, so configuration and readout complete while the front end is
-silent or in reset.
+Each lane keeps its eight channels in two register files beside a few
+flags per channel. The context rows hold the running state (NCOs, code
+generator states, running sums, secondary indices, symbol count), the
+active and pending rates, the start values written by ARM, the recorded
+secondary indices and the TIC fields. The dump banks sit in a memory of
+their own whose read port belongs to the dump reader, so a dump is
+presented straight from the read data and stays there until it is taken.
+Enable, start, generation, the period of the latest epoch, dump pending,
+TIC active and the secondary take flags stay in flops, because the
+generation and late checks must be atomic and memories have no reset.
+
+=============  ===========  ======  =========================  ============================
+Memory         Rows, bits   Macros  Read port                  Write port
+=============  ===========  ======  =========================  ============================
+context rows   8 x 823      18      pipeline, TIC walker       pipeline write-back, command
+                                    in spare slots             port
+dump banks     8 x 313      7       dump reader                pipeline at an epoch or half
+                                                               period
+=============  ===========  ======  =========================  ============================
+
+Every address, enable, mask and data input of both memories comes from a
+register. A data bit that both the pipeline and ARM write passes one
+multiplexer with a registered select, and every other bit has a single
+writer. Requests are therefore decided one clock before they reach a
+memory.
+
+Slot timing
+~~~~~~~~~~~
+
+Slots 0 to 7 of a frame read channels 0 to 7 and slots 8 and 9 are spare
+read slots. Clocks are counted from the frame strobe.
+
+==============================================  =========
+Step for channel k                              Clock
+==============================================  =========
+read request registered                         k
+context read (slot k)                           k+1
+row data in the pipeline, dump or overrun       k+2
+write-back of the row, and of the dump bank     k+3
+==============================================  =========
+
+The pipeline adds the correlator terms, steps both NCOs and advances the
+indices in the clock after the read, and its stage-two registers are the
+write-back data. A write-back lands long before the channel's slot in the
+next frame, so the pipeline needs no forwarding. The pipeline writes rows
+in clocks 3 to 10. A command port write is accepted one clock before it
+lands, in one of the two other clocks and only on a row that the read port
+does not address in that clock. One of the two always qualifies.
+s_ctl_ready or s_rate_ready is high in the landing clock, while the payload
+is still held. When no frame has started for ten clocks and the pipeline
+has drained, every clock is a spare slot, so configuration and readout
+complete while the front end is silent or in reset.
+
+Field ownership
+~~~~~~~~~~~~~~~
+
+Every field is written by one agent, and the bit mask of a write covers
+only the fields that agent changes.
+
+==================  ==========================================================
+Agent               Fields
+==================  ==========================================================
+pipeline            running state, active rates at an epoch, TIC fields on a
+                    TIC frame, the dump bank
+command port        pending rates, half-period dump, recorded indices, and the
+                    start values of ARM
+==================  ==========================================================
+
+ARM writes the running state and rates only after the drain, while the
+channel is disabled, so it never meets a write-back of the same row. After a
+dump the running sums restart through a one-bit restart field, which the
+pipeline reads as zero sums, so the sum registers feed both memories
+without a multiplexer.
+
+The dump-pending flag is set by the pipeline in the write-back clock and
+cleared by the dump reader when it issues the bank read. The pipeline
+chooses between a dump and an overrun in clock k+2 from that flag, and the
+reader never reads the bank of the channel that is in clock k+2, because
+that bank can be written in the next clock. A bank read issued between a
+channel's context read and its write-back has cleared the flag before the
+choice, so the new dump is written without an overrun and the old one is
+sent once.
+
+After the last write-back of a TIC frame the TIC walker reads each active
+channel's TIC fields in spare slots and presents them from its output
+register.
+
+Lane area
+~~~~~~~~~
+
+The lane measured 6,625 cells against a budget of 5,500. The dump
+reader's 317-bit output buffer goes (about 650 cells), and the write-data
+multiplexer shrinks from every row bit to the 519 bits that ARM and the
+pipeline share (about 700 cells). Moving the adders ahead of the
+stage-two registers costs no registers, and the registered controls add
+about 30 flops. The estimate is about 5,300 cells per lane with 25 macros,
+as before.
 
 Memories
 --------
