@@ -186,6 +186,97 @@ has started for ten clocks and the pipeline has drained, every clock is a
 spare slot, so configuration and readout complete while the front end is
 silent or in reset.
 
+Sample front
+------------
+
+The sample front registers each sample in the fe_clk domain, tags it with
+a pending TIC and writes it into an eight-entry asynchronous FIFO. The core
+side pops one entry per frame of ten clocks into the blanker's look-ahead
+line, and the sample leaving the line is zeroed or passed, counted into
+the histogram and put on the frame bus with its position and period.
+
+Histogram memory
+~~~~~~~~~~~~~~~~
+
+The counts live in one two-port memory (dgn_ram_1r1w with MACROS set) of
+32-bit words addressed as {bank, component, bin}. Two banks of nine I and
+nine Q bins are used. One bank counts the running window and the other
+holds the last complete one, and the two exchange roles at a window end.
+The 64 addresses map to two 32x46 register file tiles, one per bank.
+
+Each counted sample makes one read-modify-write for I and one for Q:
+
+=====  ==================================  ===============================
+Clock  Read port                           Write port
+=====  ==================================  ===============================
+0      I bin of the live bank
+1      Q bin of the live bank              I count plus one
+2      free                                Q count plus one, banks swap at
+                                           a window end
+=====  ==================================  ===============================
+
+A word holds a count only when its valid bit (one per word, in flops) is
+set, and an invalid word reads as zero. A window end clears the valid bits
+of the bank that becomes live, and a HIST_WINDOW write clears those of the
+live bank, so no clearing pass over the memory is needed. A write in
+clock 1 or 2 sets the word's valid bit.
+
+A bin hit by two consecutive samples is safe by ordering alone. Frames are
+at least ten clocks apart and a sample's last write lands in clock 2, so
+the next read of that word always sees the new count and no forwarding
+path is built. The checker asserts that a frame never meets an unfinished
+read-modify-write.
+
+A host read of HIST_I or HIST_Q takes the read port in a clock where no
+sample uses it, reads the bank that is not live, and answers the
+configuration bus in the next clock. It waits while a read-modify-write is
+in flight (at most three clocks), so a read that meets the last sample of
+a window returns that window, as before.
+
+Expected area is about 700 cells for the histogram (valid bits, window
+counter, incrementer and control) and 2,200 cells for the sample front
+with its two tiles, against the budget of 2,500 cells.
+
+Host port
+---------
+
+The host port contains the APB slave with the global registers, the
+configuration bus master, the measurement latch, the record arbiter, the
+output FIFO and the interrupt logic.
+
+APB decode
+~~~~~~~~~~
+
+The address is decoded in the setup cycle, and the answer (PREADY,
+PSLVERR and PRDATA) is registered there, so a global access completes in
+two cycles as specified. A global write is not applied in the setup cycle.
+Its decoded register select and the write data are registered, and the
+write lands in the access cycle, at the same edge as the completion. No
+path then runs from the APB inputs through the write decode into the
+counters and status bits, which removes the failing paths into
+SAMPLE_DROPS, RECORD_DROPS, DUMP_LOSSES and IRQ_STATUS. A read that
+follows the write sees the new value, because its setup cycle comes after
+that edge. No wait state is added.
+
+Output FIFO memory
+~~~~~~~~~~~~~~~~~~
+
+The output FIFO keeps its 1,024 words in four one-port banks
+(dgn_ram_1p, one 256x32 macro each), with word n in bank n mod 4 at row
+n/4. A two-entry prefetch buffer holds the head, and a write skips the
+memory while the memory holds nothing older and the buffer has room.
+
+A write always takes its bank. A prefetch read is issued only when the
+bank of the read pointer is not written in that clock. Because the arbiter
+writes consecutive words into consecutive banks, one bank is busy at most
+one clock in four, so the prefetch keeps up with APB reads, which are at
+least two clocks apart. Level, free space and the sticky overflow are
+counted exactly as before.
+
+Expected area is about 700 cells for the output FIFO and 2,900 cells for
+the host port, with four 256x32 macros (1,376 um2) in place of 32 32x46
+register files (2,637 um2).
+
 Memories
 --------
 
