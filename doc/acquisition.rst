@@ -46,7 +46,7 @@ Replay
 
 A replay is given a bank, a start address s, a carrier rate r and a phase
 at address zero (both in 2^-32 cycles per capture sample), the data and
-pilot LFSR start states, and for the pilot-only mode two secondary chips.
+pilot LFSR start states, and for the pilot-only mode three secondary chips.
 It runs 2L + 63 steps. Step n reads the pair at address a = (s + n) mod
 2L. The carrier phase of address a is (phase + a r) mod 2^32, so the phase
 restarts at the wrap and every tap sees the same phase for the same pair.
@@ -55,9 +55,11 @@ during the replay's set-up.
 
 The wipe uses the eight-state table of the tracking channel in the
 interface specification, giving Iw and Qw from -9 to 9. In the pilot-only
-mode both are negated when the secondary chip is 1, using the first chip
-before the read address wraps and the second chip after it. The wiped
-pair enters a 64-deep line, so tap j holds the pair of step n - j.
+mode both are negated when the secondary chip is 1. The chip is bit 0 of
+s_replay_sec for the reads before the read address first wraps, bit 1
+after the first wrap and bit 2 after the second. The second wrap is
+reached when the start address is 2L - 62 or more. The wiped pair enters
+a 64-deep line, so tap j holds the pair of step n - j.
 
 After 63 steps the code generators start from chip 0 and advance one chip
 every two steps, using the global taps, code length and short cycle. For
@@ -121,6 +123,27 @@ a group writes the energy, later terms add it with saturation at 2^32 - 1.
 After the last term the cell's energy, pair slot, offset and tag are
 presented on the cell output for the peak list.
 
+A pilot-only job with K above 1 forms each term from K consecutive
+captures summed coherently. Its cells take one word each, cell k of pair
+slot g at word 64 g + k, which the limit of nine replays a period keeps
+within the memory:
+
+=======  ==============================================
+Bits     Contents
+=======  ==============================================
+[31:0]   energy
+[47:32]  CI, signed
+[63:48]  CQ, signed
+=======  ==============================================
+
+In every capture the cell's PI and PQ, shifted and clamped as above, are
+added into CI and CQ, each addition saturating to -32,767 to 32,767. The
+first capture of a K block (s_replay_block_first) writes them instead of
+adding. At the last capture of a K block (s_replay_block_last) the term
+energy CI^2 + CQ^2 is written into the energy by the group's first term
+and added with saturation at 2^32 - 1 by later terms. For K = 1 both
+flags are set on every request and the cells use the layout above.
+
 Replay requests and the period budget
 -------------------------------------
 
@@ -143,14 +166,16 @@ Scheduler
 dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
 the first block to the last, and packs R pairs into a group across bin
 boundaries. Pair slot s of a group accumulates in pair slot s of the
-accumulator memory. Each group is replayed on M consecutive captures, one
-term a period, and the next group starts with the period after the last
-term, so a job of G groups uses G M captures when nothing is skipped. The
-first group uses the period after the one in which the job starts.
+accumulator memory. Each group is replayed on K M consecutive captures,
+M terms of K captures, and the next group starts with the period after
+its last capture, so a job of G groups uses G K M captures when nothing
+is skipped. The first group uses the period after the one in which the
+job starts.
 
 The schedule counter holds the periods from the job's first period up to
-and including the period of the current term. The value latched when the
-last request of a group is taken is the capture count of the peak record.
+and including the period of the current capture, so it counts every
+capture of a K block. The value latched when the last request of a group
+is taken is the capture count of the peak record.
 
 A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. The next request is formed
@@ -160,19 +185,39 @@ reduction), and takes about 75 clocks, plus 71 clocks when the bin differs
 from the previous request's. At L = 16 and R = 4 this keeps up with the
 core, as the short case below shows.
 
-Job start
-~~~~~~~~~
+Job checks
+~~~~~~~~~~
 
-At its start a job is refused, with a job_refused_event pulse and
-JOB_STATUS bit 10 set, when R (2L + 127) > 40 L, or when R is 0 or above
-19, M, the bin count or the block count is 0, K is above 1 or the mode is
-2 or 3. A refused job writes no record.
+A job is checked when JOB_PUSH is written, against the staging registers
+and the code registers as they are at that write. It is refused when any
+of these holds, with L the CODE_LENGTH at the push:
+
+- R is 0 or above 19
+- R (2L + 127) > 40 L
+- M, the bin count or the block count is 0
+- the mode is 2 or 3
+- K is 0, above 100, or above 1 in mode 0
+- K is above 1 and R above 9
+
+A refused job is not queued and writes no record. Its push completes
+without an error and takes a job number, job_refused_event pulses and
+JOB_STATUS bit 10 and the JOB_REFUSED interrupt bit are set, all in time
+for the next read on the configuration bus. A push while 15 jobs wait
+returns an error, takes no job number and is not checked.
+
+The code registers (CODE_LENGTH, SHORT_CYCLE, the taps and the secondary
+codes) must not be written while a job is queued or runs. If they are,
+every later replay uses the values present at its set-up and the job is
+not checked again. A replay that no longer fits its period is skipped
+and flagged like any skip. The record of such a job is specified only in
+its format, and the job still ends.
 
 Request arithmetic
 ~~~~~~~~~~~~~~~~~~
 
 Bin b has the frequency F = first + b step in hertz. For a request on the
-capture of period p, with t = (p - JOB_REFERENCE) modulo 2^32:
+capture of period p, with t = (p - JOB_REFERENCE) modulo 2^32 and t D the
+exact product:
 
 ==================  ===============================================================
 Quantity            Value
@@ -181,7 +226,7 @@ rate                ((F x 53,740) >>> 8), low 32 bits, signed
 C                   (rate x 2L) modulo 2^32
 D                   ((rate x 2L x 37,347,542) >>> 31), low 32 bits, signed
 phase               (t C) modulo 2^32
-start               floor(64 k - t D / 2^32), k the block number
+start               floor(64 k + 1/2 - t D / 2^32), k the block number
 address             start modulo 2L
 wraps w             floor(start / 2L)
 NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
@@ -189,10 +234,18 @@ NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
 
 D is the code Doppler in 2^-32 half chips per period, so the start of
 every bin moves by D each period and keeps its fraction through t D. The
-first secondary chip of the replay is chip n of the pilot secondary code
-and the second is chip (n - 1) modulo Lp. The pairs read after the wrap
-of the capture address come from the code period before the one that
-starts at the address, which is why the index steps back by one there.
+start is rounded to the nearest half chip. At two samples per chip a
+fraction below one half chip can't move a chip edge of the replayed code,
+so the fraction decides only the rounding. The start is signed and not
+wrapped, so it can go below zero or past 2L as D drifts it, and w follows
+it in both directions.
+
+The pilot-only mode takes three secondary chips: chip n of the pilot
+secondary code for the reads before the first wrap of the capture
+address, chip (n - 1) modulo Lp after the first wrap and chip (n - 2)
+modulo Lp after the second. The pairs read after a wrap come from the
+code period before the one that starts at the address, which is why the
+index steps back by one at each wrap.
 The start is reduced modulo 2L Lp by a shift-subtract pass over its 35
 bits, which gives both the address and w modulo Lp without a divider.
 
@@ -200,9 +253,9 @@ Skips
 ~~~~~
 
 When the core skips a request, search_skip_event pulses, JOB_STATUS bit 9
-is set and the group restarts from its first term with the period after
-the skipped request's. Every cell of the group therefore still gets
-exactly M terms. When the skip falls in the last term, the slots before it
+is set and the group restarts from the first capture of its first term
+with the period after the skipped request's. Every cell of the group
+therefore still gets exactly M terms of K captures. When the skip falls in the last term, the slots before it
 have already delivered their cells, so in the restarted last term their
 cells are marked ignored and the peak list takes each cell once.
 
@@ -264,8 +317,8 @@ stored and read as zero.
 Access              Outcome
 ==================  ===================================================================
 staging write       the row 16 field is written under its mask
-JOB_PUSH            row 16 is copied behind the queue with the job number; an error
-                    when 15 jobs wait
+JOB_PUSH            row 16 is checked and, unless refused, copied behind the queue
+                    with the job number; an error when 15 jobs wait
 JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and the
                     running job stops as on detection, without a record or
                     search_done_event
@@ -284,8 +337,7 @@ record of a finishing job lets the record complete.
 Sequencer jobs
 ~~~~~~~~~~~~~~
 
-Sequencer jobs, auto handoff and coherent sums over K > 1 periods are not
-built. The channel and auto handoff fields are stored and read back but
+Sequencer jobs and auto handoff are not built. The channel and auto handoff fields are stored and read back but
 have no effect. The intended port is a second job source into
 dgn_acq_jobs (valid, ready, the job fields, the channel and its
 generation), taken ahead of the host queue, and a result port (valid,
@@ -325,7 +377,7 @@ m_rec_data              out    32
 m_rec_last              out    1
 search_done_event       out    1      a job ended
 search_skip_event       out    1      a replay was skipped
-job_refused_event       out    1      a job was refused at its start
+job_refused_event       out    1      a pushed job was refused
 ======================  =====  =====  ==================================================
 
 dgn_acq_core adds to the frame bus and code settings these ports:
@@ -347,8 +399,10 @@ s_replay_tag            in     20     flags [19:18], bin [17:10] and block [9:0]
 s_replay_address        in     15     start address
 s_replay_rate           in     32     carrier rate
 s_replay_phase          in     32     carrier phase at address zero
-s_replay_sec_first      in     1      secondary chip before the wrap
-s_replay_sec_second     in     1      secondary chip after the wrap
+s_replay_sec            in     3      secondary chips before the first wrap [0],
+                                      after the first [1] and after the second [2]
+s_replay_block_first    in     1      first capture of a K block, CI and CQ written
+s_replay_block_last     in     1      last capture of a K block, energy formed
 s_replay_data_states    in     26     data LFSRs, A in [12:0]
 s_replay_pilot_states   in     26     pilot LFSRs, A in [12:0]
 skip_event              out    1      a request was skipped

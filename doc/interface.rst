@@ -299,7 +299,8 @@ HIST_Q0 to HIST_Q8  0x170     RO  as HIST_I, for Q
 JOB_BINS            0x200   RW    [15:0] first bin, signed, [23:16] bin count
 JOB_BIN_STEP        0x204   RW    [15:0] bin step in Hz
 JOB_BLOCKS          0x208   RW    [9:0] first block, [25:16] block count
-JOB_COUNTS          0x20C   RW    [4:0] R, [15:8] M, [22:16] K
+JOB_COUNTS          0x20C   RW    [4:0] R, [15:8] M, [22:16] K (captures summed
+                                  coherently per term, 1 in mode 0, up to 100 in mode 1)
 JOB_THRESHOLD       0x210   RW    [31:0] detection threshold
 JOB_CONTROL         0x214   RW    [1:0] mode (0 dual-component search, 1 pilot
                                   reacquisition), [4] stop on detection, [5] auto handoff,
@@ -312,7 +313,8 @@ CAPTURE_THRESHOLD   0x224   RW    [4:0] requantization threshold, reset 4
 JOB_PUSH            0x230   WO    write any value: push the staged job
 JOB_CANCEL          0x234   WO    write any value: cancel the running and queued jobs
 JOB_STATUS          0x238   RO    [3:0] queue level, [8] busy, [9] skip seen,
-                                  [10] refused seen; bits 9 and 10 clear on JOB_CANCEL
+                                  [10] a push was refused by the job checks; bits 9
+                                  and 10 clear on JOB_CANCEL
 ==================  ======  ====  ==================================================
 
 These windows belong to the acquisition engine, the blanker and the
