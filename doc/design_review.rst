@@ -141,3 +141,59 @@ Second review
      - The arm time holds the period as well as the position; a passed arm
        time is reported as a missed arm.
      - missed_arm; lane unit testbench (missed arm)
+
+Review of the area plan
+-----------------------
+
+The plan's Area section was reviewed against rates and budgets before the
+units were changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - Shifting code chips instead of samples through the engine's tap line
+       gives tap 63 only 1,983 of its 2,046 products at 1,023 chips and
+       R = 19, or needs 41,268 clocks against a period of 40,920, or wipes up
+       to 63 samples with the previous secondary chip.
+     - high
+     - The sample shift register, the pre-roll and the secondary wipe at
+       the capture wrap stay as built.
+     - search_nh_wrap (1,023 chips, R = 19, a secondary transition at the
+       wrap, bit-exact)
+   * - A2
+     - The histogram's 18 bins of 24 bits in two banks stay under the
+       4,096-bit macro threshold, so they remain flops with an 18-way read
+       multiplexer, about 3,700 cells, and the sample front cannot meet a
+       2,000-cell budget.
+     - high
+     - Counting and host banks go into one small macro through the
+       wrapper's MACROS parameter, with one read-modify-write per sample
+       and component, and the budget is 2,500 cells.
+     - make synth per-unit table; histogram_repeat (one bin on consecutive
+       samples, host reads during counting)
+   * - A3
+     - An adder shared by a data and a pilot partial counter needs an
+       operand multiplexer and two 9-bit hold multiplexers without flop
+       enables, 27 cells to save 9 adder bits.
+     - medium
+     - No adder is shared between counters that run every clock. The
+       engine's budget is 17,000 cells, with the saving taken from partial
+       width, spill selection, drain and scheduler.
+     - make synth per-unit table
+   * - A4
+     - With a pipeline latency of four, channel 0 is read in slot 0 and
+       written back in slot 4. A dump-pending bit cleared by the reader in
+       spare slot 2 is restored by the write-back, so the dump is sent twice
+       or the next epoch counts an overrun.
+     - medium
+     - A field changed by two agents is written through the row's bit mask
+       only by the agent that changes it.
+     - lane unit testbench (a dump read between a channel's read and its
+       write-back, no duplicate, no overrun)
