@@ -14,7 +14,7 @@ include dv/coverage/coverage.mk
 
 all: ci
 
-ci: lint test elab mutants formal-all
+ci: lint test elab formal-all mutants coverage
 
 # the proofs run side by side
 formal-all:

@@ -14,11 +14,13 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import run_case  # noqa: E402
+import run_suite  # noqa: E402
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 KINDS = ("line", "branch")
 SHOWN_PER_FILE = 16
+GOAL_NAME = "coverage_goal"
 
 
 class ReportError(Exception):
@@ -261,12 +263,23 @@ def report(arguments):
         "%d/%d" % tuple(totals["branch"]), percent(*totals["branch"])))
 
     verdicts = []
+    missed = []
     for kind in KINDS:
         hit, total = totals[kind]
         met = total and 100.0 * hit >= arguments.goal * total
         verdicts.append("%s %s%% %s" % (kind, percent(hit, total).strip(),
                                         "meets it" if met else "below"))
-    lines.append("goal %g%% (not enforced yet): %s" % (arguments.goal, ", ".join(verdicts)))
+        if not met:
+            missed.append(kind)
+    lines.append("goal %g%%: %s" % (arguments.goal, ", ".join(verdicts)))
+    # a miss fails the target unless the known failures list it, as the suite does
+    known = run_suite.known_failures().get(GOAL_NAME)
+    if missed and known:
+        lines.append("goal missed, listed as known failure %s: %s" % (GOAL_NAME, known))
+    elif missed:
+        failures.append("%s below the goal of %g%%" % (" and ".join(missed), arguments.goal))
+    elif known:
+        lines.append("goal met although listed as known failure %s" % GOAL_NAME)
 
     lines.append("")
     lines.append("excluded:")
@@ -320,7 +333,7 @@ def main():
     parser.add_argument("--out", required=True, help="coverage folder of the case runs")
     parser.add_argument("--block", default="rtl/dgn.f", help="file list of the block")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "coverage" / "waivers.txt"))
-    parser.add_argument("--goal", type=float, default=90.0, help="percent, printed only")
+    parser.add_argument("--goal", type=float, default=90.0, help="percent of lines and of branches")
     arguments = parser.parse_args()
     try:
         return report(arguments)

@@ -143,8 +143,11 @@ def main():
 
     manifest.write_text("".join("%s %s %.1f\n" % (case.name, "pass" if case.passed else "fail",
                                                   case.seconds) for case in cases))
-    failed = sum(1 for case in cases if not case.passed)
-    print("cases: %d passed, %d failed" % (len(cases) - failed, failed))
+    # a listed known failure is reported but does not fail the run, as in the suite
+    listed = sum(1 for case in cases if not case.passed and case.name in known)
+    failed = sum(1 for case in cases if not case.passed and case.name not in known)
+    passed = len(cases) - failed - listed
+    print("cases: %d passed, %d failed, %d known failures" % (passed, failed, listed))
     return 1 if failed else 0
 
 
