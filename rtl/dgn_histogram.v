@@ -18,135 +18,138 @@ module dgn_histogram (
   localparam BINS = 9;
   localparam BIN_W = 4;
   localparam BANKS = 2;
-  localparam WORDS = BANKS * BINS;
+  localparam COMPONENTS = 2;
+  localparam WORDS = BANKS * COMPONENTS * BINS;
   localparam COUNT_W = `DGN_DATA_W;
-  localparam ARRAY_W = WORDS * COUNT_W;
+  localparam ADDR_W = 1 + 1 + BIN_W;
+  localparam DEPTH = 1 << ADDR_W;
 
-  // Words 0 to 8 are bank 0 and words 9 to 17 bank 1. One bank counts the
+  // Memory words are addressed {bank, component, bin}. One bank counts the
   // running window while the other holds the last complete one, and the
   // two exchange roles at a window end.
-  reg     [ARRAY_W-1:0] count_i_reg;
-  reg     [ARRAY_W-1:0] count_q_reg;
-  reg     [  WORDS-1:0] valid_i_reg;
-  reg     [  WORDS-1:0] valid_q_reg;
-  reg                   live_bank_reg;
-  reg                   pending_reg;
-  reg                   pending_end_reg;
-  reg     [COUNT_W-1:0] sample_count_reg;
-  reg                   read_seen_reg;
-  reg                   read_q_reg;
-  reg     [  BIN_W-1:0] read_bin_reg;
+  reg live_bank_reg;
+  reg [WORDS-1:0] valid_reg;
+  reg [WORDS-1:0] valid_next;
+  reg [COUNT_W-1:0] sample_count_reg;
+  reg count_i_reg;
+  reg count_q_reg;
+  reg end_i_reg;
+  reg end_q_reg;
+  reg read_issued_reg;
+  reg read_ready_reg;
+  reg read_valid_reg;
 
   // sample bins, -8 gives 8
-  wire    [  BIN_W-1:0] bin_i = s_i[`DGN_SAMPLE_W-1] ? -s_i : s_i;
-  wire    [  BIN_W-1:0] bin_q = s_q[`DGN_SAMPLE_W-1] ? -s_q : s_q;
+  wire [BIN_W-1:0] bin_i = s_i[`DGN_SAMPLE_W-1] ? -s_i : s_i;
+  wire [BIN_W-1:0] bin_q = s_q[`DGN_SAMPLE_W-1] ? -s_q : s_q;
 
   // window count, a restart drops the sample of its own clock
-  wire                  counting = s_valid && !restart && (window != {COUNT_W{1'b0}});
-  wire    [COUNT_W-1:0] sample_count_next = sample_count_reg + 1'b1;
-  wire                  window_end = counting && (sample_count_next == window);
+  wire counting = s_valid && !restart && (window != {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] sample_count_next = sample_count_reg + 1'b1;
+  wire window_end = counting && (sample_count_next == window);
 
-  // The count runs in the clock after the sample. The frame bus holds the
-  // sample until the next frame, so its bins are taken from the inputs again.
-  wire                  swap = pending_reg && pending_end_reg;
-  wire                  drop = restart && !swap;
-  wire                  pick_bank = pending_reg ? live_bank_reg : !live_bank_reg;
-  wire    [  BIN_W-1:0] pick_bin_i = pending_reg ? bin_i : read_bin_reg;
-  wire    [  BIN_W-1:0] pick_bin_q = pending_reg ? bin_q : read_bin_reg;
+  // A restart cancels a sample still in flight unless that sample ends
+  // its window, which then completes and swaps as if the write came later.
+  wire cancel_i = restart && !end_i_reg;
+  wire cancel_q = restart && !end_q_reg;
+  wire write_i = count_i_reg && !cancel_i;
+  wire write_q = count_q_reg && !cancel_q;
+  wire swap = count_q_reg && end_q_reg;
+  wire drop = restart && !(count_i_reg && end_i_reg) && !swap;
 
-  reg     [COUNT_W-1:0] picked_i;
-  reg     [COUNT_W-1:0] picked_q;
-  reg     [  WORDS-1:0] load_i;
-  reg     [  WORDS-1:0] load_q;
-  reg     [  WORDS-1:0] valid_i_next;
-  reg     [  WORDS-1:0] valid_q_next;
+  // host reads wait for the read-modify-write and its swap
+  wire port_free = !counting && !count_i_reg && !count_q_reg;
+  wire read_issue = read_request && !read_issued_reg && port_free;
 
-  integer               bank;
-  integer               bin;
-  integer               word;
+  // memory ports
+  wire [ADDR_W-1:0] address_i = {live_bank_reg, 1'b0, bin_i};
+  wire [ADDR_W-1:0] address_q = {live_bank_reg, 1'b1, bin_q};
+  wire [ADDR_W-1:0] address_host = {!live_bank_reg, read_q, read_bin};
+  wire [ADDR_W-1:0] read_address = counting ? address_i : count_i_reg ? address_q : address_host;
+  wire [ADDR_W-1:0] write_address = count_i_reg ? address_i : address_q;
+  wire read_enable = counting || count_i_reg || read_issue;
+  wire write_enable = write_i || write_q;
+  wire [COUNT_W-1:0] stored;
 
-  // shared read port and load enables, invalid words read as zero
+  reg stored_valid;
+  reg host_valid;
+
+  integer bank;
+  integer component;
+  integer bin;
+
+  // valid bits, cleared lazily for the live bank on a restart and for the
+  // other bank on a swap
   always @* begin
-    picked_i = {COUNT_W{1'b0}};
-    picked_q = {COUNT_W{1'b0}};
+    stored_valid = 1'b0;
+    host_valid   = 1'b0;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (bin = 0; bin < BINS; bin = bin + 1) begin
-        word = bank * BINS + bin;
-        if (valid_i_reg[word] && bank[0] == pick_bank && bin[BIN_W-1:0] == pick_bin_i)
-          picked_i = picked_i | count_i_reg[word*COUNT_W+:COUNT_W];
-        if (valid_q_reg[word] && bank[0] == pick_bank && bin[BIN_W-1:0] == pick_bin_q)
-          picked_q = picked_q | count_q_reg[word*COUNT_W+:COUNT_W];
+      for (component = 0; component < COMPONENTS; component = component + 1) begin
+        for (bin = 0; bin < BINS; bin = bin + 1) begin
+          if ({bank[0], component[0], bin[BIN_W-1:0]} == write_address)
+            stored_valid = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
+          if ({bank[0], component[0], bin[BIN_W-1:0]} == address_host)
+            host_valid = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
 
-        load_i[word] = pending_reg && bank[0] == live_bank_reg && bin[BIN_W-1:0] == bin_i;
-        load_q[word] = pending_reg && bank[0] == live_bank_reg && bin[BIN_W-1:0] == bin_q;
-
-        // lazy clear of the live bank on a restart, of the other on a swap
-        valid_i_next[word] = valid_i_reg[word];
-        valid_q_next[word] = valid_q_reg[word];
-        if (bank[0] == live_bank_reg) begin
-          if (drop) begin
-            valid_i_next[word] = 1'b0;
-            valid_q_next[word] = 1'b0;
-          end else begin
-            if (load_i[word]) valid_i_next[word] = 1'b1;
-            if (load_q[word]) valid_q_next[word] = 1'b1;
+          valid_next[(bank*COMPONENTS+component)*BINS+bin] = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
+          if (bank[0] == live_bank_reg) begin
+            if (drop) valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b0;
+            else if (write_enable && {bank[0], component[0], bin[BIN_W-1:0]} == write_address)
+              valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b1;
+          end else if (swap) begin
+            valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b0;
           end
-        end else if (swap) begin
-          valid_i_next[word] = 1'b0;
-          valid_q_next[word] = 1'b0;
         end
       end
     end
   end
 
-  wire [COUNT_W-1:0] incremented_i = picked_i + 1'b1;
-  wire [COUNT_W-1:0] incremented_q = picked_q + 1'b1;
+  wire [COUNT_W-1:0] incremented = (stored_valid ? stored : {COUNT_W{1'b0}}) + 1'b1;
 
-  // count words, no reset because the valid bits cover them
-  genvar slot;
-  generate
-    for (slot = 0; slot < WORDS; slot = slot + 1) begin : g_word
-      always @(posedge clk) begin
-        if (load_i[slot]) count_i_reg[slot*COUNT_W+:COUNT_W] <= incremented_i;
-        if (load_q[slot]) count_q_reg[slot*COUNT_W+:COUNT_W] <= incremented_q;
-      end
-    end
-  endgenerate
+  dgn_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (COUNT_W),
+      .ADDR_W(ADDR_W),
+      .MACROS(1)
+  ) u_counts (
+      .clk    (clk),
+      .rd_en  (read_enable),
+      .rd_addr(read_address),
+      .rd_data(stored),
+      .wr_en  (write_enable),
+      .wr_addr(write_address),
+      .wr_data(incremented),
+      .wr_mask({COUNT_W{1'b1}})
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_i_reg      <= {WORDS{1'b0}};
-      valid_q_reg      <= {WORDS{1'b0}};
+      valid_reg        <= {WORDS{1'b0}};
       live_bank_reg    <= 1'b0;
-      pending_reg      <= 1'b0;
-      pending_end_reg  <= 1'b0;
       sample_count_reg <= {COUNT_W{1'b0}};
+      count_i_reg      <= 1'b0;
+      count_q_reg      <= 1'b0;
+      end_i_reg        <= 1'b0;
+      end_q_reg        <= 1'b0;
+      read_issued_reg  <= 1'b0;
+      read_ready_reg   <= 1'b0;
+      read_valid_reg   <= 1'b0;
     end else begin
-      valid_i_reg     <= valid_i_next;
-      valid_q_reg     <= valid_q_next;
-      pending_reg     <= counting;
-      pending_end_reg <= window_end;
+      valid_reg       <= valid_next;
+      count_i_reg     <= counting;
+      count_q_reg     <= write_i;
+      end_i_reg       <= window_end;
+      end_q_reg       <= end_i_reg;
+      read_issued_reg <= read_request && (read_issued_reg || read_issue);
+      read_ready_reg  <= read_issue;
+      read_valid_reg  <= host_valid;
       if (swap) live_bank_reg <= !live_bank_reg;
       if (restart || window_end) sample_count_reg <= {COUNT_W{1'b0}};
       else if (counting) sample_count_reg <= sample_count_next;
     end
   end
 
-  // The host read answers from a registered address, which the bus holds
-  // until the ack, so that no path runs from the bus through the counters.
-  always @(posedge clk) begin
-    if (!rst_n) read_seen_reg <= 1'b0;
-    else read_seen_reg <= read_request;
-  end
-
-  always @(posedge clk) begin
-    if (read_request) begin
-      read_q_reg   <= read_q;
-      read_bin_reg <= read_bin;
-    end
-  end
-
-  assign read_ready = read_seen_reg && !pending_reg;
-  assign read_count = read_q_reg ? picked_q : picked_i;
+  assign read_ready = read_ready_reg;
+  assign read_count = read_valid_reg ? stored : {COUNT_W{1'b0}};
 
 endmodule

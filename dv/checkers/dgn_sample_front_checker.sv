@@ -1,9 +1,9 @@
 `include "dgn_defs.vh"
 
 module dgn_sample_front_checker #(
-    parameter HIST_BINS = 9,
-    parameter WORDS     = 2 * HIST_BINS,
-    parameter ARRAY_W   = WORDS * `DGN_DATA_W
+    parameter HIST_BINS   = 9,
+    parameter WORDS       = 4 * HIST_BINS,
+    parameter HIST_ADDR_W = 6
 ) (
     input logic       fe_clk,
     input logic       fe_rst_n,
@@ -43,16 +43,20 @@ module dgn_sample_front_checker #(
     input logic                     hist_restart,
     input logic [`DGN_SAMPLE_W-1:0] hist_sample_i,
     input logic [`DGN_SAMPLE_W-1:0] hist_sample_q,
-    input logic                     hist_pending,
-    input logic                     hist_pending_end,
+    input logic                     hist_count_i,
+    input logic                     hist_count_q,
+    input logic                     hist_end_i,
+    input logic                     hist_end_q,
     input logic                     hist_live_bank,
     input logic [  `DGN_DATA_W-1:0] hist_sample_count,
-    input logic [        WORDS-1:0] hist_valid_i,
-    input logic [        WORDS-1:0] hist_valid_q,
-    input logic [        WORDS-1:0] hist_load_i,
-    input logic [        WORDS-1:0] hist_load_q,
-    input logic [      ARRAY_W-1:0] hist_count_i,
-    input logic [      ARRAY_W-1:0] hist_count_q
+    input logic [        WORDS-1:0] hist_valid,
+    input logic                     hist_write,
+    input logic [  HIST_ADDR_W-1:0] hist_write_address,
+    input logic [  `DGN_DATA_W-1:0] hist_write_data,
+    input logic                     hist_read_issue,
+    input logic [  HIST_ADDR_W-1:0] hist_read_address,
+    input logic                     hist_read_ready,
+    input logic [  `DGN_DATA_W-1:0] hist_read_count
 );
 
   localparam logic [1:0] FE_RUN = 2'd0;
@@ -170,8 +174,8 @@ module dgn_sample_front_checker #(
         last_period
     );
 
-  // configuration answers, a histogram read waits for its registered
-  // address and at most one count
+  // configuration answers, a histogram read waits up to three clocks for
+  // a read-modify-write and its swap
   logic [`DGN_ADDR_W:0] cfg_request;
   logic [`DGN_ADDR_W:0] cfg_request_last;
 
@@ -186,86 +190,83 @@ module dgn_sample_front_checker #(
 
   a_cfg_answer :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      (cfg_valid && !cfg_ack) [* 3] |=> cfg_ack)
+      (cfg_valid && !cfg_ack) [* 5] |=> cfg_ack)
   else $error("front-end configuration access not answered in time");
 
   a_cfg_ack_single :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) cfg_ack |=> !cfg_ack)
   else $error("front-end configuration ack longer than one clock");
 
-  // histogram banks
-  function automatic logic [WORDS-1:0] bank_words(input logic bank);
-    logic [WORDS-1:0] mask;
-    for (int word = 0; word < WORDS; word++) mask[word] = (word >= HIST_BINS) == bank;
-    return mask;
+  // histogram, a shadow of the count memory built from its writes
+  logic [(`DGN_DATA_W<<HIST_ADDR_W)-1:0] shadow;
+  logic [               `DGN_DATA_W-1:0] ending_length;
+  logic [               `DGN_DATA_W-1:0] finished_length;
+  logic [               HIST_ADDR_W-1:0] host_address;
+  logic                                  hist_ending;
+  logic                                  hist_swap;
+  logic [               `DGN_DATA_W-1:0] live_target;
+
+  function automatic int word_of(input logic [HIST_ADDR_W-1:0] address);
+    return (address[HIST_ADDR_W-1] * 2 + address[HIST_ADDR_W-2]) * HIST_BINS + address[3:0];
   endfunction
 
+  // the memory is an argument, so that it is sampled with the valid bits
   function automatic logic [`DGN_DATA_W-1:0] bank_sum(
-      input logic [ARRAY_W-1:0] counts, input logic [WORDS-1:0] valid, input logic bank);
+      input logic [(`DGN_DATA_W<<HIST_ADDR_W)-1:0] memory, input logic [WORDS-1:0] valid,
+      input logic bank, input logic component);
     logic [`DGN_DATA_W-1:0] sum;
     sum = '0;
-    for (int word = 0; word < WORDS; word++) begin
-      if (valid[word] && (word >= HIST_BINS) == bank) sum += counts[`DGN_DATA_W*word+:`DGN_DATA_W];
+    for (int bin = 0; bin < HIST_BINS; bin++) begin
+      if (valid[(bank*2+component)*HIST_BINS+bin])
+        sum += memory[`DGN_DATA_W*{bank, component, 4'(bin)}+:`DGN_DATA_W];
     end
     return sum;
   endfunction
 
-  logic hist_swap;
-  logic [`DGN_DATA_W-1:0] finished_length;
+  always_ff @(posedge core_clk) begin
+    if (hist_write) shadow[`DGN_DATA_W*hist_write_address+:`DGN_DATA_W] <= hist_write_data;
+    if (hist_read_issue) host_address <= hist_read_address;
+    if (hist_window_end) ending_length <= hist_window;
+  end
 
-  assign hist_swap = hist_pending && hist_pending_end;
+  assign hist_ending = (hist_count_i && hist_end_i) || (hist_count_q && hist_end_q);
+  assign hist_swap   = hist_count_q && hist_end_q;
+  assign live_target = hist_ending ? ending_length : hist_sample_count;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) finished_length <= '0;
-    else if (hist_swap) finished_length <= hist_window;
+    else if (hist_swap) finished_length <= ending_length;
   end
 
+  // a repeated bin is safe only because a sample's writes land before the next frame
   a_hist_sample_landed :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_counting |-> !hist_pending)
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      hist_counting |-> !hist_count_i && !hist_count_q)
   else $error("histogram sample before the previous one has been counted");
 
-  a_hist_end_counted :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending_end |-> hist_pending)
-  else $error("histogram window end without its last sample");
-
   a_hist_sample_held :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending |-> $stable(
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      hist_count_i || hist_count_q |-> $stable(
       hist_sample_i
   ) && $stable(
       hist_sample_q
   ))
   else $error("frame sample changed before the histogram counted it");
 
-  a_hist_one_load :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) hist_pending ? $onehot(
-      hist_load_i
-  ) && $onehot(
-      hist_load_q
-  ) : hist_load_i == '0 && hist_load_q == '0)
-  else $error("histogram loads %h %h do not match the count", hist_load_i, hist_load_q);
-
   a_hist_live_bank_only :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      ((hist_load_i | hist_load_q) & bank_words(
-      !hist_live_bank
-  )) == '0)
-  else $error("histogram count loaded into the bank of the last window");
+      hist_write |-> hist_write_address[HIST_ADDR_W-1] == hist_live_bank)
+  else $error("histogram count written into the bank of the last window");
 
-  a_hist_quiet :
+  a_hist_read_not_live :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !hist_pending |=> hist_count_i === $past(
-      hist_count_i
-  ) && hist_count_q === $past(
-      hist_count_q
-  ))
-  else $error("histogram counts changed in a clock without a count");
+      hist_read_issue |-> hist_read_address[HIST_ADDR_W-1] != hist_live_bank)
+  else $error("host read of the running histogram bank");
 
   a_hist_control_quiet :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !hist_pending && !hist_restart |=> $stable(
-      hist_valid_i
-  ) && $stable(
-      hist_valid_q
+      !hist_count_i && !hist_count_q && !hist_restart |=> $stable(
+      hist_valid
   ) && $stable(
       hist_live_bank
   ))
@@ -273,28 +274,36 @@ module dgn_sample_front_checker #(
 
   a_hist_live_sum :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) bank_sum(
-      hist_count_i, hist_valid_i, hist_live_bank
-  ) + hist_pending == (hist_swap ? hist_window : hist_sample_count) && bank_sum(
-      hist_count_q, hist_valid_q, hist_live_bank
-  ) + hist_pending == (hist_swap ? hist_window : hist_sample_count))
+      shadow, hist_valid, hist_live_bank, 1'b0
+  ) + hist_count_i == live_target && bank_sum(
+      shadow, hist_valid, hist_live_bank, 1'b1
+  ) + hist_count_i + hist_count_q == live_target)
   else $error("histogram running counts do not add up to the samples of the window");
 
   a_hist_window_sum :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) bank_sum(
-      hist_count_i, hist_valid_i, !hist_live_bank
+      shadow, hist_valid, !hist_live_bank, 1'b0
   ) == finished_length && bank_sum(
-      hist_count_q, hist_valid_q, !hist_live_bank
+      shadow, hist_valid, !hist_live_bank, 1'b1
   ) == finished_length)
   else $error("last histogram window does not add up to its length %0d", $sampled(finished_length));
+
+  a_hist_read_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      hist_read_ready |-> hist_read_count ==
+      (hist_valid[word_of(
+      host_address
+  )] ? shadow[`DGN_DATA_W*host_address+:`DGN_DATA_W] : '0))
+  else $error("host read of histogram word %0d returned %0d", host_address, hist_read_count);
 
   c_frame :
   cover property (@(posedge core_clk) frame_valid);
   c_hist_window :
   cover property (@(posedge core_clk) hist_window_end);
   c_hist_restart_at_swap :
-  cover property (@(posedge core_clk) hist_swap && hist_restart);
+  cover property (@(posedge core_clk) hist_ending && hist_restart);
   c_hist_restart_drop :
-  cover property (@(posedge core_clk) hist_pending && !hist_pending_end && hist_restart);
+  cover property (@(posedge core_clk) (hist_count_i || hist_count_q) && !hist_ending && hist_restart);
   c_hist_wait :
   cover property (@(posedge core_clk) cfg_valid && !cfg_ack ##1 cfg_valid && !cfg_ack);
   c_drop :
@@ -305,49 +314,53 @@ module dgn_sample_front_checker #(
 endmodule
 
 bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
-    .fe_clk           (fe_clk),
-    .fe_rst_n         (fe_rst_n),
-    .core_clk         (core_clk),
-    .core_rst_n       (core_rst_n),
-    .fe_rst_raw_n     (fe_rst_raw_n),
-    .write_enable     (u_fifo.write_enable),
-    .write_drop       (u_fifo.write_drop),
-    .full             (u_fifo.full),
-    .drop_toggle      (u_fifo.drop_toggle_reg),
-    .fe_state         (u_fifo.fe_state_reg),
-    .fe_state_new     (u_fifo.fe_state_new),
-    .core_request_seen(u_fifo.core_request_seen),
-    .core_raw_seen    (u_fifo.core_raw_seen),
-    .pop              (u_fifo.pop),
-    .empty            (u_fifo.empty),
-    .core_state       (u_fifo.core_state_reg),
-    .fe_ack_seen      (u_fifo.fe_ack_seen),
-    .read_zero        (u_fifo.read_zero),
-    .fe_raw_seen      (u_fifo.fe_raw_seen),
-    .fe_request_seen  (u_fifo.fe_request_seen),
-    .drop_event       (sample_drop_event),
-    .frame_valid      (m_frame_valid),
-    .frame_position   (m_frame_position),
-    .frame_period     (m_frame_period),
-    .code_length      (code_length),
-    .cfg_valid        (s_cfg_valid),
-    .cfg_write        (s_cfg_write),
-    .cfg_addr         (s_cfg_addr),
-    .cfg_ack          (s_cfg_ack),
-    .hist_counting    (u_histogram.counting),
-    .hist_window_end  (u_histogram.window_end),
-    .hist_window      (u_histogram.window),
-    .hist_restart     (u_histogram.restart),
-    .hist_sample_i    (u_histogram.s_i),
-    .hist_sample_q    (u_histogram.s_q),
-    .hist_pending     (u_histogram.pending_reg),
-    .hist_pending_end (u_histogram.pending_end_reg),
-    .hist_live_bank   (u_histogram.live_bank_reg),
-    .hist_sample_count(u_histogram.sample_count_reg),
-    .hist_valid_i     (u_histogram.valid_i_reg),
-    .hist_valid_q     (u_histogram.valid_q_reg),
-    .hist_load_i      (u_histogram.load_i),
-    .hist_load_q      (u_histogram.load_q),
-    .hist_count_i     (u_histogram.count_i_reg),
-    .hist_count_q     (u_histogram.count_q_reg)
+    .fe_clk            (fe_clk),
+    .fe_rst_n          (fe_rst_n),
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_n),
+    .fe_rst_raw_n      (fe_rst_raw_n),
+    .write_enable      (u_fifo.write_enable),
+    .write_drop        (u_fifo.write_drop),
+    .full              (u_fifo.full),
+    .drop_toggle       (u_fifo.drop_toggle_reg),
+    .fe_state          (u_fifo.fe_state_reg),
+    .fe_state_new      (u_fifo.fe_state_new),
+    .core_request_seen (u_fifo.core_request_seen),
+    .core_raw_seen     (u_fifo.core_raw_seen),
+    .pop               (u_fifo.pop),
+    .empty             (u_fifo.empty),
+    .core_state        (u_fifo.core_state_reg),
+    .fe_ack_seen       (u_fifo.fe_ack_seen),
+    .read_zero         (u_fifo.read_zero),
+    .fe_raw_seen       (u_fifo.fe_raw_seen),
+    .fe_request_seen   (u_fifo.fe_request_seen),
+    .drop_event        (sample_drop_event),
+    .frame_valid       (m_frame_valid),
+    .frame_position    (m_frame_position),
+    .frame_period      (m_frame_period),
+    .code_length       (code_length),
+    .cfg_valid         (s_cfg_valid),
+    .cfg_write         (s_cfg_write),
+    .cfg_addr          (s_cfg_addr),
+    .cfg_ack           (s_cfg_ack),
+    .hist_counting     (u_histogram.counting),
+    .hist_window_end   (u_histogram.window_end),
+    .hist_window       (u_histogram.window),
+    .hist_restart      (u_histogram.restart),
+    .hist_sample_i     (u_histogram.s_i),
+    .hist_sample_q     (u_histogram.s_q),
+    .hist_count_i      (u_histogram.count_i_reg),
+    .hist_count_q      (u_histogram.count_q_reg),
+    .hist_end_i        (u_histogram.end_i_reg),
+    .hist_end_q        (u_histogram.end_q_reg),
+    .hist_live_bank    (u_histogram.live_bank_reg),
+    .hist_sample_count (u_histogram.sample_count_reg),
+    .hist_valid        (u_histogram.valid_reg),
+    .hist_write        (u_histogram.write_enable),
+    .hist_write_address(u_histogram.write_address),
+    .hist_write_data   (u_histogram.incremented),
+    .hist_read_issue   (u_histogram.read_issue),
+    .hist_read_address (u_histogram.address_host),
+    .hist_read_ready   (u_histogram.read_ready),
+    .hist_read_count   (u_histogram.read_count)
 );
