@@ -17,6 +17,10 @@ module dgn_out_fifo #(
 
   localparam [1:0] BUFFER_DEPTH = 2'd2;
   localparam COUNT_W = ADDR_W + 1;
+  localparam BANK_W = 2;
+  localparam BANKS = 1 << BANK_W;
+  localparam ROW_W = ADDR_W - BANK_W;
+  localparam BANK_DEPTH = DEPTH >> BANK_W;
   localparam [`DGN_OUT_LEVEL_W-1:0] CAPACITY = DEPTH;
 
   // memory side
@@ -28,6 +32,7 @@ module dgn_out_fifo #(
   reg  [         COUNT_W-1:0] ram_count_next;
   reg                         in_flight_reg;
   reg                         in_flight_next;
+  reg  [          BANK_W-1:0] in_flight_bank_reg;
   wire [     `DGN_DATA_W-1:0] ram_read_data;
 
   // prefetch buffer, entry 0 is the head
@@ -58,25 +63,42 @@ module dgn_out_fifo #(
   assign bypass = write && (ram_count_reg == {COUNT_W{1'b0}}) && !in_flight_reg &&
       (occupancy_after_pop < BUFFER_DEPTH);
   assign ram_write = write && !bypass;
-  assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) && buffer_room;
+
+  // a write always has its bank, a prefetch waits a clock when it meets one
+  wire [BANK_W-1:0] write_bank = write_pointer_reg[BANK_W-1:0];
+  wire [BANK_W-1:0] read_bank = read_pointer_reg[BANK_W-1:0];
+  wire              bank_busy = ram_write && (write_bank == read_bank);
+
+  assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) && buffer_room && !bank_busy;
 
   assign fill = bypass || in_flight_reg;
   assign fill_data = in_flight_reg ? ram_read_data : write_data;
 
-  dgn_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (`DGN_DATA_W),
-      .ADDR_W(ADDR_W)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (ram_read),
-      .rd_addr(read_pointer_reg),
-      .rd_data(ram_read_data),
-      .wr_en  (ram_write),
-      .wr_addr(write_pointer_reg),
-      .wr_data(write_data),
-      .wr_mask({`DGN_DATA_W{1'b1}})
-  );
+  // word n sits in bank n mod 4
+  wire [`DGN_DATA_W-1:0] bank_data[0:BANKS-1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire bank_write = ram_write && (write_bank == bank);
+      wire bank_read = ram_read && (read_bank == bank);
+
+      dgn_ram_1p #(
+          .DEPTH (BANK_DEPTH),
+          .WIDTH (`DGN_DATA_W),
+          .ADDR_W(ROW_W)
+      ) u_ram (
+          .clk(clk),
+          .en(bank_write || bank_read),
+          .we(bank_write),
+          .addr (bank_write ? write_pointer_reg[ADDR_W-1:BANK_W] : read_pointer_reg[ADDR_W-1:BANK_W]),
+          .wdata(write_data),
+          .rdata(bank_data[bank])
+      );
+    end
+  endgenerate
+
+  assign ram_read_data = bank_data[in_flight_bank_reg];
 
   // pointers and counts
   always @(*) begin
@@ -159,8 +181,9 @@ module dgn_out_fifo #(
 
   // buffer data needs no reset, occupancy says which entries hold words
   always @(posedge clk) begin
-    entry0_reg <= entry0_next;
-    entry1_reg <= entry1_next;
+    entry0_reg         <= entry0_next;
+    entry1_reg         <= entry1_next;
+    in_flight_bank_reg <= read_bank;
   end
 
   assign head_valid = occupancy_reg != 2'd0;
