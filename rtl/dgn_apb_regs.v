@@ -106,6 +106,21 @@ module dgn_apb_regs #(
 
   localparam [`DGN_DATA_W-1:0] CAPABILITY = {15'd0, ENGINE != 0, 4'd0, LANES[3:0], CHANNELS[7:0]};
 
+  // writable global registers, one select bit each
+  localparam WRITES = 12;
+  localparam WRITE_DATA_TAPS = 0;
+  localparam WRITE_PILOT_TAPS = 1;
+  localparam WRITE_CODE_LENGTH = 2;
+  localparam WRITE_SEC_DATA = 3;
+  localparam WRITE_SEC_PILOT = 4;
+  localparam WRITE_CODE_NOMINAL = 5;
+  localparam WRITE_FIFO_THRESHOLD = 6;
+  localparam WRITE_IRQ_STATUS = 7;
+  localparam WRITE_IRQ_ENABLE = 8;
+  localparam WRITE_RECORD_DROPS = 9;
+  localparam WRITE_SAMPLE_DROPS = 10;
+  localparam WRITE_DUMP_LOSSES = 11;
+
   // apb state
   reg     [                  1:0] state_reg;
   reg     [                  1:0] state_next;
@@ -129,6 +144,8 @@ module dgn_apb_regs #(
   reg     [      `DGN_DATA_W-1:0] cfg_wdata_next;
   reg     [          TIMER_W-1:0] timer_reg;
   reg     [          TIMER_W-1:0] timer_next;
+  reg     [           WRITES-1:0] write_select_reg;
+  reg     [           WRITES-1:0] write_target;
 
   // global registers
   reg     [      `DGN_LFSR_W-1:0] data_taps_a_reg;
@@ -158,6 +175,7 @@ module dgn_apb_regs #(
   reg                             global_writable;
   reg                             global_legal;
   reg     [      `DGN_DATA_W-1:0] global_data;
+  wire    [      `DGN_DATA_W-1:0] write_data;
   wire                            global_window;
   wire                            fifo_read;
   wire                            global_write;
@@ -265,7 +283,29 @@ module dgn_apb_regs #(
     endcase
   end
 
+  always @(*) begin
+    write_target = {WRITES{1'b0}};
+    case (address)
+      `DGN_REG_DATA_TAPS:      write_target[WRITE_DATA_TAPS] = 1'b1;
+      `DGN_REG_PILOT_TAPS:     write_target[WRITE_PILOT_TAPS] = 1'b1;
+      `DGN_REG_CODE_LENGTH:    write_target[WRITE_CODE_LENGTH] = 1'b1;
+      `DGN_REG_SEC_DATA:       write_target[WRITE_SEC_DATA] = 1'b1;
+      `DGN_REG_SEC_PILOT:      write_target[WRITE_SEC_PILOT] = 1'b1;
+      `DGN_REG_CODE_NOMINAL:   write_target[WRITE_CODE_NOMINAL] = 1'b1;
+      `DGN_REG_FIFO_THRESHOLD: write_target[WRITE_FIFO_THRESHOLD] = 1'b1;
+      `DGN_REG_IRQ_STATUS:     write_target[WRITE_IRQ_STATUS] = 1'b1;
+      `DGN_REG_IRQ_ENABLE:     write_target[WRITE_IRQ_ENABLE] = 1'b1;
+      `DGN_REG_RECORD_DROPS:   write_target[WRITE_RECORD_DROPS] = 1'b1;
+      `DGN_REG_SAMPLE_DROPS:   write_target[WRITE_SAMPLE_DROPS] = 1'b1;
+      `DGN_REG_DUMP_LOSSES:    write_target[WRITE_DUMP_LOSSES] = 1'b1;
+      default:                 ;
+    endcase
+  end
+
   assign fifo_read = global_window && (address == `DGN_REG_FIFO_DATA) && !s_apb_pwrite;
+  // A global write is decoded in the setup cycle and lands in the access
+  // cycle, so no path runs from the bus through the decode into a counter.
+  assign write_data = cfg_wdata_reg;
   assign global_write = setup && global_window && global_mapped && s_apb_pwrite &&
       strobes_full && global_writable && global_legal;
 
@@ -298,7 +338,8 @@ module dgn_apb_regs #(
     case (state_reg)
       STATE_IDLE: begin
         if (setup) begin
-          prdata_next = {`DGN_DATA_W{1'b0}};
+          prdata_next    = {`DGN_DATA_W{1'b0}};
+          cfg_wdata_next = s_apb_pwdata;
           if (s_apb_pwrite && !strobes_full) begin
             pready_next  = 1'b1;
             pslverr_next = 1'b1;
@@ -307,7 +348,6 @@ module dgn_apb_regs #(
             unit_next      = unit_select;
             cfg_write_next = s_apb_pwrite;
             cfg_addr_next  = address;
-            cfg_wdata_next = s_apb_pwdata;
             timer_next     = {TIMER_W{1'b0}};
             state_next     = STATE_UNIT;
           end else if (fifo_read && (fifo_level != {`DGN_OUT_LEVEL_W{1'b0}})) begin
@@ -360,27 +400,29 @@ module dgn_apb_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= STATE_IDLE;
-      pready_reg    <= 1'b0;
-      pslverr_reg   <= 1'b0;
-      prdata_reg    <= {`DGN_DATA_W{1'b0}};
-      pop_reg       <= 1'b0;
-      unit_reg      <= {UNITS{1'b0}};
-      cfg_write_reg <= 1'b0;
-      cfg_addr_reg  <= {`DGN_ADDR_W{1'b0}};
-      cfg_wdata_reg <= {`DGN_DATA_W{1'b0}};
-      timer_reg     <= {TIMER_W{1'b0}};
+      state_reg        <= STATE_IDLE;
+      pready_reg       <= 1'b0;
+      pslverr_reg      <= 1'b0;
+      prdata_reg       <= {`DGN_DATA_W{1'b0}};
+      pop_reg          <= 1'b0;
+      unit_reg         <= {UNITS{1'b0}};
+      cfg_write_reg    <= 1'b0;
+      cfg_addr_reg     <= {`DGN_ADDR_W{1'b0}};
+      cfg_wdata_reg    <= {`DGN_DATA_W{1'b0}};
+      timer_reg        <= {TIMER_W{1'b0}};
+      write_select_reg <= {WRITES{1'b0}};
     end else begin
-      state_reg     <= state_next;
-      pready_reg    <= pready_next;
-      pslverr_reg   <= pslverr_next;
-      prdata_reg    <= prdata_next;
-      pop_reg       <= pop_next;
-      unit_reg      <= unit_next;
-      cfg_write_reg <= cfg_write_next;
-      cfg_addr_reg  <= cfg_addr_next;
-      cfg_wdata_reg <= cfg_wdata_next;
-      timer_reg     <= timer_next;
+      state_reg        <= state_next;
+      pready_reg       <= pready_next;
+      pslverr_reg      <= pslverr_next;
+      prdata_reg       <= prdata_next;
+      pop_reg          <= pop_next;
+      unit_reg         <= unit_next;
+      cfg_write_reg    <= cfg_write_next;
+      cfg_addr_reg     <= cfg_addr_next;
+      cfg_wdata_reg    <= cfg_wdata_next;
+      timer_reg        <= timer_next;
+      write_select_reg <= global_write ? write_target : {WRITES{1'b0}};
     end
   end
 
@@ -399,32 +441,29 @@ module dgn_apb_regs #(
       sec_pilot_length_reg <= RESET_SEC_PILOT_LENGTH;
       code_nominal_reg     <= RESET_CODE_NOMINAL;
       fifo_threshold_reg   <= RESET_FIFO_THRESHOLD;
-    end else if (global_write) begin
-      case (address)
-        `DGN_REG_DATA_TAPS: begin
-          data_taps_a_reg <= s_apb_pwdata[12:0];
-          data_taps_b_reg <= s_apb_pwdata[28:16];
-        end
-        `DGN_REG_PILOT_TAPS: begin
-          pilot_taps_a_reg <= s_apb_pwdata[12:0];
-          pilot_taps_b_reg <= s_apb_pwdata[28:16];
-        end
-        `DGN_REG_CODE_LENGTH: begin
-          code_length_reg <= write_length;
-          short_cycle_reg <= write_short_cycle;
-        end
-        `DGN_REG_SEC_DATA: begin
-          sec_data_reg        <= s_apb_pwdata[19:0];
-          sec_data_length_reg <= write_sec_length;
-        end
-        `DGN_REG_SEC_PILOT: begin
-          sec_pilot_reg        <= s_apb_pwdata[19:0];
-          sec_pilot_length_reg <= write_sec_length;
-        end
-        `DGN_REG_CODE_NOMINAL: code_nominal_reg <= s_apb_pwdata;
-        `DGN_REG_FIFO_THRESHOLD: fifo_threshold_reg <= s_apb_pwdata[11:0];
-        default: ;
-      endcase
+    end else begin
+      if (write_select_reg[WRITE_DATA_TAPS]) begin
+        data_taps_a_reg <= write_data[12:0];
+        data_taps_b_reg <= write_data[28:16];
+      end
+      if (write_select_reg[WRITE_PILOT_TAPS]) begin
+        pilot_taps_a_reg <= write_data[12:0];
+        pilot_taps_b_reg <= write_data[28:16];
+      end
+      if (write_select_reg[WRITE_CODE_LENGTH]) begin
+        code_length_reg <= write_data[13:0];
+        short_cycle_reg <= write_data[29:16];
+      end
+      if (write_select_reg[WRITE_SEC_DATA]) begin
+        sec_data_reg        <= write_data[19:0];
+        sec_data_length_reg <= write_data[28:24];
+      end
+      if (write_select_reg[WRITE_SEC_PILOT]) begin
+        sec_pilot_reg        <= write_data[19:0];
+        sec_pilot_length_reg <= write_data[28:24];
+      end
+      if (write_select_reg[WRITE_CODE_NOMINAL]) code_nominal_reg <= write_data;
+      if (write_select_reg[WRITE_FIFO_THRESHOLD]) fifo_threshold_reg <= write_data[11:0];
     end
   end
 
@@ -449,11 +488,11 @@ module dgn_apb_regs #(
   assign m_cfg_addr         = cfg_addr_reg;
   assign m_cfg_wdata        = cfg_wdata_reg;
 
-  assign irq_status_write   = global_write && (address == `DGN_REG_IRQ_STATUS);
-  assign irq_enable_write   = global_write && (address == `DGN_REG_IRQ_ENABLE);
-  assign record_drops_clear = global_write && (address == `DGN_REG_RECORD_DROPS);
-  assign sample_drops_clear = global_write && (address == `DGN_REG_SAMPLE_DROPS);
-  assign dump_losses_clear  = global_write && (address == `DGN_REG_DUMP_LOSSES);
+  assign irq_status_write   = write_select_reg[WRITE_IRQ_STATUS];
+  assign irq_enable_write   = write_select_reg[WRITE_IRQ_ENABLE];
+  assign record_drops_clear = write_select_reg[WRITE_RECORD_DROPS];
+  assign sample_drops_clear = write_select_reg[WRITE_SAMPLE_DROPS];
+  assign dump_losses_clear  = write_select_reg[WRITE_DUMP_LOSSES];
   assign fifo_pop           = pop_reg;
 
   assign data_taps_a        = data_taps_a_reg;

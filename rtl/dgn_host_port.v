@@ -321,7 +321,7 @@ module dgn_host_port #(
       .events            (irq_events),
       .status_write      (irq_status_write),
       .enable_write      (irq_enable_write),
-      .write_data        (s_apb_pwdata[`DGN_IRQ_W-1:0]),
+      .write_data        (m_cfg_wdata[`DGN_IRQ_W-1:0]),
       .status            (irq_status),
       .enable            (irq_enable),
       .irq               (irq),
