@@ -32,8 +32,6 @@ module dgn_record_arbiter #(
   reg                       dropping_next;
   reg     [ SEQUENCE_W-1:0] sequence_reg;
   reg     [ SEQUENCE_W-1:0] sequence_next;
-  reg     [`DGN_DATA_W-1:0] header_reg;
-  reg     [`DGN_DATA_W-1:0] header_next;
 
   // write stage
   reg                       write_reg;
@@ -82,8 +80,8 @@ module dgn_record_arbiter #(
   assign s_rec_ready = in_record ? grant_reg : {SOURCES{1'b0}};
   assign accept      = in_record && word_valid;
 
-  // room check on the header taken at the grant
-  assign length      = header_reg[`DGN_RECORD_LENGTH];
+  // room check on the header, which the granted source holds until it is taken
+  assign length      = word[`DGN_RECORD_LENGTH];
   assign fits        = fifo_room > {{(`DGN_OUT_LEVEL_W - LENGTH_W) {1'b0}}, length};
 
   always @(*) begin
@@ -92,7 +90,6 @@ module dgn_record_arbiter #(
     last_grant_next = last_grant_reg;
     dropping_next   = dropping_reg;
     sequence_next   = sequence_reg;
-    header_next     = header_reg;
     write_next      = 1'b0;
     drop_next       = 1'b0;
     write_data_next = word;
@@ -102,13 +99,12 @@ module dgn_record_arbiter #(
         if (s_rec_valid != {SOURCES{1'b0}}) begin
           grant_next      = choice;
           last_grant_next = choice;
-          header_next     = word;
           state_next      = STATE_HEADER;
         end
       end
 
       STATE_HEADER: begin
-        write_data_next = {header_reg[`DGN_DATA_W-1:SEQUENCE_W], sequence_reg};
+        write_data_next = {word[`DGN_DATA_W-1:SEQUENCE_W], sequence_reg};
         if (accept) begin
           dropping_next = !fits;
           write_next    = fits;
@@ -153,9 +149,8 @@ module dgn_record_arbiter #(
     end
   end
 
-  // data only, every grant loads the header before it is used
+  // data only, write_reg says when it is valid
   always @(posedge clk) begin
-    header_reg     <= header_next;
     write_data_reg <= write_data_next;
   end
 
