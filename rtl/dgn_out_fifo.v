@@ -24,12 +24,11 @@ module dgn_out_fifo #(
   localparam [`DGN_OUT_LEVEL_W-1:0] CAPACITY = DEPTH;
 
   // memory side
-  reg  [          ADDR_W-1:0] write_pointer_reg;
-  reg  [          ADDR_W-1:0] write_pointer_next;
-  reg  [          ADDR_W-1:0] read_pointer_reg;
-  reg  [          ADDR_W-1:0] read_pointer_next;
-  reg  [         COUNT_W-1:0] ram_count_reg;
-  reg  [         COUNT_W-1:0] ram_count_next;
+  // pointers carry a wrap bit, so that a full memory differs from an empty one
+  reg  [         COUNT_W-1:0] write_pointer_reg;
+  reg  [         COUNT_W-1:0] write_pointer_next;
+  reg  [         COUNT_W-1:0] read_pointer_reg;
+  reg  [         COUNT_W-1:0] read_pointer_next;
   reg                         in_flight_reg;
   reg                         in_flight_next;
   reg  [          BANK_W-1:0] in_flight_bank_reg;
@@ -45,9 +44,8 @@ module dgn_out_fifo #(
 
   reg  [`DGN_OUT_LEVEL_W-1:0] level_reg;
   reg  [`DGN_OUT_LEVEL_W-1:0] level_next;
-  reg  [`DGN_OUT_LEVEL_W-1:0] room_reg;
-  reg  [`DGN_OUT_LEVEL_W-1:0] room_next;
 
+  wire                        ram_empty;
   wire                        buffer_room;
   wire                        bypass;
   wire                        ram_write;
@@ -56,12 +54,12 @@ module dgn_out_fifo #(
   wire [     `DGN_DATA_W-1:0] fill_data;
   wire [                 1:0] occupancy_after_pop;
 
+  assign ram_empty = write_pointer_reg == read_pointer_reg;
   assign occupancy_after_pop = occupancy_reg - {1'b0, pop};
   assign buffer_room = (occupancy_after_pop + {1'b0, in_flight_reg}) < BUFFER_DEPTH;
 
   // a write skips the memory while nothing older is stored there or in flight
-  assign bypass = write && (ram_count_reg == {COUNT_W{1'b0}}) && !in_flight_reg &&
-      (occupancy_after_pop < BUFFER_DEPTH);
+  assign bypass = write && ram_empty && !in_flight_reg && (occupancy_after_pop < BUFFER_DEPTH);
   assign ram_write = write && !bypass;
 
   // a write always has its bank, a prefetch waits a clock when it meets one
@@ -69,7 +67,7 @@ module dgn_out_fifo #(
   wire [BANK_W-1:0] read_bank = read_pointer_reg[BANK_W-1:0];
   wire              bank_busy = ram_write && (write_bank == read_bank);
 
-  assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) && buffer_room && !bank_busy;
+  assign ram_read = !ram_empty && buffer_room && !bank_busy;
 
   assign fill = bypass || in_flight_reg;
   assign fill_data = in_flight_reg ? ram_read_data : write_data;
@@ -104,10 +102,8 @@ module dgn_out_fifo #(
   always @(*) begin
     write_pointer_next = write_pointer_reg;
     read_pointer_next  = read_pointer_reg;
-    ram_count_next     = ram_count_reg;
     in_flight_next     = ram_read;
     level_next         = level_reg;
-    room_next          = room_reg;
 
     if (ram_write) begin
       write_pointer_next = write_pointer_reg + 1'b1;
@@ -118,23 +114,13 @@ module dgn_out_fifo #(
     end
 
     case ({
-      ram_write, ram_read
-    })
-      2'b10:   ram_count_next = ram_count_reg + 1'b1;
-      2'b01:   ram_count_next = ram_count_reg - 1'b1;
-      default: ram_count_next = ram_count_reg;
-    endcase
-
-    case ({
       write, pop
     })
       2'b10: begin
         level_next = level_reg + 1'b1;
-        room_next  = room_reg - 1'b1;
       end
       2'b01: begin
         level_next = level_reg - 1'b1;
-        room_next  = room_reg + 1'b1;
       end
       default: ;
     endcase
@@ -161,21 +147,17 @@ module dgn_out_fifo #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_pointer_reg <= {ADDR_W{1'b0}};
-      read_pointer_reg  <= {ADDR_W{1'b0}};
-      ram_count_reg     <= {COUNT_W{1'b0}};
+      write_pointer_reg <= {COUNT_W{1'b0}};
+      read_pointer_reg  <= {COUNT_W{1'b0}};
       in_flight_reg     <= 1'b0;
       occupancy_reg     <= 2'd0;
       level_reg         <= {`DGN_OUT_LEVEL_W{1'b0}};
-      room_reg          <= CAPACITY;
     end else begin
       write_pointer_reg <= write_pointer_next;
       read_pointer_reg  <= read_pointer_next;
-      ram_count_reg     <= ram_count_next;
       in_flight_reg     <= in_flight_next;
       occupancy_reg     <= occupancy_next;
       level_reg         <= level_next;
-      room_reg          <= room_next;
     end
   end
 
@@ -189,6 +171,6 @@ module dgn_out_fifo #(
   assign head_valid = occupancy_reg != 2'd0;
   assign head_data  = entry0_reg;
   assign level      = level_reg;
-  assign room       = room_reg;
+  assign room       = CAPACITY - level_reg;
 
 endmodule
