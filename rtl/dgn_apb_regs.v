@@ -44,8 +44,7 @@ module dgn_apb_regs #(
     output wire [      `DGN_RATE_W-1:0] code_nominal,
     output wire [ `DGN_OUT_LEVEL_W-1:0] fifo_threshold,
 
-    // sample counters
-    input wire                       s_frame_valid,
+    // frame bus, held from one frame to the next
     input wire [`DGN_POSITION_W-1:0] s_frame_position,
     input wire [  `DGN_PERIOD_W-1:0] s_frame_period,
 
@@ -160,8 +159,6 @@ module dgn_apb_regs #(
   reg     [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length_reg;
   reg     [      `DGN_RATE_W-1:0] code_nominal_reg;
   reg     [ `DGN_OUT_LEVEL_W-1:0] fifo_threshold_reg;
-  reg     [  `DGN_POSITION_W-1:0] sample_position_reg;
-  reg     [    `DGN_PERIOD_W-1:0] period_count_reg;
 
   // decode of the setup cycle
   wire                            setup;
@@ -251,8 +248,8 @@ module dgn_apb_regs #(
         global_writable = 1'b1;
         global_data     = code_nominal_reg;
       end
-      `DGN_REG_SAMPLE_POS:   global_data = {16'd0, sample_position_reg};
-      `DGN_REG_PERIOD_COUNT: global_data = period_count_reg;
+      `DGN_REG_SAMPLE_POS:   global_data = {16'd0, s_frame_position};
+      `DGN_REG_PERIOD_COUNT: global_data = s_frame_period;
       `DGN_REG_IRQ_STATUS: begin
         global_writable = 1'b1;
         global_data     = {{(`DGN_DATA_W - `DGN_IRQ_W) {1'b0}}, irq_status};
@@ -327,7 +324,7 @@ module dgn_apb_regs #(
     state_next     = state_reg;
     pready_next    = 1'b0;
     pslverr_next   = 1'b0;
-    prdata_next    = prdata_reg;
+    prdata_next    = {`DGN_DATA_W{1'b0}};
     pop_next       = 1'b0;
     unit_next      = unit_reg;
     cfg_write_next = cfg_write_reg;
@@ -464,17 +461,6 @@ module dgn_apb_regs #(
       end
       if (write_select_reg[WRITE_CODE_NOMINAL]) code_nominal_reg <= write_data;
       if (write_select_reg[WRITE_FIFO_THRESHOLD]) fifo_threshold_reg <= write_data[11:0];
-    end
-  end
-
-  // position and period of the latest frame
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sample_position_reg <= {`DGN_POSITION_W{1'b0}};
-      period_count_reg    <= {`DGN_PERIOD_W{1'b0}};
-    end else if (s_frame_valid) begin
-      sample_position_reg <= s_frame_position;
-      period_count_reg    <= s_frame_period;
     end
   end
 

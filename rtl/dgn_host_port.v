@@ -187,7 +187,6 @@ module dgn_host_port #(
       .sec_pilot_length(sec_pilot_length),
       .code_nominal(code_nominal),
       .fifo_threshold(fifo_threshold),
-      .s_frame_valid(s_frame_valid),
       .s_frame_position(s_frame_position),
       .s_frame_period(s_frame_period),
       .irq_status(irq_status),
