@@ -86,6 +86,21 @@ def read_results(path):
     return fields
 
 
+# macro areas from their Liberty models
+
+CELL_AREA = re.compile(r"cell\s*\(\s*\"?(\w+)\"?\s*\)\s*\{\s*area\s*:\s*([\d.]+)")
+
+
+def read_macro_areas(libs):
+    areas = {}
+    for lib in libs:
+        match = CELL_AREA.search(read(lib))
+        if not match:
+            raise ReportError(f"{lib}: no cell area")
+        areas[match.group(1)] = float(match.group(2))
+    return areas
+
+
 # netlist
 
 INSTANCE = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$.\[\]]*)\s*\($")
@@ -217,6 +232,11 @@ def main():
     args = parser.parse_args()
 
     macros = {os.path.basename(lib)[:-len(".lib")] for lib in args.macro_libs}
+    try:
+        macro_areas = read_macro_areas(args.macro_libs)
+    except ReportError as error:
+        macro_areas = {}
+        print(f"FAILED: {error}")
     lines = []
     failures = []
 
@@ -247,6 +267,11 @@ def main():
                 f"netlist holds {total} cells, the log says {log['cells']} "
                 f"and report_results {results['cells']}")
         macro_count = sum(count for kind, count in cells.items() if kind in macros)
+        missing = sorted(kind for kind in cells if kind in macros and kind not in macro_areas)
+        if missing:
+            raise ReportError(f"no Liberty area for {', '.join(missing)}")
+        macro_area = sum(count * macro_areas[kind] for kind, count in cells.items()
+                         if kind in macros)
         standard = total - macro_count
         state.update(log=log, results=results, cells=cells, units=units,
                      unit_macros=unit_macros, standard=standard)
@@ -254,6 +279,8 @@ def main():
         say(f"registers                      {log['registers']:7d}")
         say(f"macros                         {macro_count:7d}")
         say(f"area (um2, macros included)    {log['area']:9.1f}")
+        say(f"  macros                       {macro_area:9.1f}")
+        say(f"  standard cells               {log['area'] - macro_area:9.1f}")
         if standard > args.target:
             failures.append(f"{standard} standard cells exceed the target of {args.target}")
 
@@ -261,11 +288,13 @@ def main():
         units = state["units"]
         unit_macros = state["unit_macros"]
         names = sorted(set(units) | set(unit_macros))
-        say(f"{'unit instance':24s} {'cells':>7s}  macros")
+        say(f"{'unit instance':24s} {'cells':>7s} {'macro um2':>9s}  macros")
         for name in names:
             held = ", ".join(f"{count} {kind}" for kind, count
                              in sorted(unit_macros.get(name, {}).items()))
-            say(f"{name:24s} {units.get(name, 0):7d}  {held}")
+            area = sum(count * macro_areas[kind] for kind, count
+                       in unit_macros.get(name, {}).items())
+            say(f"{name:24s} {units.get(name, 0):7d} {area:9.1f}  {held}")
         if sum(units.values()) != state["standard"]:
             raise ReportError("unit counts do not add up to the total")
 
@@ -274,7 +303,8 @@ def main():
         found = False
         for kind in sorted(cells):
             if kind in macros:
-                say(f"{cells[kind]:5d}  {kind}")
+                say(f"{cells[kind]:5d}  {kind:22s} {macro_areas[kind]:8.1f} um2 each "
+                    f"{cells[kind] * macro_areas[kind]:9.1f} um2")
                 found = True
         if not found:
             say("none")
@@ -314,6 +344,8 @@ def main():
             raise ReportError(f"{args.seconds}: cannot parse '{text}'")
         say(f"both builds took {text} s")
 
+    if not macro_areas:
+        failures.append("macro areas could not be read")
     section("Area", area)
     if "standard" in state:
         section("Cells per unit", per_unit)
