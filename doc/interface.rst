@@ -768,8 +768,15 @@ Bits     Field     Meaning
 A record is written whole or dropped whole. A record that does not fit in
 the free space of the output FIFO is dropped, RECORD_DROPS counts it and
 FIFO_OVERFLOW is set. A dropped record does not use a sequence number.
-Records of one channel and type, and peak lists, keep their order. The
-interleaving of records from different sources is free.
+Records of one channel and type, and peak lists, keep their order.
+Records come from three sources: the channel sequencer (correlation, soft
+symbol and status records), the measurement latch (observables records)
+and the acquisition engine (peak lists). A record is never interleaved
+with another. When records of more than one source are waiting, the
+sources are served in rotation in that order, beginning with the source
+after the one served last, so each waiting source is served before any
+other is served twice. After a core reset the channel sequencer comes
+first.
 
 Correlation record, TYPE 1, LENGTH 14, one per interval when RECORDS is set:
 

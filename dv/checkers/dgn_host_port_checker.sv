@@ -243,6 +243,29 @@ module dgn_host_port_checker #(
     assert property (header && waiting[source] |-> (passed_by[source] & taken) == '0);
   end
 
+  // exact order, the first requesting source after the last granted one,
+  // from the grant clock just before the header is taken
+  logic [SOURCES-1:0] last_owner;
+  logic [SOURCES-1:0] rotation_choice;
+
+  always_comb begin
+    rotation_choice = '0;
+    for (int step = SOURCES; step >= 1; step--) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (last_owner[source] && valid_before[(source+step)%SOURCES])
+          rotation_choice = SOURCES'(1) << ((source + step) % SOURCES);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_owner <= SOURCES'(1) << (SOURCES - 1);
+    else if (header) last_owner <= taken;
+  end
+
+  a_rotation_order :
+  assert property (header |-> taken == rotation_choice);
+
   a_drop_sets_overflow :
   assert property (record_drop |=> irq_status[`DGN_IRQ_FIFO_OVERFLOW]);
 
