@@ -29,7 +29,7 @@ module dgn_histogram (
   // two exchange roles at a window end.
   reg live_bank_reg;
   reg [WORDS-1:0] valid_reg;
-  reg [WORDS-1:0] valid_next;
+  wire [WORDS-1:0] valid_next;
   reg [COUNT_W-1:0] sample_count_reg;
   reg count_i_reg;
   reg count_q_reg;
@@ -71,40 +71,33 @@ module dgn_histogram (
   wire write_enable = write_i || write_q;
   wire [COUNT_W-1:0] stored;
 
-  reg stored_valid;
-  reg host_valid;
-
-  integer bank;
-  integer component;
-  integer bin;
-
   // valid bits, cleared lazily for the live bank on a restart and for the
   // other bank on a swap
-  always @* begin
-    stored_valid = 1'b0;
-    host_valid   = 1'b0;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (component = 0; component < COMPONENTS; component = component + 1) begin
-        for (bin = 0; bin < BINS; bin = bin + 1) begin
-          if ({bank[0], component[0], bin[BIN_W-1:0]} == write_address)
-            stored_valid = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
-          if ({bank[0], component[0], bin[BIN_W-1:0]} == address_host)
-            host_valid = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
+  wire [WORDS-1:0] read_match;
 
-          valid_next[(bank*COMPONENTS+component)*BINS+bin] = valid_reg[(bank*COMPONENTS+component)*BINS+bin];
-          if (bank[0] == live_bank_reg) begin
-            if (drop) valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b0;
-            else if (write_enable && {bank[0], component[0], bin[BIN_W-1:0]} == write_address)
-              valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b1;
-          end else if (swap) begin
-            valid_next[(bank*COMPONENTS+component)*BINS+bin] = 1'b0;
-          end
+  genvar bank;
+  genvar component;
+  genvar bin;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      for (component = 0; component < COMPONENTS; component = component + 1) begin : g_component
+        for (bin = 0; bin < BINS; bin = bin + 1) begin : g_bin
+          localparam WORD = (bank * COMPONENTS + component) * BINS + bin;
+          localparam [ADDR_W-1:0] ADDRESS = ((bank * COMPONENTS + component) << BIN_W) + bin;
+          wire live = (bank != 0) == live_bank_reg;
+          wire written = write_enable && (write_address == ADDRESS);
+
+          assign read_match[WORD] = read_address == ADDRESS;
+          assign valid_next[WORD] = live ? !drop && (valid_reg[WORD] || written) :
+              !swap && valid_reg[WORD];
         end
       end
     end
-  end
+  endgenerate
 
-  wire [COUNT_W-1:0] incremented = (stored_valid ? stored : {COUNT_W{1'b0}}) + 1'b1;
+  wire read_valid = |(read_match & valid_reg);
+
+  wire [COUNT_W-1:0] incremented = (read_valid_reg ? stored : {COUNT_W{1'b0}}) + 1'b1;
 
   dgn_ram_1r1w #(
       .DEPTH (DEPTH),
@@ -142,7 +135,7 @@ module dgn_histogram (
       end_q_reg       <= end_i_reg;
       read_issued_reg <= read_request && (read_issued_reg || read_issue);
       read_ready_reg  <= read_issue;
-      read_valid_reg  <= host_valid;
+      read_valid_reg  <= read_valid;
       if (swap) live_bank_reg <= !live_bank_reg;
       if (restart || window_end) sample_count_reg <= {COUNT_W{1'b0}};
       else if (counting) sample_count_reg <= sample_count_next;
