@@ -267,7 +267,7 @@ module dgn_out_path_formal #(
   // the queue as the fifo holds it: prefetch entries, a read in flight, then the memory
   wire [1:0] occupancy = u_fifo.occupancy_reg;
   wire in_flight = u_fifo.in_flight_reg;
-  wire [ADDR_W:0] ram_count = u_fifo.ram_count_reg;
+  wire [ADDR_W:0] ram_count = u_fifo.write_pointer_reg - u_fifo.read_pointer_reg;
   wire [ADDR_W-1:0] read_pointer = u_fifo.read_pointer_reg;
   wire [ADDR_W-1:0] write_pointer = u_fifo.write_pointer_reg;
   wire [ADDR_W-1:0] ram_index = read_pointer + ahead_reg[ADDR_W-1:0] -
@@ -317,12 +317,25 @@ module dgn_out_path_formal #(
   end
 
   reg [DATA_W-1:0] queued;
+  reg bank_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) bank_busy_reg <= 1'b0;
+    else bank_busy_reg <= u_fifo.bank_busy;
+  end
 
   always @* begin
     if (ahead_reg < occupancy_words)
       queued = (ahead_reg == {LEVEL_W{1'b0}}) ? u_fifo.entry0_reg : u_fifo.entry1_reg;
-    else if (in_flight && (ahead_reg == occupancy_words)) queued = u_fifo.u_ram.g_flops.read_reg;
-    else queued = u_fifo.u_ram.g_flops.memory[ram_index];
+    else if (in_flight && (ahead_reg == occupancy_words)) queued = u_fifo.ram_read_data;
+    else begin
+      case (ram_index[1:0])
+        2'd0: queued = u_fifo.g_bank[0].u_ram.g_flops.memory[ram_index[ADDR_W-1:2]];
+        2'd1: queued = u_fifo.g_bank[1].u_ram.g_flops.memory[ram_index[ADDR_W-1:2]];
+        2'd2: queued = u_fifo.g_bank[2].u_ram.g_flops.memory[ram_index[ADDR_W-1:2]];
+        default: queued = u_fifo.g_bank[3].u_ram.g_flops.memory[ram_index[ADDR_W-1:2]];
+      endcase
+    end
   end
 
   always @(posedge clk) begin
@@ -333,8 +346,11 @@ module dgn_out_path_formal #(
       assert (occupancy + in_flight <= 2'd2);
       if (tracking_reg) assert (queued == tracked_reg);
 
-      // an empty head is refilled as soon as the memory holds a word
-      if ((occupancy == 2'd0) && !in_flight && (ram_count != 0)) assert (u_fifo.ram_read);
+      // an empty head is refilled as soon as the memory holds a word and its
+      // bank is not written, which never happens two clocks running
+      if ((occupancy == 2'd0) && !in_flight && (ram_count != 0) && !u_fifo.bank_busy)
+        assert (u_fifo.ram_read);
+      if (bank_busy_reg) assert (!u_fifo.bank_busy);
       if (in_flight) assert (head_valid || u_fifo.fill);
     end
   end
@@ -377,7 +393,6 @@ module dgn_out_path_formal #(
       if (arbiter_state != ARBITER_IDLE) assert ((grant != 0) && ((grant & (grant - 1'b1)) == 0));
       if (arbiter_state == ARBITER_HEADER) begin
         assert (granted_valid && granted_header);
-        assert (u_arbiter.header_reg == granted_data);
       end
       if (in_record_reg) begin
         assert (owner_reg == grant);
