@@ -162,11 +162,13 @@ Records
 ~~~~~~~
 
 A source streams a whole record, header first, with last on the final
-word, and leaves the sequence field zero. The arbiter fills it in. It
-registers the header when it grants a source, compares the length with
-the output FIFO's registered free-space count, then either writes every
-word or drops every word, each word reaching the FIFO one clock after the
-arbiter takes it. Sources are served in rotation.
+word, and leaves the sequence field zero. The arbiter fills it in. The
+granted source holds its header until the arbiter takes it, so the
+arbiter reads the length straight from the source, compares it with the
+output FIFO's free space, then either writes every word or drops every
+word, each word reaching the FIFO one clock after the arbiter takes it.
+Sources are served in rotation, beginning after the source granted last,
+in the order given by the interface specification.
 
 Sample frame and slots
 ----------------------
@@ -218,8 +220,10 @@ Clock  Read port                           Write port
 A word holds a count only when its valid bit (one per word, in flops) is
 set, and an invalid word reads as zero. A window end clears the valid bits
 of the bank that becomes live, and a HIST_WINDOW write clears those of the
-live bank, so no clearing pass over the memory is needed. A write in
-clock 1 or 2 sets the word's valid bit.
+live bank, so no clearing pass over the memory is needed. The valid bit
+of a word is registered in the clock its read is issued, so the valid
+multiplexer stays out of the incrementer's path, and a write in clock 1
+or 2 sets the bit.
 
 A bin hit by two consecutive samples is safe by ordering alone. Frames are
 at least ten clocks apart and a sample's last write lands in clock 2, so
@@ -231,11 +235,10 @@ A host read of HIST_I or HIST_Q takes the read port in a clock where no
 sample uses it, reads the bank that is not live, and answers the
 configuration bus in the next clock. It waits while a read-modify-write is
 in flight (at most three clocks), so a read that meets the last sample of
-a window returns that window, as before.
+a window returns that window.
 
-Expected area is about 700 cells for the histogram (valid bits, window
-counter, incrementer and control) and 2,200 cells for the sample front
-with its two tiles, against the budget of 2,500 cells.
+In the whole-block synthesis the sample front takes 2,061 cells and two
+32x46 register files (165 um2), against a budget of 2,500 cells.
 
 Host port
 ---------
@@ -251,12 +254,15 @@ The address is decoded in the setup cycle, and the answer (PREADY,
 PSLVERR and PRDATA) is registered there, so a global access completes in
 two cycles as specified. A global write is not applied in the setup cycle.
 Its decoded register select and the write data are registered, and the
-write lands in the access cycle, at the same edge as the completion. No
-path then runs from the APB inputs through the write decode into the
-counters and status bits, which removes the failing paths into
-SAMPLE_DROPS, RECORD_DROPS, DUMP_LOSSES and IRQ_STATUS. A read that
-follows the write sees the new value, because its setup cycle comes after
-that edge. No wait state is added.
+write lands in the access cycle, at the same edge as the completion, so
+no path runs from the APB inputs through the write decode into the
+counters and status bits (SAMPLE_DROPS, RECORD_DROPS, DUMP_LOSSES and
+IRQ_STATUS). A read that follows the write sees the new value, because
+its setup cycle comes after that edge. No wait state is added.
+
+SAMPLE_POS and PERIOD_COUNT are read from the frame bus, which holds the
+latest frame's position and period until the next frame. PRDATA is zero
+outside the access cycle that completes a read.
 
 Output FIFO memory
 ~~~~~~~~~~~~~~~~~~
@@ -270,12 +276,14 @@ A write always takes its bank. A prefetch read is issued only when the
 bank of the read pointer is not written in that clock. Because the arbiter
 writes consecutive words into consecutive banks, one bank is busy at most
 one clock in four, so the prefetch keeps up with APB reads, which are at
-least two clocks apart. Level, free space and the sticky overflow are
-counted exactly as before.
+least two clocks apart. The memory is empty when its pointers, which carry
+a wrap bit, are equal, and the free space is the capacity minus the level.
 
-Expected area is about 700 cells for the output FIFO and 2,900 cells for
-the host port, with four 256x32 macros (1,376 um2) in place of 32 32x46
-register files (2,637 um2).
+In the whole-block synthesis the host port takes 3,307 cells and four
+256x32 macros (1,376 um2), against a budget of 3,000 cells. About 550 of
+the record arbiter's 950 cells are the record word multiplexers of the
+sequencer and the engine, which synthesis merges into the arbiter's
+source select.
 
 Memories
 --------
