@@ -290,7 +290,8 @@ Memories
 
 dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH, and dgn_ram_1r1w also
 MACROS, which maps a smaller array to macros where its read multiplexer
-would make flops costly (the sequencer's status queue and latest rates).
+would make flops costly (the sequencer's status queue and latest rates, and
+the histogram).
 An array of more than 4,096 bits is built from ASAP7 fake macros (fakeram7 for one port,
 fakeregfile for one read and one write port with a write mask), tiled in
 depth and width. A smaller one is built from flops. Both have one clock of
