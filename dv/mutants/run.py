@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -75,6 +76,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+
+    # without the simulator every test fails, which would read as every mutant killed
+    if not os.environ.get("DGN_SIM"):
+        print("mutants: DGN_SIM is not set; run them through make mutants")
+        sys.exit(2)
 
     units = enabled_units()
     rows = [r for r in read_rows() if r["unit"] in units]
