@@ -92,6 +92,19 @@ module dgn_lane #(
 );
 
   localparam ROW_W = `DGN_ROW_W;
+  localparam BANK_W = `DGN_BANK_W;
+  localparam START_COPIES = 16;
+
+  // the dump banks take macros below the flop limit, because the macro's read data holds
+  // the presented dump where flops would add a read register and multiplexer. The
+  // two-channel proofs keep them in flops.
+  localparam BANK_MACROS = (CHANNELS > 2) ? 1 : 0;
+
+  localparam [ROW_W-1:0] ONES = {ROW_W{1'b1}};
+  localparam [ROW_W-1:0] SUMS_BITS = (ONES >> (ROW_W - `DGN_DUMP_SUMS_W)) << `DGN_ROW_SUMS;
+
+  // ARM writes these as start values, the pipeline at every sample
+  localparam [ROW_W-1:0] SHARED_BITS = (ONES >> (ROW_W - `DGN_ROW_RATES_END)) & ~SUMS_BITS;
   localparam SLOT_W = `DGN_SLOT_W;
   localparam GEN_W = `DGN_GEN_W;
   localparam PERIOD_W = `DGN_PERIOD_LOW_W;
@@ -142,13 +155,17 @@ module dgn_lane #(
     end
   end
 
-  wire              read_busy = (age_reg < CHANNEL_AGES);
+  wire read_busy = (age_reg < CHANNEL_AGES);
   wire [SLOT_W-1:0] read_channel = age_reg[SLOT_W-1:0];
 
+  // the same slots one clock ahead, for the registered memory controls
+  wire read_next_busy = s_frame_valid || (age_reg < CHANNEL_AGES - 1'b1);
+  wire [SLOT_W-1:0] read_next_channel = s_frame_valid ? {SLOT_W{1'b0}} : age_reg[SLOT_W-1:0] + 1'b1;
+
   // code limits, stable while channels run
-  reg  [CHIP_W-1:0] last_chip_reg;
-  reg  [CHIP_W-1:0] short_chip_reg;
-  reg  [CHIP_W-1:0] half_chip_reg;
+  reg [CHIP_W-1:0] last_chip_reg;
+  reg [CHIP_W-1:0] short_chip_reg;
+  reg [CHIP_W-1:0] half_chip_reg;
 
   always @(posedge clk) begin
     last_chip_reg  <= code_length - 1'b1;
@@ -170,7 +187,6 @@ module dgn_lane #(
   reg  [CHANNELS-1:0] take_pilot_reg;
 
   // pipeline
-  wire                s2_valid;
   wire [  SLOT_W-1:0] s2_channel;
   wire [   GEN_W-1:0] s2_generation;
   wire                s2_active;
@@ -179,9 +195,15 @@ module dgn_lane #(
   wire                s2_dump;
   wire                s2_overrun;
   wire                s2_epoch_ahead;
+  wire                s1_valid;
+  wire [  SLOT_W-1:0] s1_channel;
   wire                pipe_wr_en;
   wire [   ROW_W-1:0] pipe_wr_data;
   wire [   ROW_W-1:0] pipe_wr_mask;
+  wire                bank_wr_en;
+  wire [  BANK_W-1:0] bank_wr_data;
+  wire                bank_rd_en;
+  wire [  BANK_W-1:0] bank_rd_data;
   wire [   ROW_W-1:0] rd_data;
   wire                read_epoch;
 
@@ -216,8 +238,9 @@ module dgn_lane #(
       .sec_data_length (sec_data_length),
       .sec_pilot       (sec_pilot),
       .sec_pilot_length(sec_pilot_length),
-      .s2_dump_pending (dump_pending_reg[s2_channel]),
-      .s2_valid        (s2_valid),
+      .s1_dump_pending (dump_pending_reg[s1_channel]),
+      .s1_valid        (s1_valid),
+      .s1_channel      (s1_channel),
       .s2_generation   (s2_generation),
       .s2_channel      (s2_channel),
       .s2_active       (s2_active),
@@ -228,11 +251,16 @@ module dgn_lane #(
       .s2_epoch_ahead  (s2_epoch_ahead),
       .wr_en           (pipe_wr_en),
       .wr_data         (pipe_wr_data),
-      .wr_mask         (pipe_wr_mask)
+      .wr_mask         (pipe_wr_mask),
+      .bank_wr_en      (bank_wr_en),
+      .bank_wr_data    (bank_wr_data)
   );
 
   // command and rate ports
+  wire                         command_go;
+  wire [           SLOT_W-1:0] command_go_channel;
   wire                         command_wr_en;
+  wire [     START_COPIES-1:0] command_wr_start;
   wire [           SLOT_W-1:0] command_wr_channel;
   wire [            ROW_W-1:0] command_wr_data;
   wire [            ROW_W-1:0] command_wr_mask;
@@ -259,7 +287,8 @@ module dgn_lane #(
   reg  [            GEN_W-1:0] held_event_generation_reg;
 
   dgn_lane_command #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS    (CHANNELS),
+      .START_COPIES(START_COPIES)
   ) u_command (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -295,11 +324,14 @@ module dgn_lane #(
       .rate_row_generation (generation_reg[s_rate_channel]),
       .ctl_row_epoch       (latest_epoch_reg[s_ctl_channel]),
       .rate_row_epoch      (latest_epoch_reg[s_rate_channel]),
-      .read_busy           (read_busy),
-      .read_channel        (read_channel),
-      .write_busy          (s2_valid),
+      .read_next_busy      (read_next_busy),
+      .read_next_channel   (read_next_channel),
+      .write_next_busy     (s1_valid),
       .event_full          (held_event_valid_reg),
+      .write_go            (command_go),
+      .write_go_channel    (command_go_channel),
       .wr_en               (command_wr_en),
+      .wr_start            (command_wr_start),
       .wr_channel          (command_wr_channel),
       .wr_data             (command_wr_data),
       .wr_mask             (command_wr_mask),
@@ -322,14 +354,12 @@ module dgn_lane #(
       .late_event          (late_event)
   );
 
-  // dump and tic readers on the spare read slots
-  wire              reader_rd_en;
-  wire [SLOT_W-1:0] reader_rd_channel;
+  // dump reader on its own bank memory, tic walker on the spare read slots
+  wire              tic_go;
+  wire [SLOT_W-1:0] tic_go_channel;
   wire              dump_clear;
   wire [SLOT_W-1:0] dump_clear_channel;
-  wire              tic_start = s2_valid && s2_tic && (s2_channel == LAST_CHANNEL);
-  wire              write_valid = s2_valid || command_wr_en;
-  wire [SLOT_W-1:0] write_channel = s2_valid ? s2_channel : command_wr_channel;
+  wire              tic_start = s2_tic && (s2_channel == LAST_CHANNEL);
 
   dgn_lane_reader #(
       .CHANNELS(CHANNELS)
@@ -339,14 +369,18 @@ module dgn_lane #(
       .dump_pending      (dump_pending_reg),
       .tic_start         (tic_start),
       .tic_active        (tic_active_reg),
-      .read_busy         (read_busy),
-      .write_valid       (write_valid),
-      .write_channel     (write_channel),
-      .rd_en             (reader_rd_en),
-      .rd_channel        (reader_rd_channel),
+      .read_next_busy    (read_next_busy),
+      .write_next_valid  (s1_valid),
+      .write_next_channel(s1_channel),
+      .command_go        (command_go),
+      .command_go_channel(command_go_channel),
+      .tic_go            (tic_go),
+      .tic_go_channel    (tic_go_channel),
       .rd_data           (rd_data[ROW_W-1:`DGN_ROW_CONFIG_END]),
       .dump_clear        (dump_clear),
       .dump_clear_channel(dump_clear_channel),
+      .bank_rd_en        (bank_rd_en),
+      .bank_rd_data      (bank_rd_data),
       .m_dump_valid      (m_dump_valid),
       .m_dump_ready      (m_dump_ready),
       .m_dump_channel    (m_dump_channel),
@@ -374,13 +408,38 @@ module dgn_lane #(
       .m_tic_generation  (m_tic_generation)
   );
 
-  // context rows
-  wire              ram_rd_en = read_busy || reader_rd_en;
-  wire [SLOT_W-1:0] ram_rd_addr = read_busy ? read_channel : reader_rd_channel;
-  wire              ram_wr_en = pipe_wr_en || command_wr_en;
-  wire [SLOT_W-1:0] ram_wr_addr = s2_valid ? s2_channel : command_wr_channel;
-  wire [ ROW_W-1:0] ram_wr_data = s2_valid ? pipe_wr_data : command_wr_data;
-  wire [ ROW_W-1:0] ram_wr_mask = s2_valid ? pipe_wr_mask : command_wr_mask;
+  // context rows, read controls registered one clock ahead of the slot
+  reg              ram_rd_en_reg;
+  reg [SLOT_W-1:0] ram_rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_rd_en_reg   <= 1'b0;
+      ram_rd_addr_reg <= {SLOT_W{1'b0}};
+    end else begin
+      ram_rd_en_reg   <= read_next_busy || tic_go;
+      ram_rd_addr_reg <= read_next_busy ? read_next_channel : tic_go_channel;
+    end
+  end
+
+  wire                 ram_rd_en = ram_rd_en_reg;
+  wire    [SLOT_W-1:0] ram_rd_addr = ram_rd_addr_reg;
+
+  // the write-back and command controls are registers, and only ARM shares data bits
+  wire                 ram_wr_en = pipe_wr_en || command_wr_en;
+  wire    [SLOT_W-1:0] ram_wr_addr = command_wr_en ? command_wr_channel : s2_channel;
+  wire    [ ROW_W-1:0] ram_wr_mask = pipe_wr_mask | command_wr_mask;
+  reg     [ ROW_W-1:0] start_bits;
+  integer              bit_index;
+
+  always @* begin
+    for (bit_index = 0; bit_index < ROW_W; bit_index = bit_index + 1)
+    start_bits[bit_index] = SHARED_BITS[bit_index] &&
+          command_wr_start[(bit_index / 2 + 1) % START_COPIES];
+  end
+
+  wire [ROW_W-1:0] ram_wr_data = ((pipe_wr_data | command_wr_data) & ~SHARED_BITS) |
+      (command_wr_data & start_bits) | (pipe_wr_data & SHARED_BITS & ~start_bits);
 
   dgn_ram_1r1w #(
       .DEPTH (CHANNELS),
@@ -395,6 +454,23 @@ module dgn_lane #(
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),
       .wr_mask(ram_wr_mask)
+  );
+
+  // dump banks
+  dgn_ram_1r1w #(
+      .DEPTH (CHANNELS),
+      .WIDTH (BANK_W),
+      .ADDR_W(SLOT_W),
+      .MACROS(BANK_MACROS)
+  ) u_banks (
+      .clk    (clk),
+      .rd_en  (bank_rd_en),
+      .rd_addr(m_dump_channel),
+      .rd_data(bank_rd_data),
+      .wr_en  (bank_wr_en),
+      .wr_addr(s2_channel),
+      .wr_data(bank_wr_data),
+      .wr_mask({BANK_W{1'b1}})
   );
 
   // start events waiting for the event port
@@ -494,7 +570,8 @@ module dgn_lane #(
           end
         end
 
-        if (s2_valid && (s2_channel == channel[SLOT_W-1:0])) begin
+        // every flag below comes from a valid slot
+        if (s2_channel == channel[SLOT_W-1:0]) begin
           if (s2_active) epoch_ahead_reg[channel] <= s2_epoch_ahead;
           if (s2_start) begin
             started_reg[channel] <= 1'b1;

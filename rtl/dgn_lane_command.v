@@ -2,7 +2,8 @@
 `include "dgn_lane_row.vh"
 
 module dgn_lane_command #(
-    parameter CHANNELS = `DGN_LANE_CHANNELS
+    parameter CHANNELS     = `DGN_LANE_CHANNELS,
+    parameter START_COPIES = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,15 +45,18 @@ module dgn_lane_command #(
     input wire [`DGN_PERIOD_LOW_W-1:0] ctl_row_epoch,
     input wire [`DGN_PERIOD_LOW_W-1:0] rate_row_epoch,
 
-    input wire                   read_busy,
-    input wire [`DGN_SLOT_W-1:0] read_channel,
-    input wire                   write_busy,
+    input wire                   read_next_busy,
+    input wire [`DGN_SLOT_W-1:0] read_next_channel,
+    input wire                   write_next_busy,
     input wire                   event_full,
 
-    output wire                   wr_en,
-    output wire [`DGN_SLOT_W-1:0] wr_channel,
-    output reg  [ `DGN_ROW_W-1:0] wr_data,
-    output reg  [ `DGN_ROW_W-1:0] wr_mask,
+    output wire                    write_go,
+    output wire [ `DGN_SLOT_W-1:0] write_go_channel,
+    output wire                    wr_en,
+    output wire [START_COPIES-1:0] wr_start,
+    output wire [ `DGN_SLOT_W-1:0] wr_channel,
+    output reg  [  `DGN_ROW_W-1:0] wr_data,
+    output wire [  `DGN_ROW_W-1:0] wr_mask,
 
     output wire                   disable_valid,
     output wire [`DGN_SLOT_W-1:0] disable_channel,
@@ -71,7 +75,7 @@ module dgn_lane_command #(
     output wire [`DGN_LANE_EVENT_W-1:0] event_type,
     output wire [      `DGN_SLOT_W-1:0] event_channel,
     output wire [       `DGN_GEN_W-1:0] event_generation,
-    output wire                         late_event
+    output reg                          late_event
 );
 
   localparam ROW_W = `DGN_ROW_W;
@@ -87,7 +91,8 @@ module dgn_lane_command #(
   localparam COUNT_W = 4;
 
   localparam [ROW_W-1:0] ONES = {ROW_W{1'b1}};
-  localparam [ROW_W-1:0] MASK_START = ONES >> (ROW_W - `DGN_ROW_CONFIG_END);
+  localparam [ROW_W-1:0] MASK_SUMS = (ONES >> (ROW_W - `DGN_DUMP_SUMS_W)) << `DGN_ROW_SUMS;
+  localparam [ROW_W-1:0] MASK_START = (ONES >> (ROW_W - `DGN_ROW_CONFIG_END)) & ~MASK_SUMS;
   localparam [ROW_W-1:0] MASK_PENDING = (ONES >> (ROW_W - 2 * RATE_W)) << `DGN_ROW_PENDING_CARRIER;
   localparam [ROW_W-1:0] MASK_HALF_DUMP = {{(ROW_W - 1) {1'b0}}, 1'b1} << `DGN_ROW_HALF_DUMP;
   localparam [ROW_W-1:0] MASK_TAKE_DATA = (ONES >> (ROW_W - INDEX_W)) << `DGN_ROW_TAKE_DATA;
@@ -98,6 +103,7 @@ module dgn_lane_command #(
   localparam STATE_ARM = 3'd2;
   localparam STATE_CONFIG = 3'd3;
   localparam STATE_RATE = 3'd4;
+  localparam STATE_LAND = 3'd5;
 
   reg  [        2:0] state_reg;
   reg  [        2:0] state_next;
@@ -131,9 +137,9 @@ module dgn_lane_command #(
   wire ctl_current = ctl_known && (s_ctl_generation == ctl_row_generation);
   wire rate_current = rate_known && (s_rate_generation == rate_row_generation);
 
-  // a spare write must not meet a read of the same row
-  wire ctl_slot = !write_busy && !(read_busy && (read_channel == s_ctl_channel));
-  wire rate_slot = !write_busy && !(read_busy && (read_channel == s_rate_channel));
+  // a spare write lands in the next clock and must not meet a read of the same row there
+  wire ctl_slot = !write_next_busy && !(read_next_busy && (read_next_channel == s_ctl_channel));
+  wire rate_slot = !write_next_busy && !(read_next_busy && (read_next_channel == s_rate_channel));
 
   // missed arm against the latest frame, before any frame the next sample is (0, 0)
   wire [PERIOD_W-1:0] arm_period = s_ctl_arm_time[POSITION_W+:PERIOD_W];
@@ -145,16 +151,68 @@ module dgn_lane_command #(
   // outcomes
   wire config_drop = !ctl_known || ctl_is_unknown ||
       ((ctl_is_rate || ctl_is_secondary) && !ctl_current);
-  wire config_write = (state_reg == STATE_CONFIG) && !config_drop && ctl_slot;
-  wire arm_write = (state_reg == STATE_ARM) && ctl_slot;
+  wire config_go = (state_reg == STATE_CONFIG) && !config_drop && ctl_slot;
+  wire arm_go = (state_reg == STATE_ARM) && ctl_slot;
   wire rate_drop = !rate_current;
-  wire rate_write = (state_reg == STATE_RATE) && !rate_drop && rate_slot;
+  wire rate_go = (state_reg == STATE_RATE) && !rate_drop && rate_slot;
   wire drain_done = (state_reg == STATE_DRAIN) && (count_reg == {COUNT_W{1'b0}});
   wire stop_done = drain_done && !ctl_is_arm;
 
-  assign s_ctl_ready = stop_done || arm_write ||
-      ((state_reg == STATE_CONFIG) && (config_drop || ctl_slot));
-  assign s_rate_ready = (state_reg == STATE_RATE) && (rate_drop || rate_slot);
+  // landing registers, the memory sees only these and the held payload
+  reg land_reg;
+  reg land_rate_reg;
+  reg land_start_reg;
+
+  // copies of the start flag for the row's data and mask, so that no copy drives more than
+  // a few dozen memory inputs
+  reg [START_COPIES-1:0] start_copies_reg;
+  reg land_pending_reg;
+  reg land_half_reg;
+  reg land_take_data_reg;
+  reg land_take_pilot_reg;
+  reg [`DGN_SLOT_W-1:0] land_channel_reg;
+
+  // a dropped operation is answered from a register too
+  reg ctl_drop_reg;
+  reg rate_drop_reg;
+
+  assign write_go = config_go || arm_go || rate_go;
+  assign write_go_channel = rate_go ? s_rate_channel : s_ctl_channel;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      land_reg            <= 1'b0;
+      land_rate_reg       <= 1'b0;
+      land_start_reg      <= 1'b0;
+      start_copies_reg    <= {START_COPIES{1'b0}};
+      land_pending_reg    <= 1'b0;
+      land_half_reg       <= 1'b0;
+      land_take_data_reg  <= 1'b0;
+      land_take_pilot_reg <= 1'b0;
+      land_channel_reg    <= {`DGN_SLOT_W{1'b0}};
+      ctl_drop_reg        <= 1'b0;
+      rate_drop_reg       <= 1'b0;
+    end else begin
+      land_reg            <= write_go;
+      land_rate_reg       <= rate_go;
+      land_start_reg      <= arm_go;
+      start_copies_reg    <= {START_COPIES{arm_go}};
+      land_pending_reg    <= rate_go || arm_go || (config_go && ctl_is_rate);
+      land_half_reg       <= arm_go || (config_go && ctl_is_half);
+      land_take_data_reg  <= config_go && ctl_is_secondary && s_ctl_secondary_mask[0];
+      land_take_pilot_reg <= config_go && ctl_is_secondary && s_ctl_secondary_mask[1];
+      land_channel_reg    <= write_go_channel;
+      ctl_drop_reg        <= (state_reg == STATE_CONFIG) && config_drop;
+      rate_drop_reg       <= (state_reg == STATE_RATE) && rate_drop;
+    end
+  end
+
+  wire arm_write = land_reg && land_start_reg;
+  wire rate_write = land_reg && land_rate_reg;
+  wire config_write = land_reg && !land_rate_reg && !land_start_reg;
+
+  assign s_ctl_ready  = stop_done || (land_reg && !land_rate_reg) || ctl_drop_reg;
+  assign s_rate_ready = rate_write || rate_drop_reg;
 
   always @* begin
     state_next = state_reg;
@@ -186,14 +244,15 @@ module dgn_lane_command #(
         end
       end
       STATE_ARM: begin
-        if (arm_write) state_next = STATE_IDLE;
+        if (arm_go) state_next = STATE_LAND;
       end
       STATE_CONFIG: begin
-        if (s_ctl_ready) state_next = STATE_IDLE;
+        if (config_go || config_drop) state_next = STATE_LAND;
       end
       STATE_RATE: begin
-        if (s_rate_ready) state_next = STATE_IDLE;
+        if (rate_go || rate_drop) state_next = STATE_LAND;
       end
+      STATE_LAND: state_next = STATE_IDLE;
       default: state_next = STATE_IDLE;
     endcase
   end
@@ -235,7 +294,10 @@ module dgn_lane_command #(
   assign event_type = (rate_late || secondary_late) ? `DGN_LANE_EVENT_LATE : `DGN_LANE_EVENT_MISSED;
   assign event_channel = rate_late ? s_rate_channel : s_ctl_channel;
   assign event_generation = rate_late ? s_rate_generation : s_ctl_generation;
-  assign late_event = rate_late || secondary_late;
+  always @(posedge clk) begin
+    if (!rst_n) late_event <= 1'b0;
+    else late_event <= rate_late || secondary_late;
+  end
 
   // a late index is taken one epoch later and moves on by one period
   wire [INDEX_W-1:0] data_given = s_ctl_secondary[0+:INDEX_W];
@@ -250,52 +312,53 @@ module dgn_lane_command #(
   wire [INDEX_W-1:0] pilot_take = ctl_late ? pilot_late_index : pilot_given;
 
   // row writes
-  assign wr_en = arm_write || config_write || rate_write;
-  assign wr_channel = (state_reg == STATE_RATE) ? s_rate_channel : s_ctl_channel;
+  assign wr_en = land_reg;
+  assign wr_start = start_copies_reg;
+  assign wr_channel = land_channel_reg;
+
+  reg [ROW_W-1:0] start_mask;
+  integer bit_index;
+
+  always @* begin
+    for (bit_index = 0; bit_index < ROW_W; bit_index = bit_index + 1)
+    start_mask[bit_index] = MASK_START[bit_index] && start_copies_reg[(bit_index/2)%START_COPIES];
+  end
+
+  assign wr_mask = start_mask |
+      (land_pending_reg ? MASK_PENDING : {ROW_W{1'b0}}) |
+      (land_half_reg ? MASK_HALF_DUMP : {ROW_W{1'b0}}) |
+      (land_take_data_reg ? MASK_TAKE_DATA : {ROW_W{1'b0}}) |
+      (land_take_pilot_reg ? MASK_TAKE_PILOT : {ROW_W{1'b0}});
 
   wire data_first_chip = s_ctl_data_states[LFSR_W-1] ^ s_ctl_data_states[STATES_W-1];
   wire pilot_first_chip = s_ctl_pilot_states[LFSR_W-1] ^ s_ctl_pilot_states[STATES_W-1];
 
+  // every field from the held payload, the mask picks the ones written
   always @* begin
     wr_data = {ROW_W{1'b0}};
-    wr_mask = {ROW_W{1'b0}};
 
-    if (state_reg == STATE_RATE) begin
-      wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = s_rate_carrier;
-      wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = s_rate_code;
-      wr_mask = MASK_PENDING;
-    end else if (state_reg == STATE_ARM) begin
-      // start values, the late chip before the first boundary is chip 0
-      wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = s_ctl_code_phase;
-      wr_data[`DGN_ROW_DATA_STATES+:STATES_W] = s_ctl_data_states;
-      wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = s_ctl_pilot_states;
-      wr_data[`DGN_ROW_DATA_PREV] = data_first_chip;
-      wr_data[`DGN_ROW_PILOT_PREV] = pilot_first_chip;
-      wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s_ctl_secondary[0+:INDEX_W];
-      wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s_ctl_secondary[INDEX_W+:INDEX_W];
-      wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = s_ctl_carrier_rate;
-      wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = s_ctl_code_rate;
-      wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = s_ctl_carrier_rate;
-      wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = s_ctl_code_rate;
-      wr_data[`DGN_ROW_HALF_DUMP] = s_ctl_half_dump;
-      wr_data[`DGN_ROW_SPACING+:`DGN_SPACING_W] = s_ctl_spacing;
-      wr_data[`DGN_ROW_ARM_TIME+:POSITION_W+PERIOD_W] = s_ctl_arm_time;
-      wr_data[`DGN_ROW_INIT_DATA+:STATES_W] = s_ctl_data_states;
-      wr_data[`DGN_ROW_INIT_PILOT+:STATES_W] = s_ctl_pilot_states;
-      wr_mask = MASK_START;
-    end else if (ctl_is_rate) begin
-      wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = s_ctl_carrier_rate;
-      wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = s_ctl_code_rate;
-      wr_mask = MASK_PENDING;
-    end else if (ctl_is_secondary) begin
-      wr_data[`DGN_ROW_TAKE_DATA+:INDEX_W] = data_take;
-      wr_data[`DGN_ROW_TAKE_PILOT+:INDEX_W] = pilot_take;
-      wr_mask = (s_ctl_secondary_mask[0] ? MASK_TAKE_DATA : {ROW_W{1'b0}}) |
-          (s_ctl_secondary_mask[1] ? MASK_TAKE_PILOT : {ROW_W{1'b0}});
-    end else begin
-      wr_data[`DGN_ROW_HALF_DUMP] = s_ctl_half_dump;
-      wr_mask = MASK_HALF_DUMP;
-    end
+    // start values, the late chip before the first boundary is chip 0
+    wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = s_ctl_code_phase;
+    wr_data[`DGN_ROW_DATA_STATES+:STATES_W] = s_ctl_data_states;
+    wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = s_ctl_pilot_states;
+    wr_data[`DGN_ROW_DATA_PREV] = data_first_chip;
+    wr_data[`DGN_ROW_PILOT_PREV] = pilot_first_chip;
+    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s_ctl_secondary[0+:INDEX_W];
+    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s_ctl_secondary[INDEX_W+:INDEX_W];
+    wr_data[`DGN_ROW_RESTART] = 1'b1;
+    wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = s_ctl_carrier_rate;
+    wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = s_ctl_code_rate;
+    wr_data[`DGN_ROW_SPACING+:`DGN_SPACING_W] = s_ctl_spacing;
+    wr_data[`DGN_ROW_ARM_TIME+:POSITION_W+PERIOD_W] = s_ctl_arm_time;
+    wr_data[`DGN_ROW_INIT_DATA+:STATES_W] = s_ctl_data_states;
+    wr_data[`DGN_ROW_INIT_PILOT+:STATES_W] = s_ctl_pilot_states;
+
+    // configuration
+    wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = land_rate_reg ? s_rate_carrier : s_ctl_carrier_rate;
+    wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = land_rate_reg ? s_rate_code : s_ctl_code_rate;
+    wr_data[`DGN_ROW_HALF_DUMP] = s_ctl_half_dump;
+    wr_data[`DGN_ROW_TAKE_DATA+:INDEX_W] = data_take;
+    wr_data[`DGN_ROW_TAKE_PILOT+:INDEX_W] = pilot_take;
   end
 
 endmodule

@@ -32,9 +32,10 @@ module dgn_lane_pipe (
     input wire [       `DGN_SEC_W-1:0] sec_pilot,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
 
-    input wire s2_dump_pending,
+    input wire s1_dump_pending,
 
-    output wire                   s2_valid,
+    output wire                   s1_valid,
+    output wire [`DGN_SLOT_W-1:0] s1_channel,
     output wire [`DGN_SLOT_W-1:0] s2_channel,
     output wire [ `DGN_GEN_W-1:0] s2_generation,
     output wire                   s2_active,
@@ -46,7 +47,10 @@ module dgn_lane_pipe (
 
     output wire                  wr_en,
     output reg  [`DGN_ROW_W-1:0] wr_data,
-    output wire [`DGN_ROW_W-1:0] wr_mask
+    output wire [`DGN_ROW_W-1:0] wr_mask,
+
+    output wire                   bank_wr_en,
+    output reg  [`DGN_BANK_W-1:0] bank_wr_data
 );
 
   localparam ROW_W = `DGN_ROW_W;
@@ -65,10 +69,8 @@ module dgn_lane_pipe (
   localparam [ROW_W-1:0] MASK_RUNNING = ONES >> (ROW_W - `DGN_ROW_RUNNING_END);
   localparam [ROW_W-1:0] MASK_RATES =
       (ONES >> (ROW_W - (`DGN_ROW_RATES_END - `DGN_ROW_RUNNING_END))) << `DGN_ROW_RUNNING_END;
-  localparam [ROW_W-1:0] MASK_DUMP =
-      (ONES >> (ROW_W - (`DGN_ROW_DUMP_END - `DGN_ROW_CONFIG_END))) << `DGN_ROW_CONFIG_END;
   localparam [ROW_W-1:0] MASK_TIC =
-      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_DUMP_END))) << `DGN_ROW_DUMP_END;
+      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_CONFIG_END))) << `DGN_ROW_CONFIG_END;
 
   // slot token
   reg                   s1_valid_reg;
@@ -107,7 +109,8 @@ module dgn_lane_pipe (
 
   // row fields
   wire [`DGN_PHASE_W-1:0] phase = rd_data[`DGN_ROW_PHASE+:`DGN_PHASE_W];
-  wire [`DGN_CYCLES_W-1:0] cycles = rd_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W];
+  wire [`DGN_CYCLES_W-1:0] cycles_held = rd_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W];
+  wire [1:0] cycles_held_step = rd_data[`DGN_ROW_CYCLES_STEP+:2];
   wire [`DGN_PHASE_W-1:0] fraction = rd_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W];
   wire [CHIP_W-1:0] chip = rd_data[`DGN_ROW_CHIP+:CHIP_W];
   wire [STATES_W-1:0] data_states = rd_data[`DGN_ROW_DATA_STATES+:STATES_W];
@@ -115,6 +118,7 @@ module dgn_lane_pipe (
   wire data_prev = rd_data[`DGN_ROW_DATA_PREV];
   wire pilot_prev = rd_data[`DGN_ROW_PILOT_PREV];
   wire [SUMS_W-1:0] sums = rd_data[`DGN_ROW_SUMS+:SUMS_W];
+  wire restart = rd_data[`DGN_ROW_RESTART];
   wire [INDEX_W-1:0] data_index = rd_data[`DGN_ROW_DATA_INDEX+:INDEX_W];
   wire [INDEX_W-1:0] pilot_index = rd_data[`DGN_ROW_PILOT_INDEX+:INDEX_W];
   wire [`DGN_SYMBOL_W-1:0] symbols = rd_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W];
@@ -256,83 +260,143 @@ module dgn_lane_pipe (
     endcase
   end
 
-  // stage two registers
-  reg                     s2_valid_reg;
-  reg [  `DGN_SLOT_W-1:0] s2_channel_reg;
-  reg                     s2_active_reg;
-  reg                     s2_start_reg;
-  reg                     s2_tic_reg;
-  reg                     s2_epoch_reg;
-  reg                     s2_half_reg;
-  reg                     s2_take_data_reg;
-  reg                     s2_take_pilot_reg;
-  reg [   `DGN_GEN_W-1:0] s2_generation_reg;
+  // correlator terms: data on (Iw, Qw), pilot on (Qw, -Iw)
+  wire [`DGN_SUMS-1:0] term_negate;
+  wire [`DGN_SUMS*WIPED_W-1:0] term_value;
 
-  reg [       SUMS_W-1:0] sums_reg;
-  reg [      WIPED_W-1:0] wiped_i_reg;
-  reg [      WIPED_W-1:0] wiped_q_reg;
-  reg                     data_early_reg;
-  reg                     data_prompt_reg;
-  reg                     data_late_reg;
-  reg                     pilot_early_reg;
-  reg                     pilot_prompt_reg;
-  reg                     pilot_late_reg;
-  reg [ `DGN_PHASE_W-1:0] phase_reg;
-  reg [ `DGN_PHASE_W-1:0] phase_new_reg;
+  assign term_negate[`DGN_SUM_PEI] = pilot_early;
+  assign term_negate[`DGN_SUM_PEQ] = !pilot_early;
+  assign term_negate[`DGN_SUM_PPI] = pilot_chip;
+  assign term_negate[`DGN_SUM_PPQ] = !pilot_chip;
+  assign term_negate[`DGN_SUM_PLI] = pilot_late;
+  assign term_negate[`DGN_SUM_PLQ] = !pilot_late;
+  assign term_negate[`DGN_SUM_DEI] = data_early;
+  assign term_negate[`DGN_SUM_DEQ] = data_early;
+  assign term_negate[`DGN_SUM_DPI] = data_chip;
+  assign term_negate[`DGN_SUM_DPQ] = data_chip;
+  assign term_negate[`DGN_SUM_DLI] = data_late;
+  assign term_negate[`DGN_SUM_DLQ] = data_late;
+
+  assign term_value[`DGN_SUM_PEI*WIPED_W+:WIPED_W] = wiped_q;
+  assign term_value[`DGN_SUM_PEQ*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_PPI*WIPED_W+:WIPED_W] = wiped_q;
+  assign term_value[`DGN_SUM_PPQ*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_PLI*WIPED_W+:WIPED_W] = wiped_q;
+  assign term_value[`DGN_SUM_PLQ*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_DEI*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_DEQ*WIPED_W+:WIPED_W] = wiped_q;
+  assign term_value[`DGN_SUM_DPI*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_DPQ*WIPED_W+:WIPED_W] = wiped_q;
+  assign term_value[`DGN_SUM_DLI*WIPED_W+:WIPED_W] = wiped_i;
+  assign term_value[`DGN_SUM_DLQ*WIPED_W+:WIPED_W] = wiped_q;
+
+  // negation as inversion plus carry in, from zero after a dump
+  wire [SUMS_W-1:0] sums_base = restart ? {SUMS_W{1'b0}} : sums;
+  wire [SUMS_W-1:0] sums_new;
+
+  genvar sum_index;
+  generate
+    for (sum_index = 0; sum_index < `DGN_SUMS; sum_index = sum_index + 1) begin : g_sum
+      wire [WIPED_W-1:0] flipped = term_value[sum_index*WIPED_W+:WIPED_W] ^
+          {WIPED_W{term_negate[sum_index]}};
+      wire [SUM_W-1:0] term = {{(SUM_W - WIPED_W) {flipped[WIPED_W-1]}}, flipped};
+
+      assign sums_new[sum_index*SUM_W+:SUM_W] = sums_base[sum_index*SUM_W+:SUM_W] + term +
+          {{(SUM_W - 1) {1'b0}}, term_negate[sum_index]};
+    end
+  endgenerate
+
+  // the row keeps the carrier cycles one step behind, with that step beside them, so the
+  // phase carry goes straight to a register instead of through a 32-bit increment
+  wire [`DGN_CYCLES_W-1:0] cycles_up = cycles_held + 1'b1;
+  wire [`DGN_CYCLES_W-1:0] cycles_down = cycles_held - 1'b1;
+  wire [`DGN_CYCLES_W-1:0] cycles = (cycles_held_step == 2'b01) ? cycles_up :
+      ((cycles_held_step == 2'b11) ? cycles_down : cycles_held);
+
+  // epoch bookkeeping
+  wire s1_dump_now = s1_active && (s1_epoch || s1_half);
+
+  wire [INDEX_W:0] data_index_up = {1'b0, data_index} + 1'b1;
+  wire [INDEX_W:0] pilot_index_up = {1'b0, pilot_index} + 1'b1;
+  wire data_wrap = (data_index_up >= {1'b0, sec_data_length});
+  wire pilot_wrap = (pilot_index_up >= {1'b0, sec_pilot_length});
+
+  // a taken index replaces the advance and is never a wrap of the symbol count
+  wire [INDEX_W-1:0] data_index_new = !s1_epoch ? data_index :
+      (s1_take_data_reg ? take_data :
+      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]));
+  wire [INDEX_W-1:0] pilot_index_new = !s1_epoch ? pilot_index :
+      (s1_take_pilot_reg ? take_pilot :
+      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]));
+  wire [`DGN_SYMBOL_W-1:0] symbols_up = symbols + 1'b1;
+  wire [`DGN_SYMBOL_W-1:0] symbols_new =
+      (s1_epoch && !s1_take_data_reg && data_wrap) ? symbols_up : symbols;
+
+  // stage two, the write-back registers
+  reg [`DGN_SLOT_W-1:0] s2_channel_reg;
+  reg s2_active_reg;
+  reg s2_start_reg;
+  reg s2_tic_reg;
+  reg s2_tic_write_reg;
+  reg s2_epoch_reg;
+  reg s2_half_reg;
+  reg s2_restart_reg;
+  reg s2_dump_reg;
+  reg s2_overrun_reg;
+  reg [`DGN_GEN_W-1:0] s2_generation_reg;
+
+  reg [SUMS_W-1:0] sums_reg;
+  reg [`DGN_PHASE_W-1:0] phase_reg;
+  reg [`DGN_PHASE_W-1:0] phase_new_reg;
   reg [`DGN_CYCLES_W-1:0] cycles_reg;
-  reg [              1:0] cycles_step_reg;
-  reg [ `DGN_PHASE_W-1:0] fraction_reg;
-  reg [ `DGN_PHASE_W-1:0] fraction_new_reg;
-  reg [       CHIP_W-1:0] chip_reg;
-  reg [       CHIP_W-1:0] chip_new_reg;
-  reg [     STATES_W-1:0] data_states_new_reg;
-  reg [     STATES_W-1:0] pilot_states_new_reg;
-  reg                     data_prev_new_reg;
-  reg                     pilot_prev_new_reg;
-  reg [      INDEX_W-1:0] data_index_reg;
-  reg [      INDEX_W-1:0] pilot_index_reg;
+  reg [1:0] cycles_step_reg;
+  reg [`DGN_PHASE_W-1:0] fraction_reg;
+  reg [`DGN_PHASE_W-1:0] fraction_new_reg;
+  reg [CHIP_W-1:0] chip_reg;
+  reg [CHIP_W-1:0] chip_new_reg;
+  reg [STATES_W-1:0] data_states_new_reg;
+  reg [STATES_W-1:0] pilot_states_new_reg;
+  reg data_prev_new_reg;
+  reg pilot_prev_new_reg;
+  reg [INDEX_W-1:0] data_index_reg;
+  reg [INDEX_W-1:0] pilot_index_reg;
+  reg [INDEX_W-1:0] data_index_new_reg;
+  reg [INDEX_W-1:0] pilot_index_new_reg;
   reg [`DGN_SYMBOL_W-1:0] symbols_reg;
-  reg                     data_sec_reg;
-  reg                     pilot_sec_reg;
-  reg [       RATE_W-1:0] pending_carrier_reg;
-  reg [       RATE_W-1:0] code_rate_next_reg;
-  reg [      INDEX_W-1:0] take_data_reg;
-  reg [      INDEX_W-1:0] take_pilot_reg;
+  reg [`DGN_SYMBOL_W-1:0] symbols_new_reg;
+  reg data_sec_reg;
+  reg pilot_sec_reg;
+  reg [RATE_W-1:0] pending_carrier_reg;
+  reg [RATE_W-1:0] code_rate_next_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg      <= 1'b0;
-      s2_channel_reg    <= {`DGN_SLOT_W{1'b0}};
-      s2_active_reg     <= 1'b0;
-      s2_start_reg      <= 1'b0;
-      s2_tic_reg        <= 1'b0;
-      s2_epoch_reg      <= 1'b0;
-      s2_half_reg       <= 1'b0;
-      s2_take_data_reg  <= 1'b0;
-      s2_take_pilot_reg <= 1'b0;
+      s2_channel_reg   <= {`DGN_SLOT_W{1'b0}};
+      s2_active_reg    <= 1'b0;
+      s2_start_reg     <= 1'b0;
+      s2_tic_reg       <= 1'b0;
+      s2_tic_write_reg <= 1'b0;
+      s2_epoch_reg     <= 1'b0;
+      s2_half_reg      <= 1'b0;
+      s2_restart_reg   <= 1'b0;
+      s2_dump_reg      <= 1'b0;
+      s2_overrun_reg   <= 1'b0;
     end else begin
-      s2_valid_reg      <= s1_valid_reg;
-      s2_channel_reg    <= s1_channel_reg;
-      s2_active_reg     <= s1_active;
-      s2_start_reg      <= s1_start;
-      s2_tic_reg        <= s1_valid_reg && s1_tic_reg;
-      s2_epoch_reg      <= s1_active && s1_epoch;
-      s2_half_reg       <= s1_active && s1_half;
-      s2_take_data_reg  <= s1_take_data_reg;
-      s2_take_pilot_reg <= s1_take_pilot_reg;
+      s2_channel_reg   <= s1_channel_reg;
+      s2_active_reg    <= s1_active;
+      s2_start_reg     <= s1_start;
+      s2_tic_reg       <= s1_valid_reg && s1_tic_reg;
+      s2_tic_write_reg <= s1_active && s1_tic_reg;
+      s2_epoch_reg     <= s1_active && s1_epoch;
+      s2_half_reg      <= s1_active && s1_half;
+      s2_restart_reg   <= s1_dump_now;
+      s2_dump_reg      <= s1_dump_now && !s1_dump_pending;
+      s2_overrun_reg   <= s1_dump_now && s1_dump_pending;
     end
   end
 
   always @(posedge clk) begin
-    sums_reg             <= sums;
-    wiped_i_reg          <= wiped_i;
-    wiped_q_reg          <= wiped_q;
-    data_early_reg       <= data_early;
-    data_prompt_reg      <= data_chip;
-    data_late_reg        <= data_late;
-    pilot_early_reg      <= pilot_early;
-    pilot_prompt_reg     <= pilot_chip;
-    pilot_late_reg       <= pilot_late;
+    sums_reg             <= sums_new;
     phase_reg            <= phase;
     phase_new_reg        <= phase_sum[`DGN_PHASE_W-1:0];
     cycles_reg           <= cycles;
@@ -347,131 +411,58 @@ module dgn_lane_pipe (
     pilot_prev_new_reg   <= chip_carry ? pilot_chip : pilot_prev;
     data_index_reg       <= data_index;
     pilot_index_reg      <= pilot_index;
+    data_index_new_reg   <= data_index_new;
+    pilot_index_new_reg  <= pilot_index_new;
     symbols_reg          <= symbols;
+    symbols_new_reg      <= symbols_new;
     data_sec_reg         <= data_sec_chip;
     pilot_sec_reg        <= pilot_sec_chip;
     pending_carrier_reg  <= pending_carrier;
     code_rate_next_reg   <= s1_epoch ? pending_code : code_rate;
-    take_data_reg        <= take_data;
-    take_pilot_reg       <= take_pilot;
     s2_generation_reg    <= s1_generation_reg;
   end
-
-  // correlator terms: data on (Iw, Qw), pilot on (Qw, -Iw)
-  wire [`DGN_SUMS-1:0] term_negate;
-  wire [`DGN_SUMS*WIPED_W-1:0] term_value;
-
-  assign term_negate[`DGN_SUM_PEI] = pilot_early_reg;
-  assign term_negate[`DGN_SUM_PEQ] = !pilot_early_reg;
-  assign term_negate[`DGN_SUM_PPI] = pilot_prompt_reg;
-  assign term_negate[`DGN_SUM_PPQ] = !pilot_prompt_reg;
-  assign term_negate[`DGN_SUM_PLI] = pilot_late_reg;
-  assign term_negate[`DGN_SUM_PLQ] = !pilot_late_reg;
-  assign term_negate[`DGN_SUM_DEI] = data_early_reg;
-  assign term_negate[`DGN_SUM_DEQ] = data_early_reg;
-  assign term_negate[`DGN_SUM_DPI] = data_prompt_reg;
-  assign term_negate[`DGN_SUM_DPQ] = data_prompt_reg;
-  assign term_negate[`DGN_SUM_DLI] = data_late_reg;
-  assign term_negate[`DGN_SUM_DLQ] = data_late_reg;
-
-  assign term_value[`DGN_SUM_PEI*WIPED_W+:WIPED_W] = wiped_q_reg;
-  assign term_value[`DGN_SUM_PEQ*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_PPI*WIPED_W+:WIPED_W] = wiped_q_reg;
-  assign term_value[`DGN_SUM_PPQ*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_PLI*WIPED_W+:WIPED_W] = wiped_q_reg;
-  assign term_value[`DGN_SUM_PLQ*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_DEI*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_DEQ*WIPED_W+:WIPED_W] = wiped_q_reg;
-  assign term_value[`DGN_SUM_DPI*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_DPQ*WIPED_W+:WIPED_W] = wiped_q_reg;
-  assign term_value[`DGN_SUM_DLI*WIPED_W+:WIPED_W] = wiped_i_reg;
-  assign term_value[`DGN_SUM_DLQ*WIPED_W+:WIPED_W] = wiped_q_reg;
-
-  // negation as inversion plus carry in
-  wire [SUMS_W-1:0] sums_new;
-
-  genvar sum_index;
-  generate
-    for (sum_index = 0; sum_index < `DGN_SUMS; sum_index = sum_index + 1) begin : g_sum
-      wire [WIPED_W-1:0] flipped = term_value[sum_index*WIPED_W+:WIPED_W] ^
-          {WIPED_W{term_negate[sum_index]}};
-      wire [SUM_W-1:0] term = {{(SUM_W - WIPED_W) {flipped[WIPED_W-1]}}, flipped};
-
-      assign sums_new[sum_index*SUM_W+:SUM_W] = sums_reg[sum_index*SUM_W+:SUM_W] + term +
-          {{(SUM_W - 1) {1'b0}}, term_negate[sum_index]};
-    end
-  endgenerate
-
-  // epoch bookkeeping
-  wire dump_now = s2_epoch_reg || s2_half_reg;
-
-  wire [`DGN_CYCLES_W-1:0] cycles_new = cycles_reg +
-      {{(`DGN_CYCLES_W - 2) {cycles_step_reg[1]}}, cycles_step_reg};
-
-  wire [INDEX_W:0] data_index_up = {1'b0, data_index_reg} + 1'b1;
-  wire [INDEX_W:0] pilot_index_up = {1'b0, pilot_index_reg} + 1'b1;
-  wire data_wrap = (data_index_up >= {1'b0, sec_data_length});
-  wire pilot_wrap = (pilot_index_up >= {1'b0, sec_pilot_length});
-
-  // a taken index replaces the advance and is never a wrap of the symbol count
-  wire [INDEX_W-1:0] data_index_new = !s2_epoch_reg ? data_index_reg :
-      (s2_take_data_reg ? take_data_reg :
-      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]));
-  wire [INDEX_W-1:0] pilot_index_new = !s2_epoch_reg ? pilot_index_reg :
-      (s2_take_pilot_reg ? take_pilot_reg :
-      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]));
-  wire [`DGN_SYMBOL_W-1:0] symbols_new = symbols_reg +
-      {{(`DGN_SYMBOL_W - 1) {1'b0}}, s2_epoch_reg && !s2_take_data_reg && data_wrap};
 
   // epoch of the next sample, for the late check at the next read
   wire ahead_carry = (fraction_new_reg > ~code_rate_next_reg);
 
   assign s2_epoch_ahead = ahead_carry && (chip_new_reg == last_chip);
 
-  // write-back
-  wire dump_write = s2_active_reg && dump_now && !s2_dump_pending;
-
-  assign s2_valid = s2_valid_reg;
+  assign s1_valid = s1_valid_reg;
+  assign s1_channel = s1_channel_reg;
   assign s2_channel = s2_channel_reg;
   assign s2_generation = s2_generation_reg;
-  assign s2_active = s2_valid_reg && s2_active_reg;
-  assign s2_start = s2_valid_reg && s2_start_reg;
+  assign s2_active = s2_active_reg;
+  assign s2_start = s2_start_reg;
   assign s2_tic = s2_tic_reg;
-  assign s2_dump = s2_valid_reg && dump_write;
-  assign s2_overrun = s2_valid_reg && s2_active_reg && dump_now && s2_dump_pending;
+  assign s2_dump = s2_dump_reg;
+  assign s2_overrun = s2_overrun_reg;
 
-  assign wr_en = s2_valid_reg && s2_active_reg;
-  assign wr_mask = MASK_RUNNING | (s2_epoch_reg ? MASK_RATES : {ROW_W{1'b0}}) |
-      (dump_write ? MASK_DUMP : {ROW_W{1'b0}}) | (s2_tic_reg ? MASK_TIC : {ROW_W{1'b0}});
+  // write-back, every memory input straight from a register
+  assign wr_en = s2_active_reg;
+  assign wr_mask = (s2_active_reg ? MASK_RUNNING : {ROW_W{1'b0}}) |
+      (s2_epoch_reg ? MASK_RATES : {ROW_W{1'b0}}) | (s2_tic_write_reg ? MASK_TIC : {ROW_W{1'b0}});
+  assign bank_wr_en = s2_dump_reg;
 
   always @* begin
     wr_data = {ROW_W{1'b0}};
 
     wr_data[`DGN_ROW_PHASE+:`DGN_PHASE_W] = phase_new_reg;
-    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = cycles_new;
+    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
+    wr_data[`DGN_ROW_CYCLES_STEP+:2] = cycles_step_reg;
     wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = fraction_new_reg;
     wr_data[`DGN_ROW_CHIP+:CHIP_W] = chip_new_reg;
     wr_data[`DGN_ROW_DATA_STATES+:STATES_W] = data_states_new_reg;
     wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = pilot_states_new_reg;
     wr_data[`DGN_ROW_DATA_PREV] = data_prev_new_reg;
     wr_data[`DGN_ROW_PILOT_PREV] = pilot_prev_new_reg;
-    wr_data[`DGN_ROW_SUMS+:SUMS_W] = dump_now ? {SUMS_W{1'b0}} : sums_new;
-    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = data_index_new;
-    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = pilot_index_new;
-    wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbols_new;
+    wr_data[`DGN_ROW_SUMS+:SUMS_W] = sums_reg;
+    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = data_index_new_reg;
+    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = pilot_index_new_reg;
+    wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbols_new_reg;
+    wr_data[`DGN_ROW_RESTART] = s2_restart_reg;
 
     wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = pending_carrier_reg;
     wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = code_rate_next_reg;
-
-    wr_data[`DGN_ROW_DUMP_SUMS+:SUMS_W] = sums_new;
-    wr_data[`DGN_ROW_DUMP_DATA_CHIP] = data_sec_reg;
-    wr_data[`DGN_ROW_DUMP_PILOT_CHIP] = pilot_sec_reg;
-    wr_data[`DGN_ROW_DUMP_DATA_INDEX+:INDEX_W] = data_index_reg;
-    wr_data[`DGN_ROW_DUMP_PILOT_INDEX+:INDEX_W] = pilot_index_reg;
-    wr_data[`DGN_ROW_DUMP_POSITION+:`DGN_POSITION_W] = frame_position;
-    wr_data[`DGN_ROW_DUMP_PERIOD+:`DGN_PERIOD_LOW_W] = frame_period;
-    wr_data[`DGN_ROW_DUMP_GENERATION+:`DGN_GEN_W] = s2_generation;
-    wr_data[`DGN_ROW_DUMP_HALF] = s2_half_reg;
 
     wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = chip_reg;
     wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = fraction_reg;
@@ -480,7 +471,22 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_TIC_DATA_INDEX+:INDEX_W] = data_index_reg;
     wr_data[`DGN_ROW_TIC_PILOT_INDEX+:INDEX_W] = pilot_index_reg;
     wr_data[`DGN_ROW_TIC_SYMBOLS+:`DGN_SYMBOL_W] = symbols_reg;
-    wr_data[`DGN_ROW_TIC_GENERATION+:`DGN_GEN_W] = s2_generation;
+    wr_data[`DGN_ROW_TIC_GENERATION+:`DGN_GEN_W] = s2_generation_reg;
+  end
+
+  // the frame fields hold until the next frame, well after the write-back
+  always @* begin
+    bank_wr_data = {`DGN_BANK_W{1'b0}};
+
+    bank_wr_data[`DGN_BANK_SUMS+:SUMS_W] = sums_reg;
+    bank_wr_data[`DGN_BANK_DATA_CHIP] = data_sec_reg;
+    bank_wr_data[`DGN_BANK_PILOT_CHIP] = pilot_sec_reg;
+    bank_wr_data[`DGN_BANK_DATA_INDEX+:INDEX_W] = data_index_reg;
+    bank_wr_data[`DGN_BANK_PILOT_INDEX+:INDEX_W] = pilot_index_reg;
+    bank_wr_data[`DGN_BANK_POSITION+:`DGN_POSITION_W] = frame_position;
+    bank_wr_data[`DGN_BANK_PERIOD+:`DGN_PERIOD_LOW_W] = frame_period;
+    bank_wr_data[`DGN_BANK_GENERATION+:`DGN_GEN_W] = s2_generation_reg;
+    bank_wr_data[`DGN_BANK_HALF] = s2_half_reg;
   end
 
 endmodule

@@ -11,28 +11,32 @@ module dgn_lane_reader #(
     input wire                tic_start,
     input wire [CHANNELS-1:0] tic_active,
 
-    input  wire                                      read_busy,
-    input  wire                                      write_valid,
-    input  wire [                   `DGN_SLOT_W-1:0] write_channel,
-    output wire                                      rd_en,
-    output wire [                   `DGN_SLOT_W-1:0] rd_channel,
+    input  wire                                      read_next_busy,
+    input  wire                                      write_next_valid,
+    input  wire [                   `DGN_SLOT_W-1:0] write_next_channel,
+    input  wire                                      command_go,
+    input  wire [                   `DGN_SLOT_W-1:0] command_go_channel,
+    output wire                                      tic_go,
+    output wire [                   `DGN_SLOT_W-1:0] tic_go_channel,
     input  wire [`DGN_ROW_W-`DGN_ROW_CONFIG_END-1:0] rd_data,
 
     output wire                   dump_clear,
     output wire [`DGN_SLOT_W-1:0] dump_clear_channel,
+    output reg                    bank_rd_en,
+    input  wire [`DGN_BANK_W-1:0] bank_rd_data,
 
     output reg                          m_dump_valid,
     input  wire                         m_dump_ready,
     output reg  [      `DGN_SLOT_W-1:0] m_dump_channel,
-    output reg  [       `DGN_GEN_W-1:0] m_dump_generation,
-    output reg                          m_dump_half,
-    output reg  [ `DGN_DUMP_SUMS_W-1:0] m_dump_sums,
-    output reg                          m_dump_data_chip,
-    output reg                          m_dump_pilot_chip,
-    output reg  [ `DGN_SEC_INDEX_W-1:0] m_dump_data_index,
-    output reg  [ `DGN_SEC_INDEX_W-1:0] m_dump_pilot_index,
-    output reg  [  `DGN_POSITION_W-1:0] m_dump_position,
-    output reg  [`DGN_PERIOD_LOW_W-1:0] m_dump_period,
+    output wire [       `DGN_GEN_W-1:0] m_dump_generation,
+    output wire                         m_dump_half,
+    output wire [ `DGN_DUMP_SUMS_W-1:0] m_dump_sums,
+    output wire                         m_dump_data_chip,
+    output wire                         m_dump_pilot_chip,
+    output wire [ `DGN_SEC_INDEX_W-1:0] m_dump_data_index,
+    output wire [ `DGN_SEC_INDEX_W-1:0] m_dump_pilot_index,
+    output wire [  `DGN_POSITION_W-1:0] m_dump_position,
+    output wire [`DGN_PERIOD_LOW_W-1:0] m_dump_period,
 
     output reg                         m_tic_valid,
     input  wire                        m_tic_ready,
@@ -76,102 +80,78 @@ module dgn_lane_reader #(
     end
   end
 
-  // tic walk
-  reg               tic_busy_reg;
-  reg  [SLOT_W-1:0] tic_index_reg;
-  reg               tic_capture_reg;
-  reg               dump_capture_reg;
-  reg  [SLOT_W-1:0] dump_capture_channel_reg;
-  reg               tic_first_reg;
+  // bank reads, never on the bank that the pipeline can write in the next clock
+  wire dump_row_free = !(write_next_valid && (write_next_channel == dump_pick));
+  wire dump_go = dump_found && !m_dump_valid && !bank_rd_en && dump_row_free;
 
-  wire              tic_wanted = tic_busy_reg && !m_tic_valid && !tic_capture_reg;
-  wire              tic_needs_read = tic_wanted && tic_active[tic_index_reg];
-  wire              dump_wanted = dump_found && !m_dump_valid && !dump_capture_reg;
-
-  // read port arbitration, alternating when both wait
-  wire              read_free = !read_busy;
-  wire              tic_row_free = !(write_valid && (write_channel == tic_index_reg));
-  wire              dump_row_free = !(write_valid && (write_channel == dump_pick));
-  wire              tic_can = tic_needs_read && read_free && tic_row_free;
-  wire              dump_can = dump_wanted && read_free && dump_row_free;
-  wire              tic_go = tic_can && (!dump_can || tic_first_reg);
-  wire              dump_go = dump_can && !tic_go;
-
-  assign rd_en = tic_go || dump_go;
-  assign rd_channel = tic_go ? tic_index_reg : dump_pick;
   assign dump_clear = dump_go;
   assign dump_clear_channel = dump_pick;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_start_reg <= {SLOT_W{1'b0}};
+      m_dump_channel <= {SLOT_W{1'b0}};
+      bank_rd_en     <= 1'b0;
+      m_dump_valid   <= 1'b0;
+    end else begin
+      bank_rd_en <= dump_go;
+      if (dump_go) begin
+        m_dump_channel <= dump_pick;
+        dump_start_reg <= (dump_pick == LAST_CHANNEL) ? {SLOT_W{1'b0}} : dump_pick + 1'b1;
+      end
+      if (bank_rd_en) m_dump_valid <= 1'b1;
+      else if (m_dump_ready) m_dump_valid <= 1'b0;
+    end
+  end
+
+  // the bank's read data holds until the next read, which waits for the handshake
+  assign m_dump_sums = bank_rd_data[`DGN_BANK_SUMS+:`DGN_DUMP_SUMS_W];
+  assign m_dump_data_chip = bank_rd_data[`DGN_BANK_DATA_CHIP];
+  assign m_dump_pilot_chip = bank_rd_data[`DGN_BANK_PILOT_CHIP];
+  assign m_dump_data_index = bank_rd_data[`DGN_BANK_DATA_INDEX+:INDEX_W];
+  assign m_dump_pilot_index = bank_rd_data[`DGN_BANK_PILOT_INDEX+:INDEX_W];
+  assign m_dump_position = bank_rd_data[`DGN_BANK_POSITION+:`DGN_POSITION_W];
+  assign m_dump_period = bank_rd_data[`DGN_BANK_PERIOD+:`DGN_PERIOD_LOW_W];
+  assign m_dump_generation = bank_rd_data[`DGN_BANK_GENERATION+:`DGN_GEN_W];
+  assign m_dump_half = bank_rd_data[`DGN_BANK_HALF];
+
+  // tic walk over the spare read slots of the context rows, idle past the last channel
+  localparam [SLOT_W:0] TIC_IDLE = CHANNEL_COUNT;
+
+  reg [SLOT_W:0] tic_index_reg;
+  reg tic_read_reg;
+  reg tic_capture_reg;
+
+  wire [SLOT_W-1:0] tic_channel = tic_index_reg[SLOT_W-1:0];
+  wire tic_wanted = (tic_index_reg != TIC_IDLE) && !m_tic_valid && !tic_read_reg &&
+      !tic_capture_reg;
+  wire tic_row_free = !(write_next_valid && (write_next_channel == tic_channel)) &&
+      !(command_go && (command_go_channel == tic_channel));
+
+  assign tic_go = tic_wanted && tic_active[tic_channel] && !read_next_busy && tic_row_free;
+  assign tic_go_channel = tic_channel;
   assign m_tic_last = (m_tic_channel == LAST_CHANNEL);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dump_start_reg           <= {SLOT_W{1'b0}};
-      dump_capture_reg         <= 1'b0;
-      dump_capture_channel_reg <= {SLOT_W{1'b0}};
-      tic_first_reg            <= 1'b0;
-    end else begin
-      dump_capture_reg <= dump_go;
-      if (dump_go) begin
-        dump_capture_channel_reg <= dump_pick;
-        dump_start_reg           <= (dump_pick == LAST_CHANNEL) ? {SLOT_W{1'b0}} : dump_pick + 1'b1;
-      end
-      if (tic_go) tic_first_reg <= 1'b0;
-      else if (dump_go) tic_first_reg <= 1'b1;
-    end
-  end
-
-  // dump output
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_dump_valid <= 1'b0;
-    end else if (dump_capture_reg) begin
-      m_dump_valid <= 1'b1;
-    end else if (m_dump_ready) begin
-      m_dump_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dump_capture_reg) begin
-      m_dump_channel     <= dump_capture_channel_reg;
-      m_dump_generation  <= rd_data[`DGN_ROW_DUMP_GENERATION-BASE+:`DGN_GEN_W];
-      m_dump_half        <= rd_data[`DGN_ROW_DUMP_HALF-BASE];
-      m_dump_sums        <= rd_data[`DGN_ROW_DUMP_SUMS-BASE+:`DGN_DUMP_SUMS_W];
-      m_dump_data_chip   <= rd_data[`DGN_ROW_DUMP_DATA_CHIP-BASE];
-      m_dump_pilot_chip  <= rd_data[`DGN_ROW_DUMP_PILOT_CHIP-BASE];
-      m_dump_data_index  <= rd_data[`DGN_ROW_DUMP_DATA_INDEX-BASE+:INDEX_W];
-      m_dump_pilot_index <= rd_data[`DGN_ROW_DUMP_PILOT_INDEX-BASE+:INDEX_W];
-      m_dump_position    <= rd_data[`DGN_ROW_DUMP_POSITION-BASE+:`DGN_POSITION_W];
-      m_dump_period      <= rd_data[`DGN_ROW_DUMP_PERIOD-BASE+:`DGN_PERIOD_LOW_W];
-    end
-  end
-
-  // tic output
-  wire tic_skip = tic_wanted && !tic_active[tic_index_reg];
+  wire tic_skip = tic_wanted && !tic_active[tic_channel];
   wire tic_load = tic_capture_reg || tic_skip;
   wire tic_taken = m_tic_valid && m_tic_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tic_busy_reg    <= 1'b0;
-      tic_index_reg   <= {SLOT_W{1'b0}};
+      tic_index_reg   <= TIC_IDLE;
+      tic_read_reg    <= 1'b0;
       tic_capture_reg <= 1'b0;
       m_tic_valid     <= 1'b0;
       m_tic_channel   <= {SLOT_W{1'b0}};
       m_tic_active    <= 1'b0;
     end else begin
-      tic_capture_reg <= tic_go;
-      if (tic_start) begin
-        tic_busy_reg  <= 1'b1;
-        tic_index_reg <= {SLOT_W{1'b0}};
-      end else if (tic_taken) begin
-        if (m_tic_last) tic_busy_reg <= 1'b0;
-        else tic_index_reg <= tic_index_reg + 1'b1;
-      end
+      tic_read_reg    <= tic_go;
+      tic_capture_reg <= tic_read_reg;
+      if (tic_start) tic_index_reg <= {(SLOT_W + 1) {1'b0}};
+      else if (tic_taken) tic_index_reg <= tic_index_reg + 1'b1;
       if (tic_load) begin
         m_tic_valid   <= 1'b1;
-        m_tic_channel <= tic_index_reg;
+        m_tic_channel <= tic_channel;
         m_tic_active  <= tic_capture_reg;
       end else if (tic_taken) begin
         m_tic_valid <= 1'b0;

@@ -35,8 +35,18 @@ module dgn_lane_checker #(
 
     input logic                         pipe_wr_en,
     input logic                         s2_epoch,
-    input logic                         s2_take_data,
-    input logic                         s2_take_pilot,
+    input logic                         s1_take_data,
+    input logic                         s1_take_pilot,
+    input logic                         s1_valid,
+    input logic [      `DGN_SLOT_W-1:0] s1_channel,
+    input logic [         CHANNELS-1:0] dump_pending,
+    input logic                         dump_clear,
+    input logic [      `DGN_SLOT_W-1:0] dump_clear_channel,
+    input logic                         s2_dump,
+    input logic                         s2_overrun,
+    input logic [      `DGN_SLOT_W-1:0] s2_channel,
+    input logic                         bank_rd_en,
+    input logic                         bank_wr_en,
     input logic                         command_wr_en,
     input logic [      `DGN_SLOT_W-1:0] command_wr_channel,
     input logic [       `DGN_ROW_W-1:0] command_wr_mask,
@@ -90,12 +100,41 @@ module dgn_lane_checker #(
   localparam logic [ROW_W-1:0] MASK_RATES =
       (ONES >> (ROW_W - (`DGN_ROW_RATES_END - `DGN_ROW_RUNNING_END))) << `DGN_ROW_RUNNING_END;
   localparam logic [ROW_W-1:0] MASK_TIC =
-      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_DUMP_END))) << `DGN_ROW_DUMP_END;
+      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_CONFIG_END))) << `DGN_ROW_CONFIG_END;
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // take flags of the sample being written back
+  logic s2_take_data;
+  logic s2_take_pilot;
+
+  always_ff @(posedge clk) begin
+    s2_take_data  <= s1_take_data;
+    s2_take_pilot <= s1_take_pilot;
+  end
+
+  // the dump-pending flag has one setter and one clearer, never on one channel in one clock
+  a_pending_set_or_clear :
+  assert property (!(s2_dump && dump_clear && (dump_clear_channel == s2_channel)));
+
+  a_clear_only_pending :
+  assert property (dump_clear |-> dump_pending[dump_clear_channel]);
+
+  a_dump_only_clear :
+  assert property (s2_dump |-> !dump_pending[s2_channel] && !s2_overrun);
+
+  // a bank read never meets the bank written in the same clock
+  a_bank_read_apart :
+  assert property (dump_clear |-> !(s1_valid && (s1_channel == dump_clear_channel)));
+
+  a_bank_write_from_pipeline :
+  assert property (bank_wr_en |-> s2_dump);
+
+  a_bank_read_from_clear :
+  assert property (bank_rd_en |-> $past(dump_clear));
 
   // memory ports
   a_one_row_per_clock :
@@ -224,8 +263,9 @@ module dgn_lane_checker #(
 
   // every late pulse is a LATE event
   a_late_is_event :
-  assert property (late_event |-> command_event_valid &&
-      (command_event_type == `DGN_LANE_EVENT_LATE));
+  assert property (late_event |-> $past(
+      command_event_valid && (command_event_type == `DGN_LANE_EVENT_LATE)
+  ));
 
   // the generation changes through HALF_DUMP or a finish, never both at once
   a_generation_one_source :
@@ -302,8 +342,18 @@ bind dgn_lane dgn_lane_checker #(
     .ram_wr_mask         (ram_wr_mask),
     .pipe_wr_en          (pipe_wr_en),
     .s2_epoch            (u_pipe.s2_epoch_reg),
-    .s2_take_data        (u_pipe.s2_take_data_reg),
-    .s2_take_pilot       (u_pipe.s2_take_pilot_reg),
+    .s1_take_data        (u_pipe.s1_take_data_reg),
+    .s1_take_pilot       (u_pipe.s1_take_pilot_reg),
+    .s1_valid            (s1_valid),
+    .s1_channel          (s1_channel),
+    .dump_pending        (dump_pending_reg),
+    .dump_clear          (dump_clear),
+    .dump_clear_channel  (dump_clear_channel),
+    .s2_dump             (s2_dump),
+    .s2_overrun          (s2_overrun),
+    .s2_channel          (s2_channel),
+    .bank_rd_en          (bank_rd_en),
+    .bank_wr_en          (bank_wr_en),
     .command_wr_en       (command_wr_en),
     .command_wr_channel  (command_wr_channel),
     .command_wr_mask     (command_wr_mask),

@@ -51,7 +51,7 @@ module dgn_lane_formal #(
   localparam [ROW_W-1:0] MASK_RATES =
       (ONES >> (ROW_W - (`DGN_ROW_RATES_END - `DGN_ROW_RUNNING_END))) << `DGN_ROW_RUNNING_END;
   localparam [ROW_W-1:0] MASK_TIC =
-      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_DUMP_END))) << `DGN_ROW_DUMP_END;
+      (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_CONFIG_END))) << `DGN_ROW_CONFIG_END;
 
   // short code, no short cycle, secondary codes of two and three chips
   localparam [`DGN_CHIP_W-1:0] CODE_LENGTH = 14'd16;
