@@ -19,6 +19,7 @@ module dgn_lane_tb;
   localparam int OP_CTL = 0;
   localparam int OP_LOOP = 1;
   localparam int OP_HOLD = 2;
+  localparam int OP_RELEASE = 3;
 
   logic clk;
   logic rst_n;
@@ -224,6 +225,9 @@ module dgn_lane_tb;
   bit frames_done;
   bit ops_done_all;
   bit hold_dumps;
+  bit force_ready;
+  int releases;
+  int window_reads;
   int ready_percent;
   int seed;
   string case_dir;
@@ -415,6 +419,7 @@ module dgn_lane_tb;
     logic half;
     logic [`DGN_PERIOD_LOW_W-1:0] period;
     logic hold;
+    int offset;
 
     fd = $fopen({case_dir, "/ops.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open ops.txt");
@@ -444,6 +449,8 @@ module dgn_lane_tb;
           $fatal(1, "bad rate operation in ops.txt");
       end else if (kind == OP_HOLD) begin
         if ($fscanf(fd, "%h", hold) != 1) $fatal(1, "bad hold in ops.txt");
+      end else if (kind == OP_RELEASE) begin
+        if ($fscanf(fd, "%h %h", channel, offset) != 2) $fatal(1, "bad release in ops.txt");
       end else begin
         $fatal(1, "unknown operation %0d in ops.txt", kind);
       end
@@ -484,8 +491,21 @@ module dgn_lane_tb;
         #1;
         rate_valid   = 1'b0;
         rate_channel = `DGN_SLOT_W'($urandom);
-      end else begin
+      end else if (kind == OP_HOLD) begin
         hold_dumps = hold;
+      end else begin
+        // ready returns offset clocks into the frame of the channel's next epoch, and the
+        // hold ends once that epoch is written back
+        @(posedge u_lane.epoch_ahead_reg[channel]);
+        @(posedge clk iff frame_valid);
+        repeat (offset) @(posedge clk);
+        #1;
+        force_ready = 1'b1;
+        releases++;
+        repeat (2 * CHANNELS + 4) @(posedge clk);
+        #1;
+        hold_dumps  = 1'b0;
+        force_ready = 1'b0;
       end
 
       // the placement in the stimulus assumes the operation lands before this frame
@@ -505,7 +525,7 @@ module dgn_lane_tb;
 
   // random ready on the outputs
   always @(posedge clk) begin
-    dump_ready  <= !hold_dumps && (($urandom % 100) < ready_percent);
+    dump_ready  <= force_ready || (!hold_dumps && (($urandom % 100) < ready_percent));
     event_ready <= ($urandom % 100) < ready_percent;
     tic_ready   <= ($urandom % 100) < ready_percent;
   end
@@ -687,6 +707,28 @@ module dgn_lane_tb;
   end
 
   // a dump can only be lost while delivery is held
+  // a bank read between a channel's context read and its write-back must not cost the
+  // channel's new dump
+  bit window_check;
+  int window_channel;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_reads <= 0;
+      window_check <= 1'b0;
+    end else begin
+      window_check <= 1'b0;
+      if (u_lane.bank_rd_en && u_lane.u_pipe.s1_valid_reg &&
+          (u_lane.u_pipe.s1_channel_reg == dump_channel) && u_lane.u_pipe.s1_dump_now) begin
+        window_reads   <= window_reads + 1;
+        window_check   <= 1'b1;
+        window_channel <= dump_channel;
+      end
+      if (window_check && (!u_lane.u_pipe.s2_dump_reg || u_lane.u_pipe.s2_overrun_reg))
+        fail($sformatf("channel %0d lost its dump to a bank read in its own slot", window_channel));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       overruns <= 0;
@@ -732,6 +774,8 @@ module dgn_lane_tb;
     rate_code = '0;
     rate_period = '0;
     hold_dumps = 1'b0;
+    force_ready = 1'b0;
+    releases = 0;
     clocks = 0;
     failures = 0;
     frames_driven = 0;
@@ -809,10 +853,13 @@ module dgn_lane_tb;
     if (lates != expected_lates)
       fail($sformatf("%0d late events, expected %0d", lates, expected_lates));
     if (expected_dumps == 0) fail("the stimulus expects no dumps");
+    if (releases != 0 && window_reads == 0)
+      fail("no bank read fell between a channel's context read and its write-back");
 
     $display("lane: %0d frames, %0d operations, %0d dumps, %0d events, %0d tic items matched",
              frames_driven, ops_done, dumps_matched, events_matched, tics_matched);
     $display("lane: %0d held dumps lost, %0d overrun events", dumps_missing, overruns);
+    $display("lane: %0d releases, %0d bank reads inside a channel's slot", releases, window_reads);
     if (failures != 0) begin
       $display("lane: 0 passed, 1 failed (%0d mismatches)", failures);
       $fatal(1, "lane unit test failed");

@@ -26,6 +26,7 @@ EVENT_LATE = 2
 KIND_CONTROL = 0
 KIND_LOOP = 1
 KIND_HOLD = 2
+KIND_RELEASE = 3
 
 CHANNELS = 8
 LENGTH = 100
@@ -154,6 +155,10 @@ class LaneScenario:
     def hold(self, on):
         self._op(KIND_HOLD, dict(hold=int(on)))
 
+    def release(self, channel, offset):
+        """Ends the hold offset clocks into the frame of the channel's next epoch."""
+        self._op(KIND_RELEASE, dict(channel=channel, offset=offset))
+
     # model
 
     def run(self):
@@ -165,6 +170,7 @@ class LaneScenario:
         self.lates = 0
         self.holds = 0
         self.held = None
+        self.release_channel = None
 
         total = len(self.samples_i)
         ops = sorted(self.ops, key=lambda op: op[3])
@@ -206,6 +212,9 @@ class LaneScenario:
         self.dumps.append(entry)
         if self.held is not None:
             self.held.setdefault(channel.index, []).append(entry)
+            if self.release_channel == channel.index:
+                self.release_channel = None
+                self._close_hold()
 
     def tic(self, lane, k, fields):
         self.tic_items.setdefault(k, {})[lane.owner.index] = fields
@@ -217,6 +226,11 @@ class LaneScenario:
                 self.held = {}
             elif not fields["hold"] and self.held is not None:
                 self._close_hold()
+            return
+        if kind == KIND_RELEASE:
+            if self.held is None:
+                raise ValueError("release without a hold")
+            self.release_channel = fields["channel"]
             return
         channel = self.channels[fields["channel"]]
         if kind == KIND_LOOP:
@@ -294,6 +308,11 @@ class LaneScenario:
     def _check_window(self, line, kind, fields, at_sample):
         """The outcome must not depend on where inside its deadline the operation lands."""
         last = self._sample_at_line(line + DEADLINE_FRAMES)
+        if kind == KIND_RELEASE:
+            channel = self.channels[fields["channel"]]
+            if channel.lane is None or self._epoch_in(channel, range(at_sample - 1, last + 1)):
+                raise ValueError("release at line %d too close to an epoch" % line)
+            return
         if kind == KIND_HOLD:
             window = range(at_sample - 1, last + 1)
             for channel in self.channels:
@@ -364,6 +383,9 @@ class LaneScenario:
                         line, deadline, kind, fields["channel"], fields["generation"],
                         fields["carrier"] & MASK32, fields["code"] & MASK32,
                         fields["period"]))
+                elif kind == KIND_RELEASE:
+                    out.write("%d 0 %d %x %x\n" % (line, kind, fields["channel"],
+                                                    fields["offset"]))
                 else:
                     out.write("%d %d %d %x\n" % (line, deadline, kind, fields["hold"]))
 
@@ -482,7 +504,19 @@ def build(seed):
 
     scenario.until(10, 320)
     scenario.pulse_tic()
+
+    # dump reads swept over the slot of channel 6's epoch, while channel 5's dump holds the
+    # output and only the two run
     scenario.until(12, 330)
+    for channel in (0, 1, 2, 4):
+        scenario.control(OP_STOP, channel, generation[channel])
+        scenario.frames(15)
+    for offset in range(CHANNELS + 2):
+        scenario.until(13 + 2 * offset, 380)
+        scenario.hold(True)
+        scenario.until(14 + 2 * offset, 250)
+        scenario.release(6, offset)
+    scenario.until(34, 330)
     scenario.run()
     return scenario
 
