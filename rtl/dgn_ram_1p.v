@@ -13,7 +13,7 @@ module dgn_ram_1p #(
 
   localparam FLOP_LIMIT = 4096;
 
-  // single-port tiles, largest first so that a tie keeps fewer tiles
+  // single-port tiles
   localparam TILE_2048X39 = 0;
   localparam TILE_256X256 = 1;
   localparam TILE_64X256 = 2;
@@ -75,32 +75,26 @@ module dgn_ram_1p #(
     end
   endfunction
 
-  function integer bits_for;
-    input integer count;
-    integer value;
-    begin
-      bits_for = 1;
-      for (value = 2; value < count; value = value * 2) bits_for = bits_for + 1;
-    end
-  endfunction
-
-  function integer tiled_bits;
+  // cell areas in hundredths of a square micron, from the ASAP7 platform's
+  // fakeram7 Liberty files
+  function integer tile_area;
     input integer kind;
     begin
-      tiled_bits = ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
-          ((WIDTH + tile_width(kind) - 1) / tile_width(kind)) * tile_depth(kind) * tile_width(kind);
+      case (kind)
+        TILE_2048X39: tile_area = 335386;
+        TILE_256X256: tile_area = 275188;
+        TILE_64X256: tile_area = 151741;
+        TILE_256X34: tile_area = 36548;
+        TILE_256X32: tile_area = 34399;
+        TILE_128X64: tile_area = 34399;
+        TILE_64X28: tile_area = 7525;
+        TILE_64X25: tile_area = 6719;
+        default: tile_area = 5644;
+      endcase
     end
   endfunction
 
-  function integer best_tile;
-    input integer unused;
-    integer kind;
-    begin
-      best_tile = 0;
-      for (kind = 1; kind < TILE_KINDS; kind = kind + 1)
-      if (tiled_bits(kind) < tiled_bits(best_tile)) best_tile = kind;
-    end
-  endfunction
+  `include "dgn_ram_tiles.vh"
 
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
@@ -132,14 +126,19 @@ module dgn_ram_1p #(
       wire [UPPER_W-1:0] row_select = address[FULL_ADDR_W-1:TILE_ADDR_W];
       wire [PADDED_WIDTH-1:0] padded_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wdata};
       wire [PADDED_WIDTH-1:0] row_data[0:(1 << ROW_W)-1];
-      reg [ROW_W-1:0] read_row_reg;
 
-      // the output mux follows the row of the last read
-      always @(posedge clk) begin
-        if (en && !we) read_row_reg <= row_select[ROW_W-1:0];
+      // the output mux follows the row of the last read, a single row needs none
+      if (ROWS == 1) begin : g_one_row
+        assign rdata = row_data[0][WIDTH-1:0];
+      end else begin : g_row_mux
+        reg [ROW_W-1:0] read_row_reg;
+
+        always @(posedge clk) begin
+          if (en && !we) read_row_reg <= row_select[ROW_W-1:0];
+        end
+
+        assign rdata = row_data[read_row_reg][WIDTH-1:0];
       end
-
-      assign rdata = row_data[read_row_reg][WIDTH-1:0];
 
       genvar row;
       genvar column;

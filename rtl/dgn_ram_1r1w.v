@@ -17,7 +17,7 @@ module dgn_ram_1r1w #(
 
   localparam FLOP_LIMIT = 4096;
 
-  // register file tiles, largest first so that a tie keeps fewer tiles
+  // register file tiles
   localparam TILE_128X64 = 0;
   localparam TILE_64X64 = 1;
   localparam TILE_32X46 = 2;
@@ -55,32 +55,20 @@ module dgn_ram_1r1w #(
     end
   endfunction
 
-  function integer bits_for;
-    input integer count;
-    integer value;
-    begin
-      bits_for = 1;
-      for (value = 2; value < count; value = value * 2) bits_for = bits_for + 1;
-    end
-  endfunction
-
-  function integer tiled_bits;
+  // cell areas in hundredths of a square micron, from the ASAP7 platform's
+  // fakeregfile Liberty files
+  function integer tile_area;
     input integer kind;
     begin
-      tiled_bits = ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
-          ((WIDTH + tile_width(kind) - 1) / tile_width(kind)) * tile_depth(kind) * tile_width(kind);
+      case (kind)
+        TILE_128X64: tile_area = 27519;
+        TILE_64X64:  tile_area = 22932;
+        default:     tile_area = 8241;
+      endcase
     end
   endfunction
 
-  function integer best_tile;
-    input integer unused;
-    integer kind;
-    begin
-      best_tile = 0;
-      for (kind = 1; kind < TILE_KINDS; kind = kind + 1)
-      if (tiled_bits(kind) < tiled_bits(best_tile)) best_tile = kind;
-    end
-  endfunction
+  `include "dgn_ram_tiles.vh"
 
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT && MACROS == 0) begin : g_flops
@@ -113,14 +101,19 @@ module dgn_ram_1r1w #(
       wire [PADDED_WIDTH-1:0] padded_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_data};
       wire [PADDED_WIDTH-1:0] padded_mask = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_mask};
       wire [PADDED_WIDTH-1:0] row_data[0:(1 << ROW_W)-1];
-      reg [ROW_W-1:0] read_row_reg;
 
-      // the output mux follows the row of the last read
-      always @(posedge clk) begin
-        if (rd_en) read_row_reg <= read_row[ROW_W-1:0];
+      // the output mux follows the row of the last read, a single row needs none
+      if (ROWS == 1) begin : g_one_row
+        assign rd_data = row_data[0][WIDTH-1:0];
+      end else begin : g_row_mux
+        reg [ROW_W-1:0] read_row_reg;
+
+        always @(posedge clk) begin
+          if (rd_en) read_row_reg <= read_row[ROW_W-1:0];
+        end
+
+        assign rd_data = row_data[read_row_reg][WIDTH-1:0];
       end
-
-      assign rd_data = row_data[read_row_reg][WIDTH-1:0];
 
       genvar row;
       genvar column;

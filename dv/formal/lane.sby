@@ -25,6 +25,7 @@ prep -top dgn_lane_formal
 [files]
 ../../rtl/dgn_defs.vh
 ../../rtl/dgn_lane_row.vh
+../../rtl/dgn_ram_tiles.vh
 ../../rtl/dgn_code_gen.v
 ../../rtl/dgn_lane_command.v
 ../../rtl/dgn_lane_pipe.v
