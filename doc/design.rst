@@ -185,17 +185,21 @@ generation and late checks must be atomic and memories have no reset.
 =============  ===========  ======  =========================  ============================
 Memory         Rows, bits   Macros  Read port                  Write port
 =============  ===========  ======  =========================  ============================
-context rows   8 x 823      18      pipeline, TIC walker       pipeline write-back, command
+context rows   8 x 825      18      pipeline, TIC walker       pipeline write-back, command
                                     in spare slots             port
 dump banks     8 x 313      7       dump reader                pipeline at an epoch or half
                                                                period
 =============  ===========  ======  =========================  ============================
 
-Every address, enable, mask and data input of both memories comes from a
-register. A data bit that both the pipeline and ARM write passes one
-multiplexer with a registered select, and every other bit has a single
-writer. Requests are therefore decided one clock before they reach a
-memory.
+Every address, enable and mask input of both memories comes from a
+register through at most one gate, and so does the pipeline's write data.
+A data bit that both the pipeline and ARM write passes one multiplexer
+whose select is one of 16 copies of a register, and every other bit has a
+single writer. The command port's data comes from the operation's payload,
+which is held until the operation is answered. Requests are therefore
+decided one clock before they reach a memory. To keep the phase carry out
+of a 32-bit increment, a row holds the carrier cycle count one sample
+behind together with that sample's step (0, +1 or -1).
 
 Slot timing
 ~~~~~~~~~~~
@@ -261,24 +265,55 @@ register.
 Lane area
 ~~~~~~~~~
 
-The lane measured 6,625 cells against a budget of 5,500. The dump
-reader's 317-bit output buffer goes (about 650 cells), and the write-data
-multiplexer shrinks from every row bit to the 519 bits that ARM and the
-pipeline share (about 700 cells). Moving the adders ahead of the
-stage-two registers costs no registers, and the registered controls add
-about 30 flops. The estimate is about 5,300 cells per lane with 25 macros,
-as before.
+The dump reader's 317-bit output buffer is gone, the write-data
+multiplexer covers only the bits that ARM and the pipeline share, the
+adders sit ahead of the stage-two registers, and the context memory has no
+output multiplexer. make synth on the whole block measured:
+
+======================================  ==============  ==============
+Figure, per lane                        Before          After
+======================================  ==============  ==============
+standard cells (budget 5,500)           6,637 / 6,612   5,359 / 5,380
+macros (fakeregfile_32x46)              25              25 (18 + 7)
+worst lane path before buffering        -945 ps         -13 ps
+======================================  ==============  ==============
 
 Memories
 --------
 
 dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH, and dgn_ram_1r1w also
 MACROS, which maps a smaller array to macros where its read multiplexer
-would make flops costly (the sequencer's status queue and latest rates).
-An array of more than 4,096 bits is built from ASAP7 fake macros (fakeram7 for one port,
-fakeregfile for one read and one write port with a write mask), tiled in
-depth and width. A smaller one is built from flops. Both have one clock of
-read latency. Simulation models of the macros are in rtl/macros/.
+would make flops costly (the sequencer's status queue and latest rates,
+the lane's dump banks). An array of more than 4,096 bits is built from
+ASAP7 fake macros (fakeram7 for one port, fakeregfile for one read and one
+write port with a write mask), tiled in depth and width. A smaller one is
+built from flops. Both have one clock of read latency, and the read data
+holds until the next read.
+
+The tile is the one whose tiles cover the array in the least macro area,
+with fewer tiles winning a tie. The areas are those of the platform's
+Liberty files:
+
+==================  ============  ==================  ============
+One-port macro      Area (um2)    Register file       Area (um2)
+==================  ============  ==================  ============
+fakeram7_64x21      56.44         fakeregfile_32x46   82.41
+fakeram7_64x25      67.19         fakeregfile_64x64   229.32
+fakeram7_64x28      75.25         fakeregfile_128x64  275.19
+fakeram7_128x64     343.99
+fakeram7_256x32     343.99
+fakeram7_256x34     365.48
+fakeram7_64x256     1,517.41
+fakeram7_256x256    2,751.88
+fakeram7_2048x39    3,353.86
+==================  ============  ==================  ============
+
+A 1,024 by 32 array (the output FIFO) therefore takes eight 128x64 register
+files instead of 32 of 32x46, and the sequencer's 512 by 32 coherent sums
+four instead of 16. An array of a single tile row has no output
+multiplexer. The choice is made by functions shared by both wrappers in
+rtl/dgn_ram_tiles.vh. Simulation models of the macros are in
+rtl/macros/.
 
 Sequencer state
 ---------------
