@@ -40,6 +40,8 @@ CAPTURE_THRESHOLD_RESET = 4
 
 QUEUE_DEPTH = 15
 MAX_REPLAYS = 19
+MAX_COHERENT = 100
+MAX_COHERENT_REPLAYS = 9
 BLOCK = 64
 TAPS = 64
 HOST_SOURCE = 31
@@ -79,6 +81,11 @@ def budget_fits(replays, length):
     return replays * (2 * length + 63 + 64) <= 40 * length
 
 
+def code_start(block, t, code_doppler):
+    """floor(64 k + 1/2 - t D / 2^32), signed and not wrapped."""
+    return (((BLOCK * block) << 32) + (1 << 31) - t * code_doppler) >> 32
+
+
 class Request:
     """Arithmetic of one replay request: a bin's rates and a block's start on one capture."""
 
@@ -88,7 +95,7 @@ class Request:
         self.period_phase = (self.rate * double) & MASK32
         self.code_doppler = s32((self.rate * double * CODE_PER_CARRIER) >> 31)
         self.phase = (t * self.period_phase) & MASK32
-        self.start = (((BLOCK * block) << 32) - t * self.code_doppler) >> 32
+        self.start = code_start(block, t, self.code_doppler)
         self.address = self.start % double
         self.wraps = self.start // double
         self.nh_index = (nh_phase + t - self.wraps) % pilot_length
@@ -138,15 +145,35 @@ def pilot_signs(address, length, nh_index, secondary, pilot_length):
     return 1 - 2 * bits
 
 
+def scaled(value, scale):
+    return np.clip(np.asarray(value, dtype=np.int64) >> scale, -CORRELATION_LIMIT,
+                   CORRELATION_LIMIT)
+
+
 def term_energy(correlations, scale, pilot_only):
     """Shift, clamp and square the correlations of a term."""
     total = np.zeros(TAPS, dtype=np.int64)
     used = correlations[2:] if pilot_only else correlations
     for value in used:
-        clamped = np.clip(np.asarray(value, dtype=np.int64) >> scale, -CORRELATION_LIMIT,
-                          CORRELATION_LIMIT)
+        clamped = scaled(value, scale)
         total += clamped * clamped
     return total
+
+
+def coherent_add(sums, correlations, scale):
+    """One capture of a K block: PI and PQ, shifted and clamped, added into CI and CQ.
+
+    Each addition saturates, so the order of the captures matters.  sums is None at the
+    first capture of a block, which writes instead of adding.
+    """
+    values = np.stack([scaled(correlations[2], scale), scaled(correlations[3], scale)])
+    if sums is None:
+        return values
+    return np.clip(sums + values, -CORRELATION_LIMIT, CORRELATION_LIMIT)
+
+
+def coherent_energy(sums):
+    return sums[0] * sums[0] + sums[1] * sums[1]
 
 
 class Job:
@@ -176,15 +203,20 @@ class Job:
         self.reference = staged[JOB_REFERENCE]
 
     def refused(self, length):
+        """The checks of a push, against the code length at the push."""
         if self.replays == 0 or self.replays > MAX_REPLAYS:
             return True
         if not budget_fits(self.replays, length):
             return True
         if self.terms == 0 or self.bin_count == 0 or self.block_count == 0:
             return True
-        if self.mode == MODE_DUAL and self.coherent > 1:
+        if self.mode not in (MODE_DUAL, MODE_PILOT):
             return True
-        return self.mode not in (MODE_DUAL, MODE_PILOT)
+        if self.coherent == 0 or self.coherent > MAX_COHERENT:
+            return True
+        if self.coherent > 1 and self.mode == MODE_DUAL:
+            return True
+        return self.coherent > 1 and self.replays > MAX_COHERENT_REPLAYS
 
     def frequency(self, bin_index):
         return self.first_bin + bin_index * self.bin_step
@@ -207,7 +239,7 @@ class Run:
         self.code = code
         self.key = code_key(code)
         self.first_period = (start_period + 1) & MASK32
-        self.coherent = max(job.coherent, 1)
+        self.coherent = job.coherent
         self.group_periods = job.terms * self.coherent
         pairs = job.pairs()
         self.groups = [pairs[k:k + job.replays] for k in range(0, len(pairs), job.replays)]
@@ -254,13 +286,17 @@ class Run:
             self.terms_seen = np.zeros((len(pairs), TAPS), dtype=np.int64)
             self.group_first_period = period
         if part == 0:
-            self.sums = np.zeros((len(pairs), 4, TAPS), dtype=np.int64)
+            self.sums = [None] * len(pairs)
 
         for slot, (bin_index, block) in enumerate(pairs):
-            self.sums[slot] += self.correlations(pair_i, pair_q, period, bin_index, block)
-            if part != self.coherent - 1:
-                continue
-            energy = term_energy(self.sums[slot], self.job.scale, self.job.mode == MODE_PILOT)
+            correlations = self.correlations(pair_i, pair_q, period, bin_index, block)
+            if self.coherent == 1:
+                energy = term_energy(correlations, self.job.scale, self.job.mode == MODE_PILOT)
+            else:
+                self.sums[slot] = coherent_add(self.sums[slot], correlations, self.job.scale)
+                if part != self.coherent - 1:
+                    continue
+                energy = coherent_energy(self.sums[slot])
             if term == 0:
                 self.energy[slot] = energy
             else:
@@ -359,10 +395,16 @@ class Engine:
         if addr == JOB_PUSH:
             if len(self.queue) >= QUEUE_DEPTH:
                 return True, events
-            self.queue.append(Job(self.staged, self.pushes & 0xF))
+            job = Job(self.staged, self.pushes & 0xF)
             self.pushes += 1
+            if job.refused(code.length):
+                self.refused_seen = True
+                events.append((None, 1 << IRQ_JOB_REFUSED))
+                return False, events
+            job.key = code_key(code)
+            self.queue.append(job)
             if self.run is None:
-                self._start_next(self.last_period, code, events)
+                self._start_next(self.last_period, code)
             return False, events
         if addr == JOB_CANCEL:
             self.queue.clear()
@@ -391,15 +433,14 @@ class Engine:
             value |= STATUS_REFUSED
         return value
 
-    def _start_next(self, period, code, events):
-        """Takes jobs from the queue until one starts; the job starts in the given period."""
-        while self.queue and self.run is None:
-            job = self.queue.popleft()
-            if job.refused(code.length):
-                self.refused_seen = True
-                events.append((None, 1 << IRQ_JOB_REFUSED))
-                continue
-            self.run = Run(job, period, code)
+    def _start_next(self, period, code):
+        """Starts the next queued job in the given period."""
+        if not self.queue or self.run is not None:
+            return
+        job = self.queue.popleft()
+        if code_key(code) != job.key:
+            raise ModelError("code registers written while a search job is queued")
+        self.run = Run(job, period, code)
 
     # sample side
 
@@ -460,7 +501,7 @@ class Engine:
         self.run = None
 
         # the job ends while the next period is captured
-        self._start_next((period + 1) & MASK32, code, events)
+        self._start_next((period + 1) & MASK32, code)
 
 
 def job_writes(first_bin=0, bin_count=1, bin_step=0, first_block=0, block_count=1, replays=1,

@@ -101,8 +101,31 @@ def test_request_by_hand():
     assert request.period_phase == (-210 * 32) % 2 ** 32
     assert request.code_doppler == (-210 * 32 * 37347542) >> 31
     assert request.phase == (2 * -210 * 32) % 2 ** 32
-    # the start moves up by a fraction of a half chip: floor keeps 0
+    # the start moves up by far less than a half chip and rounds back to 0
     assert (request.start, request.address, request.wraps) == (0, 0, 0)
+
+
+def test_start_rounds_to_the_nearest_half_chip():
+    # t D of exactly half a half chip rounds up, towards the later start
+    half = 1 << 31
+    assert eng.code_start(3, 2, half // 2) == 192
+    assert eng.code_start(3, 2, half // 2 + 1) == 191
+    assert eng.code_start(3, 1, half - 1) == 192
+    assert eng.code_start(3, 2, -half // 2) == 193
+    assert eng.code_start(3, 2, -half // 2 + 1) == 192
+    assert eng.code_start(3, 1, -(3 * half)) == 194
+
+
+def test_negative_start_wraps_back():
+    # F = 1000 Hz at L = 16: D = floor(209,921 x 32 x 37,347,542 / 2^31) = 116,825
+    request = eng.Request(1000, 18382, 16, 0, 5, 20)
+    assert request.code_doppler == 116825
+    # t D = 2,147,477,150 is just below 2^31, so the start stays at 0
+    assert (request.start, request.address, request.wraps, request.nh_index) == (0, 0, 0, 7)
+    # t D = 2,147,593,975 passes 2^31: start -1 is address 31 of the capture before
+    request = eng.Request(1000, 18383, 16, 0, 5, 20)
+    assert (request.start, request.address, request.wraps) == (-1, 31, -1)
+    assert request.nh_index == (5 + 18383 + 1) % 20 == 9
 
 
 def test_request_code_doppler_and_wrap():
@@ -113,7 +136,8 @@ def test_request_code_doppler_and_wrap():
                 request = eng.Request(frequency, t, length, block, 3, 10)
                 rate = Fraction(frequency * 53740, 256).__floor__()
                 doppler = Fraction(rate * 2 * length * 37347542, 2 ** 31).__floor__()
-                start = (64 * block - Fraction(t * doppler, 2 ** 32)).__floor__()
+                start = (64 * block + Fraction(1, 2)
+                         - Fraction(t * doppler, 2 ** 32)).__floor__()
                 assert request.code_doppler == doppler
                 assert request.start == start
                 assert request.address == start - 2 * length * request.wraps
@@ -192,6 +216,44 @@ def test_pilot_only_sign_steps_back_at_every_crossing():
         assert list(signs[(steps >= first) & (steps < last)]) == [value] * (last - first)
 
 
+def test_two_wraps_from_address_2l_minus_62():
+    # L = 64: 191 reads from address 66 end on address 256, the second wrap
+    double = 128
+    # index 2 of 0b0011 and length 4: chips 2, 1 and 0 in turn are +1, -1 and -1
+    expected = [1, -1, -1]
+    for address, wraps in ((65, 1), (66, 2), (127, 2)):
+        signs = eng.pilot_signs(address, 64, 2, 0b0011, 4)
+        steps = address + np.arange(double + 63)
+        assert steps[-1] // double == wraps
+        for wrap in range(3):
+            inside = list(signs[steps // double == wrap])
+            if wrap > wraps:
+                assert not inside
+            else:
+                assert inside and inside == [expected[wrap]] * len(inside)
+
+
+def test_coherent_sums_saturate_at_every_addition():
+    zeros = np.zeros(64, dtype=np.int64)
+
+    def capture(pi, pq):
+        return np.array([zeros, zeros, np.full(64, pi), np.full(64, pq)])
+
+    # scale 1: PI 20,000, 25,000 and -15,000; PQ clamped to +-32,767, then -4
+    captures = [capture(40000, 100000), capture(50000, -100001), capture(-30000, -7)]
+    sums = None
+    seen = []
+    for correlations in captures:
+        sums = eng.coherent_add(sums, correlations, 1)
+        seen.append((int(sums[0][0]), int(sums[1][0])))
+    # 45,000 saturates, so the third capture leaves 17,767 and not 30,000
+    assert seen == [(20000, 32767), (32767, 0), (17767, -4)]
+    assert eng.coherent_energy(sums)[0] == 17767 ** 2 + 16 == 315666305
+
+    # the first capture of a block writes, whatever the sums held
+    assert eng.coherent_add(None, capture(-8, 9), 0)[:, 0].tolist() == [-8, 9]
+
+
 def test_term_energy_shift_and_clamp():
     big = np.full(64, 200_000)
     small = np.full(64, -5)
@@ -230,7 +292,9 @@ def test_budget_refusal():
 
 @pytest.mark.parametrize("fields", [
     dict(replays=0), dict(replays=20), dict(terms=0), dict(bin_count=0), dict(block_count=0),
-    dict(coherent=2), dict(mode=2), dict(mode=3),
+    dict(coherent=2), dict(mode=2), dict(mode=3), dict(coherent=0), dict(coherent=0, mode=1),
+    dict(coherent=101, mode=1), dict(coherent=2, replays=10, mode=1),
+    dict(coherent=127, replays=1, mode=1),
 ])
 def test_other_refusals(fields):
     dgn = new_block(1023)
@@ -244,11 +308,107 @@ def test_other_refusals(fields):
     assert not dgn.records()
 
 
-def test_pilot_search_over_several_periods_is_taken():
+@pytest.mark.parametrize("fields", [
+    dict(coherent=3, replays=2), dict(coherent=100, replays=9), dict(coherent=2, replays=9),
+    dict(coherent=1, replays=18),
+])
+def test_pilot_search_over_several_periods_is_taken(fields):
     dgn = new_block(1023)
-    stage(dgn, replays=2, terms=1, coherent=3, mode=1)
+    stage(dgn, terms=1, mode=1, **fields)
     assert not dgn.write(eng.JOB_PUSH, 0)
     assert status(dgn) == eng.STATUS_BUSY
+
+
+def test_refused_push_takes_a_job_number():
+    length = 64
+    rng = np.random.default_rng(12)
+    dgn = new_block(length)
+    dgn.samples(*random_samples(rng, 100))
+    stage(dgn, replays=1, terms=3)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    stage(dgn, replays=1, terms=0)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    # refused at the push: seen at once and never queued behind the running job
+    assert status(dgn) == eng.STATUS_BUSY | eng.STATUS_REFUSED
+    assert dgn.read(regs.IRQ_STATUS)[0] & REFUSED
+    stage(dgn, replays=1, terms=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_BUSY | eng.STATUS_REFUSED | 1
+    run_periods(dgn, 8, length, rng)
+    assert [r.words[0] & 0xF for r in peak_records(dgn.records())] == [0, 2]
+
+
+def test_push_to_a_full_queue_is_not_checked():
+    dgn = new_block(16)
+    for _ in range(16):
+        stage(dgn, replays=1, terms=200)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+    stage(dgn, replays=0, terms=1)
+    assert dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_BUSY | 15
+    assert not dgn.read(regs.IRQ_STATUS)[0] & REFUSED
+    assert dgn.engine.pushes == 16
+
+
+def test_check_uses_the_code_length_at_the_push():
+    dgn = new_block(1206)
+    stage(dgn, replays=19, terms=1)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_REFUSED
+    assert not dgn.write(regs.CODE_LENGTH, 1207 | 1207 << 16)
+    assert status(dgn) == eng.STATUS_REFUSED
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    assert status(dgn) == eng.STATUS_REFUSED | eng.STATUS_BUSY
+
+
+def test_coherent_pilot_job_by_direct_sums():
+    length, coherent, terms, scale = 1023, 3, 3, 0
+    rng = np.random.default_rng(21)
+    secondary = 0b01101
+    dgn = new_block(length, sec_pilot=secondary, sec_pilot_length=5)
+    # a strong 0 Hz signal with code sample 0 on pair 40 of every capture, pilot secondary
+    # chips changing within the job
+    signal = Signal(DATA_STATES, PILOT_STATES, length=length, short_cycle=length,
+                    code_phase=length - 20.0, doppler=0.0, carrier_phase=0.06,
+                    data_secondary=(0, 1), pilot_secondary=(secondary, 5))
+    run_periods(dgn, 1, length, rng, signal, amplitude=6.0)
+    stage(dgn, first_bin=0, bin_count=2, bin_step=100, block_count=1, replays=2, terms=terms,
+          coherent=coherent, mode=1, scale=scale, threshold=0, reference=1, nh_phase=4)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    run = dgn.engine.run
+    run_periods(dgn, coherent * terms + 1, length, rng, signal, amplitude=6.0)
+    (record,) = peak_records(dgn.records())
+    assert record.words[3] == coherent * terms
+    assert record.words[1] == run.first_period
+
+    # every capture, every addition clamped, plain Python integers
+    pilot = chip_values(TAPS_A, TAPS_B, *PILOT_STATES, length, length)
+    data = chip_values(TAPS_A, TAPS_B, *DATA_STATES, length, length)
+    limit = 32767
+    saturated = False
+    for slot, (bin_index, block) in enumerate(run.groups[0]):
+        energy = [0] * 64
+        for term in range(terms):
+            sums = [[0, 0] for _ in range(64)]
+            for part in range(coherent):
+                period = run.first_period + coherent * term + part
+                pair_i, pair_q = dgn.captures[period]
+                request = eng.Request(100 * bin_index, period - 1, length, block, 4, 5)
+                signs = eng.pilot_signs(request.address, length, request.nh_index, secondary,
+                                        5)
+                _, _, pi, pq = eng.replay(pair_i, pair_q, request.address, request.rate,
+                                          request.phase, data, pilot, signs)
+                for offset in range(64):
+                    for k, value in enumerate((int(pi[offset]), int(pq[offset]))):
+                        value = max(-limit, min(limit, value >> scale))
+                        total = value if part == 0 else sums[offset][k] + value
+                        saturated |= abs(total) > limit
+                        sums[offset][k] = max(-limit, min(limit, total))
+            for offset in range(64):
+                term_value = sums[offset][0] ** 2 + sums[offset][1] ** 2
+                energy[offset] = min(2 ** 32 - 1, term_value + (energy[offset] if term else 0))
+        assert run.energy[slot].tolist() == energy
+    assert saturated
 
 
 def test_exactly_m_terms_per_cell():
