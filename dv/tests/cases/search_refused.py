@@ -27,23 +27,40 @@ def stage(**fields):
         case.write(address, data, expect_error=False)
 
 
-noise(SAMPLES + SAMPLES // 2)
+def push():
+    case.write(engine.JOB_PUSH, 0, expect_error=False)
+    return 1
 
-# R over the budget of L = 64 (R (2L + 127) > 40 L from R = 11), then every other refusal
+
+noise(SAMPLES + SAMPLES // 2)
+pushes = 0
+
+# R over the budget of L = 64 (R (2L + 127) > 40 L from R = 11), then every other rule;
+# each refusal shows on the next read
 refusals = [dict(replays=11), dict(replays=0), dict(replays=20), dict(terms=0),
-            dict(bin_count=0), dict(block_count=0), dict(coherent=2), dict(mode=2),
-            dict(mode=3)]
+            dict(bin_count=0), dict(block_count=0), dict(mode=2), dict(mode=3),
+            dict(coherent=0), dict(coherent=0, mode=1), dict(coherent=2),
+            dict(coherent=101, replays=1, mode=1), dict(coherent=2, replays=10, mode=1)]
 for fields in refusals:
     stage(**fields)
-    case.write(engine.JOB_PUSH, 0, expect_error=False)
+    pushes += push()
     case.read(engine.JOB_STATUS)
     case.read(IRQ_STATUS, mask=SEARCH_BITS)
     case.write(IRQ_STATUS, JOB_REFUSED)
     noise(SAMPLES // 4)
 
-# a pilot search over two periods is a legal job; it runs until cancelled
+# a pilot search over two periods and one over 100 at nine replays are legal jobs; a
+# refused push while they run and wait is not queued
 stage(first_bin=0, bin_count=1, block_count=1, replays=1, terms=4, coherent=2, mode=1)
-case.write(engine.JOB_PUSH, 0, expect_error=False)
+pushes += push()
+case.read(engine.JOB_STATUS)
+case.read(IRQ_STATUS, mask=SEARCH_BITS)
+stage(first_bin=0, bin_count=1, block_count=9, replays=9, terms=1, coherent=100, mode=1)
+pushes += push()
+case.read(engine.JOB_STATUS)
+noise(SAMPLES // 4)
+stage(replays=0)
+pushes += push()
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 noise(2 * SAMPLES)
@@ -54,14 +71,14 @@ case.read(engine.JOB_STATUS)
 # ten replays a period, at the budget
 stage()
 noise(SAMPLES // 2)
-case.write(engine.JOB_PUSH, 0, expect_error=False)
+pushes += push()
 case.read(engine.JOB_STATUS)
 noise(5 * SAMPLES)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
-# eleven pushes, refused ones included
-assert record[2][0] & 0xF == 10 and record[2][3] == 2
+# the job number counts every push, refused ones included
+assert pushes == 17 and record[2][0] & 0xF == (pushes - 1) & 0xF and record[2][3] == 2
 assert case.model.engine.ties == 0
 case.finish()
