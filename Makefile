@@ -10,7 +10,7 @@ BUILD       := build
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy clean
+.PHONY: all ci formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
 
 all: ci
 
@@ -42,6 +42,10 @@ mutants:
 
 loop-accuracy:
 	python3 dv/unit/loop/accuracy.py --runs 100 --seconds 20
+
+# target 1 on the L5 code, about a quarter of an hour of simulation
+search-full:
+	python3 dv/tests/run_case.py dv/tests/long/search_full.py
 
 synth:
 	$(MAKE) -f tools/synth.mk synth

@@ -320,11 +320,27 @@ search_cold              a cold search that finds a signal, energies and
                          peaks bit-exact
 search_quarter_chip      a signal a quarter chip and 250 Hz from the nearest
                          cell, straddling two offset blocks
-search_refused           a job whose R breaks the period budget, and the
-                         other refusal rules
+search_straddle          the same over twelve terms with the signal at 250 Hz
+                         and at 4 kHz, where the rounded start steps back a
+                         half chip, the true cell within 1 dB of the model's
+                         zero-Doppler figure
+search_two_wraps         a pilot-only job whose block 0 starts on half chip
+                         -1, so its replays wrap twice, with a secondary chip
+                         change at the second wrap
+search_nh_wrap           a pilot-only search of three bins over 1,023 chips
+                         at R = 18 with the signal's period and secondary chip
+                         ending at the capture wrap, after R = 19 is refused
+reacq_k100               pilot reacquisition at K = 100 and M = 2 on 1,023
+                         chips at +4.6 kHz, the code start drifting across
+                         the capture start
+search_refused           every refusal rule, each seen on the next read, a
+                         refused push while jobs run and wait, and job
+                         numbers that count refused pushes
 search_stop              stop on detection with a job queued behind it
 search_cancel            JOB_CANCEL during replays, then a new job with
                          nothing stale
+search_cancel_restart    JOB_CANCEL in mid-group and a new job pushed at once,
+                         whose record equals that of the same job run alone
 search_queue_full        fifteen waiting jobs and a refused sixteenth push
 search_target            target 1: a 40-group window at M = 10 on a
                          1,207-chip code, 1,216 cells a period, 400 periods
@@ -336,6 +352,11 @@ reset_sequences          core and front-end resets back to back, nested and
 
 dv/tests/cases/common.py is not a case. It holds the register names and
 the Case class that the scripts share.
+
+``make search-full`` runs dv/tests/long/search_full.py, which is kept out
+of the suite because it simulates for about a quarter of an hour. It
+searches the 40-group window at M = 10 on the 10,230-chip code and checks
+that the 40 groups of 19 replays take exactly 400 periods without a skip.
 
 Lane unit testbench
 -------------------
