@@ -43,7 +43,7 @@ mutants:
 loop-accuracy:
 	python3 dv/unit/loop/accuracy.py --runs 100 --seconds 20
 
-# target 1 on the L5 code, about a quarter of an hour of simulation
+# target 1 on the L5 code, close to an hour with its case script
 search-full:
 	python3 dv/tests/run_case.py dv/tests/long/search_full.py
 

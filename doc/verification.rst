@@ -354,9 +354,11 @@ dv/tests/cases/common.py is not a case. It holds the register names and
 the Case class that the scripts share.
 
 ``make search-full`` runs dv/tests/long/search_full.py, which is kept out
-of the suite because it simulates for about a quarter of an hour. It
-searches the 40-group window at M = 10 on the 10,230-chip code and checks
-that the 40 groups of 19 replays take exactly 400 periods without a skip.
+of the suite because of its length: 16.5 million stream lines, about 24
+minutes of CPU time for the case script and as long again for the
+simulation. It searches the 40-group window at M = 10 on the 10,230-chip
+code and checks that the 40 groups of 19 replays take exactly 400 periods
+without a skip.
 
 Lane unit testbench
 -------------------
