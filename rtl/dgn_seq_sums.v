@@ -389,7 +389,6 @@ module dgn_seq_sums #(
   wire [`DGN_COHERENT_W-1:0] dump_extended = {
     {(`DGN_COHERENT_W - `DGN_SUM_W) {dump_sum[`DGN_SUM_W-1]}}, dump_sum
   };
-  wire [`DGN_COHERENT_W-1:0] dump_product = negate ? -dump_extended : dump_extended;
   wire [`DGN_PERIOD_LOW_W-1:0] lane_period =
       s_dump_period[lane_reg*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W];
   wire [`DGN_SEC_INDEX_W-1:0] lane_data_index =
@@ -421,12 +420,15 @@ module dgn_seq_sums #(
   // word modes: pilot over the whole interval, data over its last min(TP, 10) periods
   reg word_write;
   reg word_add;
+  reg word_negate;
   reg [`DGN_DATA_W-1:0] word_value;
 
+  // a negated sum is subtracted in the adder stage, to keep the negation off the mux path
   always @(*) begin
-    word_write = 1'b0;
-    word_add   = 1'b0;
-    word_value = dump_product;
+    word_write  = 1'b0;
+    word_add    = 1'b0;
+    word_negate = negate;
+    word_value  = dump_extended;
     if (step_reg < WORD_EPOCH) begin
       case (kind_reg)
         KIND_TRACK: begin
@@ -445,18 +447,21 @@ module dgn_seq_sums #(
         default: word_write = 1'b1;
       endcase
     end else if (step_reg == WORD_EPOCH) begin
-      word_value = dump_epoch;
-      word_write = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
+      word_negate = 1'b0;
+      word_value  = dump_epoch;
+      word_write  = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
     end else if (step_reg == WORD_INDICES) begin
-      word_value = dump_indices;
-      word_write = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
+      word_negate = 1'b0;
+      word_value  = dump_indices;
+      word_write  = (kind_reg != KIND_HALF) && ((kind_reg != KIND_TRACK) || track_sums_reg);
     end else if (step_reg == WORD_SYMBOL) begin
       word_write = symbol_take;
       word_add   = symbol_continue;
     end else if (step_reg == WORD_SYMBOL_COUNT) begin
+      word_negate = 1'b0;
       word_value = {{(`DGN_DATA_W - 1) {1'b0}}, 1'b1};
       word_write = symbol_emit;
-      word_add   = symbol_counted_reg[channel_reg];
+      word_add = symbol_counted_reg[channel_reg];
     end else begin
       word_write = kind_reg == KIND_HALF;
     end
@@ -465,6 +470,7 @@ module dgn_seq_sums #(
   // read, add, write pipeline
   reg b_valid_reg;
   reg b_add_reg;
+  reg b_negate_reg;
   reg [4:0] b_word_reg;
   reg [`DGN_DATA_W-1:0] b_value_reg;
   reg c_valid_reg;
@@ -490,12 +496,14 @@ module dgn_seq_sums #(
   end
 
   always @(posedge clk) begin
-    b_add_reg   <= word_add;
-    b_word_reg  <= step_reg;
+    b_add_reg <= word_add;
+    b_negate_reg <= word_negate;
+    b_word_reg <= step_reg;
     b_value_reg <= word_value;
-    c_word_reg  <= b_word_reg;
-    c_value_reg <= (b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}}) + b_value_reg;
-    r_word_reg  <= step_reg;
+    c_word_reg <= b_word_reg;
+    c_value_reg <= (b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}}) +
+        (b_value_reg ^ {`DGN_DATA_W{b_negate_reg}}) + {{(`DGN_DATA_W - 1) {1'b0}}, b_negate_reg};
+    r_word_reg <= step_reg;
   end
 
   wire ram_read = (issue && word_add) || read_issue;

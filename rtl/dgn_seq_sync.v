@@ -439,17 +439,21 @@ module dgn_seq_sync #(
   // a: the hypothesis read in the clock before, its row arrives now
   reg [4:0] a_j_reg;
   reg a_close_reg;
-  reg a_negative_chip_reg;
+  reg a_fresh_reg;
+  reg [SUM_W-1:0] a_term_reg;
+
+  // the prompt's sign and component are chosen at issue, so only the add follows the read
+  wire [SUM_W-1:0] prompt_wide = {{(SUM_W - `DGN_SUM_W) {prompt[`DGN_SUM_W-1]}}, prompt};
 
   always @(posedge clk) begin
     a_j_reg <= issue_j_reg;
     a_close_reg <= issue_index_reg == length_last;
-    a_negative_chip_reg <= code[issue_index_reg];
+    a_fresh_reg <= fresh_try;
+    a_term_reg <= code[issue_index_reg] ? -prompt_wide : prompt_wide;
   end
 
-  wire [SUM_W-1:0] prompt_wide = {{(SUM_W - `DGN_SUM_W) {prompt[`DGN_SUM_W-1]}}, prompt};
-  wire [SUM_W-1:0] sum_old = fresh_try ? {SUM_W{1'b0}} : ram_rd_data[SUM_W-1:0];
-  wire [SUM_W-1:0] sum_new = a_negative_chip_reg ? sum_old - prompt_wide : sum_old + prompt_wide;
+  wire [SUM_W-1:0] sum_old = a_fresh_reg ? {SUM_W{1'b0}} : ram_rd_data[SUM_W-1:0];
+  wire [SUM_W-1:0] sum_new = sum_old + a_term_reg;
 
   always @(posedge clk) begin
     c_j_reg <= a_j_reg;
