@@ -72,10 +72,11 @@ module dgn_seq_sums #(
   localparam integer SLOT_LIMIT = LANE_CHANNELS - 1;
   localparam [`DGN_SLOT_W-1:0] SLOT_MASK = SLOT_LIMIT[`DGN_SLOT_W-1:0];
   localparam FIFO_W = $clog2(CHANNELS);
-  localparam ROW_W = `DGN_CHANNEL_W + 5;
+  localparam ROW_W = `DGN_CHANNEL_W + 4;
 
-  // rows of a channel: the twelve sums, the epoch and index words of the interval, the
-  // soft symbol sum and count, and the first-half prompts of a pull-in period
+  // words of a channel, two to a memory row: the twelve sums, the epoch and index words of
+  // the interval, the soft symbol sum and count, and the first-half prompts of a pull-in
+  // period
   localparam [4:0] WORD_EPOCH = 5'd12;
   localparam [4:0] WORD_INDICES = 5'd13;
   localparam [4:0] WORD_SYMBOL = 5'd14;
@@ -481,17 +482,22 @@ module dgn_seq_sums #(
 
   wire issue = sums_state_reg == S_DUMP;
   wire read_issue = sums_state_reg == S_READ;
-  wire [`DGN_DATA_W-1:0] ram_rdata;
+  wire [2*`DGN_DATA_W-1:0] ram_row;
+  reg read_enable_reg;
+  wire [`DGN_DATA_W-1:0] ram_rdata = r_word_reg[0] ? ram_row[`DGN_DATA_W+:`DGN_DATA_W] :
+      ram_row[0+:`DGN_DATA_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
       r_valid_reg <= 1'b0;
+      read_enable_reg <= 1'b0;
     end else begin
       b_valid_reg <= issue && word_write;
       c_valid_reg <= b_valid_reg;
       r_valid_reg <= read_issue;
+      read_enable_reg <= (sums_state_next == S_DUMP) || (sums_state_next == S_READ);
     end
   end
 
@@ -506,21 +512,24 @@ module dgn_seq_sums #(
     r_word_reg <= step_reg;
   end
 
-  wire ram_read = (issue && word_add) || read_issue;
+  // every word of a dump or read-out is read, so the read enable comes from a flop. A read
+  // and a write of one dump are two words apart and never share a row.
+  wire [2*`DGN_DATA_W-1:0] write_mask = c_word_reg[0] ? {{`DGN_DATA_W{1'b1}}, {`DGN_DATA_W{1'b0}}} :
+      {{`DGN_DATA_W{1'b0}}, {`DGN_DATA_W{1'b1}}};
 
   dgn_ram_1r1w #(
-      .DEPTH (CHANNELS * 32),
-      .WIDTH (`DGN_DATA_W),
+      .DEPTH (CHANNELS * 16),
+      .WIDTH (2 * `DGN_DATA_W),
       .ADDR_W(ROW_W)
   ) u_sums (
       .clk    (clk),
-      .rd_en  (ram_read),
-      .rd_addr({channel_reg, step_reg}),
-      .rd_data(ram_rdata),
+      .rd_en  (read_enable_reg),
+      .rd_addr({channel_reg, step_reg[4:1]}),
+      .rd_data(ram_row),
       .wr_en  (c_valid_reg),
-      .wr_addr({channel_reg, c_word_reg}),
-      .wr_data(c_value_reg),
-      .wr_mask({`DGN_DATA_W{1'b1}})
+      .wr_addr({channel_reg, c_word_reg[4:1]}),
+      .wr_data({c_value_reg, c_value_reg}),
+      .wr_mask(write_mask)
   );
 
   // pull-in and NH sync dumps visit the synchronization engine first
