@@ -15,6 +15,9 @@ rtl/dgn_lane.v
 rtl/dgn_seq_registers.v
 rtl/dgn_seq_sums.v
 rtl/dgn_seq_records.v
+rtl/dgn_seq_channels.v
+rtl/dgn_seq_command.v
+rtl/dgn_seq_background.v
 rtl/dgn_seq_control.v
 rtl/dgn_seq_sync.v
 rtl/dgn_chan_seq.v
