@@ -310,12 +310,21 @@ Memory          Words        Ports     Macro
 ==============  ===========  ========  ===========================================
 staging         512 x 32     1p        2 fakeram7_256x32 (host rows 0 to 15 of
                                        each channel, 16 to 31 spare)
+written flags   16 x 16      1r1w      1 fakeregfile_32x46 (MACROS=1)
 context         64 x 64      1r1w      1 fakeregfile_64x64 (MACROS=1)
 sums            256 x 64     1r1w      2 fakeregfile_128x64, two 32-bit words a
                                        row under the write mask
 hypotheses      1,024 x 64   1r1w      8 fakeregfile_128x64
 status queue    32 x 116     1r1w      3 fakeregfile_32x46 (MACROS=1)
 ==============  ===========  ========  ===========================================
+
+A host row that was never written since reset reads as its reset value.
+Its written flag is kept in a register file row per channel, beside one
+flop per channel that marks the row valid. The first host write to a
+channel after reset replaces the whole row, and every later one sets its
+flag through the write mask. Only configuration bus writes set a flag,
+because the sequencer itself writes only its own rows and row 0 (the job
+count), and it writes them before it reads them.
 
 A channel's sums take rows 0 to 9 of its 16 sums rows: the twelve
 coherent sums, the epoch and index words of the interval, the symbol sum

@@ -45,7 +45,6 @@ module dgn_seq_registers #(
 
   localparam ROW_W = `DGN_CHANNEL_W + 5;
   localparam ROWS = CHANNELS * 32;
-  localparam HOST_ROWS = CHANNELS * 16;
   localparam CHANNEL_LSB = 7;
 
   localparam [6:0] WORD_RATE_CARRIER_OFFSET = `DGN_CH_RATE_CARRIER;
@@ -154,8 +153,10 @@ module dgn_seq_registers #(
   reg [`DGN_CHANNEL_W-1:0] command_channel_reg;
   reg [1:0] command_kind_reg;
 
-  reg [HOST_ROWS-1:0] written_reg;
-  reg read_written_reg;
+  reg [CHANNELS-1:0] written_known_reg;
+  reg read_host_reg;
+  reg read_known_reg;
+  reg [3:0] read_word_reg;
   reg [`DGN_DATA_W-1:0] read_default_reg;
 
   wire command_push = (cfg_state_reg == CFG_IDLE) && s_cfg_valid && !access_error && is_command;
@@ -307,24 +308,50 @@ module dgn_seq_registers #(
       .rdata(ram_raw)
   );
 
-  // host rows never written since reset read as their reset value, internal rows are
-  // always written before they are read
-  wire [ROW_W-2:0] host_row = {ram_row[ROW_W-1:5], ram_row[3:0]};
+  // a host row never written since reset reads as its reset value. Only configuration bus
+  // writes are flagged, because the sequencer writes its own rows and row 0 (its job count)
+  // before it reads them. A channel's flag row is replaced whole on its first write.
+  wire flag_read = ram_enable && !ram_write;
+  wire flag_write = cfg_state_reg == CFG_WRITE;
+  wire [15:0] write_flag = 16'd1 << cfg_word[3:0];
+  wire [15:0] written_flags;
+
+  dgn_ram_1r1w #(
+      .DEPTH (CHANNELS),
+      .WIDTH (16),
+      .ADDR_W(`DGN_CHANNEL_W),
+      .MACROS(1)
+  ) u_written (
+      .clk    (clk),
+      .rd_en  (flag_read),
+      .rd_addr(ram_row[ROW_W-1:5]),
+      .rd_data(written_flags),
+      .wr_en  (flag_write),
+      .wr_addr(cfg_channel),
+      .wr_data(write_flag),
+      .wr_mask(written_known_reg[cfg_channel] ? write_flag : 16'hFFFF)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      written_reg <= {HOST_ROWS{1'b0}};
-      read_written_reg <= 1'b0;
+      written_known_reg <= {CHANNELS{1'b0}};
+      read_host_reg <= 1'b0;
+      read_known_reg <= 1'b0;
+      read_word_reg <= 4'd0;
       read_default_reg <= {`DGN_DATA_W{1'b0}};
     end else begin
-      if (ram_enable && ram_write && !ram_row[4]) written_reg[host_row] <= 1'b1;
-      if (ram_enable && !ram_write) begin
-        read_written_reg <= ram_row[4] || written_reg[host_row];
+      if (flag_write) written_known_reg[cfg_channel] <= 1'b1;
+      if (flag_read) begin
+        read_host_reg <= (ram_row[4:0] != 5'd0) && !ram_row[4];
+        read_known_reg <= written_known_reg[ram_row[ROW_W-1:5]];
+        read_word_reg <= ram_row[3:0];
         read_default_reg <= (ram_row[4:0] == WORD_CONFIG) ? CONFIG_RESET : {`DGN_DATA_W{1'b0}};
       end
     end
   end
 
-  assign ram_rdata = read_written_reg ? ram_raw : read_default_reg;
+  wire read_written = !read_host_reg || (read_known_reg && written_flags[read_word_reg]);
+
+  assign ram_rdata = read_written ? ram_raw : read_default_reg;
 
 endmodule
