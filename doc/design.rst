@@ -328,7 +328,9 @@ count), and it writes them before it reads them.
 
 A channel's sums take rows 0 to 9 of its 16 sums rows: the twelve
 coherent sums, the epoch and index words of the interval, the symbol sum
-and count, and the four first-half prompts. The hypotheses memory holds
+and count, and the four first-half prompts. Row 10 holds the period
+within the interval and the next symbol index, which a dump reads before
+its sums and writes back after them. The hypotheses memory holds
 twenty pilot and ten data hypotheses of each channel ({energy, last
 window negative, sum}) and one progress row per component.
 

@@ -83,6 +83,7 @@ module dgn_seq_sums #(
   localparam [4:0] WORD_SYMBOL_COUNT = 5'd15;
   localparam [4:0] WORD_HALF_FIRST = 5'd16;
   localparam [4:0] WORD_LAST = 5'd19;
+  localparam [4:0] WORD_CONTEXT = 5'd20;
   localparam [4:0] WORD_DATA_FIRST = `DGN_SUM_DEI;
 
   // kinds of dump
@@ -91,14 +92,16 @@ module dgn_seq_sums #(
   localparam [1:0] KIND_PULLIN = 2'd2;
   localparam [1:0] KIND_SYNC = 2'd3;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_DROP = 3'd1;
-  localparam [2:0] S_DUMP = 3'd2;
-  localparam [2:0] S_DUMP_DRAIN = 3'd3;
-  localparam [2:0] S_DUMP_DONE = 3'd4;
-  localparam [2:0] S_READ = 3'd5;
-  localparam [2:0] S_READ_DONE = 3'd6;
-  localparam [2:0] S_SYNC = 3'd7;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_DROP = 4'd1;
+  localparam [3:0] S_DUMP = 4'd2;
+  localparam [3:0] S_DUMP_DRAIN = 4'd3;
+  localparam [3:0] S_DUMP_DONE = 4'd4;
+  localparam [3:0] S_READ = 4'd5;
+  localparam [3:0] S_READ_DONE = 4'd6;
+  localparam [3:0] S_SYNC = 4'd7;
+  localparam [3:0] S_CONTEXT = 4'd8;
+  localparam [3:0] S_DECIDE = 4'd9;
 
   // per-channel views of the shared state
   wire [`DGN_TP_W-1:0] interval_of[0:CHANNELS-1];
@@ -144,14 +147,12 @@ module dgn_seq_sums #(
   // per-channel interval position
   reg [CHANNELS-1:0] aligned_reg;
   reg [CHANNELS-1:0] pending_reg;
-  reg [`DGN_TP_W-1:0] position_reg[0:CHANNELS-1];
 
   // per-channel pull-in half, skipped period and soft symbol progress
   reg [CHANNELS-1:0] half_seen_reg;
   reg [CHANNELS-1:0] skip_reg;
   reg [CHANNELS-1:0] symbol_open_reg;
   reg [CHANNELS-1:0] symbol_counted_reg;
-  reg [`DGN_SEC_INDEX_W-1:0] symbol_next_reg[0:CHANNELS-1];
 
   // interval queue, one entry per channel at most
   reg [`DGN_CHANNEL_W-1:0] fifo_channel_reg[0:CHANNELS-1];
@@ -162,8 +163,8 @@ module dgn_seq_sums #(
   reg [FIFO_W-1:0] fifo_read_reg;
   reg [FIFO_W:0] fifo_level_reg;
 
-  reg [2:0] sums_state_reg;
-  reg [2:0] sums_state_next;
+  reg [3:0] sums_state_reg;
+  reg [3:0] sums_state_next;
   reg [LANE_W-1:0] lane_reg;
   reg [LANE_W-1:0] lane_next;
   reg [`DGN_CHANNEL_W-1:0] channel_reg;
@@ -261,9 +262,19 @@ module dgn_seq_sums #(
   wire [4:0] read_last = read_half_reg ? WORD_LAST : WORD_INDICES;
   wire [4:0] read_following = (read_half_reg && (step_reg == WORD_INDICES)) ? WORD_HALF_FIRST :
       step_reg + 1'b1;
-  wire [`DGN_TP_W-1:0] found_period = aligned_reg[found_channel] ? position_reg[found_channel] :
-      {`DGN_TP_W{1'b0}};
-  wire single_period = (found_kind != KIND_TRACK);
+
+  // context word of a channel: the period within the interval and the next symbol index,
+  // valid while the channel is aligned and its symbol open
+  reg aligned_found_reg;
+  reg [`DGN_TP_W-1:0] interval_found_reg;
+  reg [`DGN_SEC_INDEX_W-1:0] symbol_next_reg;
+  reg [`DGN_TP_W-1:0] position_held_reg;
+  wire track_done;
+  wire [`DGN_DATA_W-1:0] context_word;
+  wire [`DGN_DATA_W-1:0] ram_rdata;
+  wire [`DGN_TP_W-1:0] context_position = ram_rdata[0+:`DGN_TP_W];
+  wire [`DGN_SEC_INDEX_W-1:0] context_symbol = ram_rdata[8+:`DGN_SEC_INDEX_W];
+  wire [`DGN_TP_W-1:0] found_period = aligned_found_reg ? context_position : {`DGN_TP_W{1'b0}};
 
   always @(*) begin
     sums_state_next = sums_state_reg;
@@ -285,14 +296,12 @@ module dgn_seq_sums #(
           channel_next = found_channel;
           kind_next = found_kind;
           track_sums_next = found_track_sums;
-          period_next = single_period ? {`DGN_TP_W{1'b0}} : found_period;
-          data_first_next = single_period ? {`DGN_TP_W{1'b0}} :
-              (found_interval > 7'd10) ? found_interval - 7'd10 : 7'd0;
-          last_next = single_period || ((found_period + 1'b1) == found_interval);
-          if (found_drop) sums_state_next = S_DROP;
-          else if ((found_kind == KIND_PULLIN) || (found_kind == KIND_SYNC))
-            sums_state_next = S_SYNC;
-          else sums_state_next = S_DUMP;
+          if (found_drop) begin
+            sums_state_next = S_DROP;
+          end else begin
+            step_next = WORD_CONTEXT;
+            sums_state_next = S_CONTEXT;
+          end
         end else if (!fifo_empty && !out_busy) begin
           channel_next = fifo_head;
           read_half_next = fifo_half_reg[fifo_read_reg];
@@ -301,6 +310,18 @@ module dgn_seq_sums #(
       end
 
       S_DROP: sums_state_next = S_IDLE;
+
+      S_CONTEXT: sums_state_next = S_DECIDE;
+
+      S_DECIDE: begin
+        step_next = 5'd0;
+        period_next = (kind_reg != KIND_TRACK) ? {`DGN_TP_W{1'b0}} : found_period;
+        last_next = (kind_reg != KIND_TRACK) || ((found_period + 1'b1) == interval_found_reg);
+        data_first_next = (kind_reg != KIND_TRACK) ? {`DGN_TP_W{1'b0}} :
+            (interval_found_reg > 7'd10) ? interval_found_reg - 7'd10 : 7'd0;
+        if ((kind_reg == KIND_PULLIN) || (kind_reg == KIND_SYNC)) sums_state_next = S_SYNC;
+        else sums_state_next = S_DUMP;
+      end
 
       S_SYNC: if (m_sync_done) sums_state_next = S_DUMP;
 
@@ -412,7 +433,7 @@ module dgn_seq_sums #(
   // soft symbols: whole symbols, data index 0 to Ld - 1, in Track
   wire symbol_start = lane_data_index == {`DGN_SEC_INDEX_W{1'b0}};
   wire symbol_continue = !symbol_start && symbol_open_reg[channel_reg] &&
-      (lane_data_index == symbol_next_reg[channel_reg]);
+      (lane_data_index == symbol_next_reg);
   wire symbol_take = (kind_reg == KIND_TRACK) && (symbol_start || symbol_continue);
   wire [`DGN_SEC_INDEX_W-1:0] symbol_after = lane_data_index + 1'b1;
   wire symbol_complete = symbol_take && (symbol_after == sec_data_length);
@@ -484,8 +505,7 @@ module dgn_seq_sums #(
   wire read_issue = sums_state_reg == S_READ;
   wire [2*`DGN_DATA_W-1:0] ram_row;
   reg read_enable_reg;
-  wire [`DGN_DATA_W-1:0] ram_rdata = r_word_reg[0] ? ram_row[`DGN_DATA_W+:`DGN_DATA_W] :
-      ram_row[0+:`DGN_DATA_W];
+  assign ram_rdata = r_word_reg[0] ? ram_row[`DGN_DATA_W+:`DGN_DATA_W] : ram_row[0+:`DGN_DATA_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -495,9 +515,10 @@ module dgn_seq_sums #(
       read_enable_reg <= 1'b0;
     end else begin
       b_valid_reg <= issue && word_write;
-      c_valid_reg <= b_valid_reg;
+      c_valid_reg <= b_valid_reg || track_done;
       r_valid_reg <= read_issue;
-      read_enable_reg <= (sums_state_next == S_DUMP) || (sums_state_next == S_READ);
+      read_enable_reg <= (sums_state_next == S_DUMP) || (sums_state_next == S_READ) ||
+          (sums_state_next == S_CONTEXT);
     end
   end
 
@@ -506,8 +527,8 @@ module dgn_seq_sums #(
     b_negate_reg <= word_negate;
     b_word_reg <= step_reg;
     b_value_reg <= word_value;
-    c_word_reg <= b_word_reg;
-    c_value_reg <= (b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}}) +
+    c_word_reg <= track_done ? WORD_CONTEXT : b_word_reg;
+    c_value_reg <= track_done ? context_word : (b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}}) +
         (b_value_reg ^ {`DGN_DATA_W{b_negate_reg}}) + {{(`DGN_DATA_W - 1) {1'b0}}, b_negate_reg};
     r_word_reg <= step_reg;
   end
@@ -557,7 +578,7 @@ module dgn_seq_sums #(
   wire dump_current = s_dump_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W] == generation_of[channel_reg];
   wire dump_done = (sums_state_reg == S_DUMP_DONE) && dump_current &&
       !(s_clear_valid && (s_clear_channel == channel_reg));
-  wire track_done = dump_done && (kind_reg == KIND_TRACK);
+  assign track_done = dump_done && (kind_reg == KIND_TRACK);
   wire interval_end = dump_done && (kind_reg != KIND_HALF) && last_reg &&
       ((kind_reg != KIND_TRACK) || track_sums_reg);
   wire end_push = interval_end && ((kind_reg != KIND_TRACK) || records_enable[channel_reg] ||
@@ -565,10 +586,29 @@ module dgn_seq_sums #(
   wire read_done = sums_state_reg == S_READ_DONE;
   reg skip_end_reg;
   wire drop_skip_end = (sums_state_reg == S_DROP) && skip_end_reg;
-  integer channel;
 
   always @(posedge clk) begin
     if (sums_state_reg == S_IDLE) skip_end_reg <= found_skip_end;
+  end
+
+  // context of the dump's channel, read before the dump and written back through the last
+  // stage of the sums pipeline once it has drained
+  assign context_word = {
+    {(`DGN_DATA_W - 8 - `DGN_SEC_INDEX_W) {1'b0}},
+    symbol_after,
+    1'b0,
+    track_sums_reg ? (last_reg ? {`DGN_TP_W{1'b0}} : period_reg + 1'b1) : position_held_reg
+  };
+
+  always @(posedge clk) begin
+    if (sums_state_reg == S_IDLE) begin
+      aligned_found_reg  <= aligned_reg[found_channel];
+      interval_found_reg <= found_interval;
+    end
+    if (sums_state_reg == S_DECIDE) begin
+      position_held_reg <= context_position;
+      symbol_next_reg   <= context_symbol;
+    end
   end
 
   always @(posedge clk) begin
@@ -579,19 +619,14 @@ module dgn_seq_sums #(
       skip_reg <= {CHANNELS{1'b0}};
       symbol_open_reg <= {CHANNELS{1'b0}};
       symbol_counted_reg <= {CHANNELS{1'b0}};
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        position_reg[channel] <= {`DGN_TP_W{1'b0}};
-        symbol_next_reg[channel] <= {`DGN_SEC_INDEX_W{1'b0}};
-      end
       fifo_write_reg <= {FIFO_W{1'b0}};
-      fifo_read_reg  <= {FIFO_W{1'b0}};
+      fifo_read_reg <= {FIFO_W{1'b0}};
       fifo_level_reg <= {(FIFO_W + 1) {1'b0}};
     end else begin
       if (drop_skip_end) skip_reg[channel_reg] <= 1'b0;
 
       if (dump_done && track_sums_reg && (kind_reg == KIND_TRACK)) begin
-        aligned_reg[channel_reg]  <= 1'b1;
-        position_reg[channel_reg] <= last_reg ? {`DGN_TP_W{1'b0}} : period_reg + 1'b1;
+        aligned_reg[channel_reg] <= 1'b1;
       end
 
       if (dump_done && (kind_reg == KIND_HALF)) half_seen_reg[channel_reg] <= 1'b1;
@@ -599,13 +634,11 @@ module dgn_seq_sums #(
 
       if (track_done) begin
         symbol_open_reg[channel_reg] <= symbol_take && !symbol_complete;
-        symbol_next_reg[channel_reg] <= symbol_after;
         if (symbol_emit) symbol_counted_reg[channel_reg] <= 1'b1;
       end
 
       if (s_clear_valid) begin
         aligned_reg[s_clear_channel] <= 1'b0;
-        position_reg[s_clear_channel] <= {`DGN_TP_W{1'b0}};
         half_seen_reg[s_clear_channel] <= 1'b0;
         skip_reg[s_clear_channel] <= s_clear_skip;
         symbol_open_reg[s_clear_channel] <= 1'b0;
