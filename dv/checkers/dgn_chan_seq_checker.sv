@@ -454,6 +454,42 @@ module dgn_chan_seq_checker #(
     assert property (record_credit[channel] <= 2'd2);
   end
 
+  // worst clocks from valid to ready of a dump and of a loop result, printed at the end
+  int unsigned dump_wait[LANES];
+  int unsigned dump_wait_worst;
+  int unsigned result_wait;
+  int unsigned result_wait_worst;
+
+  always @(posedge clk) begin
+    int unsigned worst;
+    worst = dump_wait_worst;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || !s_dump_valid[lane] || s_dump_ready[lane]) dump_wait[lane] <= 0;
+      else dump_wait[lane] <= dump_wait[lane] + 1;
+      if (rst_n && s_dump_valid[lane] && s_dump_ready[lane] && (dump_wait[lane] + 1 > worst)) begin
+        worst = dump_wait[lane] + 1;
+      end
+    end
+    dump_wait_worst <= worst;
+    if (!rst_n || !s_result_valid || s_result_ready) result_wait <= 0;
+    else result_wait <= result_wait + 1;
+    if (rst_n && s_result_valid && s_result_ready && (result_wait + 1 > result_wait_worst)) begin
+      result_wait_worst <= result_wait + 1;
+    end
+  end
+
+  initial begin
+    dump_wait_worst   = 0;
+    result_wait_worst = 0;
+  end
+
+  final
+    $display(
+        "dgn_chan_seq: worst dump wait %0d clocks, worst loop result wait %0d clocks",
+        dump_wait_worst,
+        result_wait_worst
+    );
+
 endmodule
 
 bind dgn_chan_seq dgn_chan_seq_checker #(
