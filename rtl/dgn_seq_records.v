@@ -50,14 +50,14 @@ module dgn_seq_records #(
   localparam [POINTER_W:0] STATUS_FULL = STATUS_DEPTH;
   localparam [`DGN_GEN_W-1:0] HALF_GENERATIONS = 1 << (`DGN_GEN_W - 1);
 
-  // status record queue, a memory behind one head register
+  // status record queue. The head is read from the memory's output, which holds while the
+  // head is valid because no other read is issued until it is popped.
   reg [POINTER_W-1:0] write_pointer_reg;
   reg [POINTER_W-1:0] read_pointer_reg;
   reg [POINTER_W:0] stored_reg;
   reg fetch_reg;
   reg head_valid_reg;
-  reg [ENTRY_W-1:0] head_reg;
-  wire [ENTRY_W-1:0] fetched;
+  wire [ENTRY_W-1:0] head_entry;
 
   wire push = s_status_valid && s_status_ready;
   wire pop;
@@ -83,10 +83,6 @@ module dgn_seq_records #(
     end
   end
 
-  always @(posedge clk) begin
-    if (fetch_reg) head_reg <= fetched;
-  end
-
   // a macro, where flops with their read mux cost about 12,000 cells
   dgn_ram_1r1w #(
       .DEPTH (STATUS_DEPTH),
@@ -97,18 +93,18 @@ module dgn_seq_records #(
       .clk    (clk),
       .rd_en  (fetch),
       .rd_addr(read_pointer_reg),
-      .rd_data(fetched),
+      .rd_data(head_entry),
       .wr_en  (push),
       .wr_addr(write_pointer_reg),
       .wr_data({s_status_cn0, s_status_code, s_status_carrier, s_status_word, s_status_channel}),
       .wr_mask({ENTRY_W{1'b1}})
   );
 
-  wire [`DGN_CHANNEL_W-1:0] head_channel = head_reg[0+:`DGN_CHANNEL_W];
-  wire [`DGN_DATA_W-1:0] head_word = head_reg[`DGN_CHANNEL_W+:`DGN_DATA_W];
-  wire [`DGN_RATE_W-1:0] head_carrier = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+:`DGN_RATE_W];
-  wire [`DGN_RATE_W-1:0] head_code = head_reg[`DGN_CHANNEL_W+`DGN_DATA_W+`DGN_RATE_W+:`DGN_RATE_W];
-  wire [`DGN_CN0_W-1:0] head_cn0 = head_reg[ENTRY_W-1-:`DGN_CN0_W];
+  wire [`DGN_CHANNEL_W-1:0] head_channel = head_entry[0+:`DGN_CHANNEL_W];
+  wire [`DGN_DATA_W-1:0] head_word = head_entry[`DGN_CHANNEL_W+:`DGN_DATA_W];
+  wire [`DGN_RATE_W-1:0] head_carrier = head_entry[`DGN_CHANNEL_W+`DGN_DATA_W+:`DGN_RATE_W];
+  wire [`DGN_RATE_W-1:0] head_code = head_entry[`DGN_CHANNEL_W+`DGN_DATA_W+`DGN_RATE_W+:`DGN_RATE_W];
+  wire [`DGN_CN0_W-1:0] head_cn0 = head_entry[ENTRY_W-1-:`DGN_CN0_W];
   wire [`DGN_GEN_W-1:0] head_generation = head_word[4+:`DGN_GEN_W];
   wire [`DGN_GEN_W-1:0] job_age = job_generation - head_generation;
 
