@@ -102,6 +102,7 @@ module dgn_seq_sums #(
   localparam [3:0] S_SYNC = 4'd7;
   localparam [3:0] S_CONTEXT = 4'd8;
   localparam [3:0] S_DECIDE = 4'd9;
+  localparam [3:0] S_DUMP_ADD = 4'd10;
 
   // per-channel views of the shared state
   wire [`DGN_TP_W-1:0] interval_of[0:CHANNELS-1];
@@ -330,7 +331,9 @@ module dgn_seq_sums #(
         if (step_reg == dump_last) sums_state_next = S_DUMP_DRAIN;
       end
 
-      S_DUMP_DRAIN: sums_state_next = S_DUMP_DONE;
+      S_DUMP_DRAIN: sums_state_next = S_DUMP_ADD;
+
+      S_DUMP_ADD: sums_state_next = S_DUMP_DONE;
 
       S_DUMP_DONE: sums_state_next = S_IDLE;
 
@@ -445,7 +448,7 @@ module dgn_seq_sums #(
   reg word_negate;
   reg [`DGN_DATA_W-1:0] word_value;
 
-  // a negated sum is subtracted in the adder stage, to keep the negation off the mux path
+  // a sum is negated a stage after its selection, to keep the negation off the mux path
   always @(*) begin
     word_write  = 1'b0;
     word_add    = 1'b0;
@@ -489,12 +492,17 @@ module dgn_seq_sums #(
     end
   end
 
-  // read, add, write pipeline
+  // read, add and write pipeline. The read data is registered ahead of the adder because
+  // the memory's output select has a high fan-out.
   reg b_valid_reg;
   reg b_add_reg;
   reg b_negate_reg;
   reg [4:0] b_word_reg;
   reg [`DGN_DATA_W-1:0] b_value_reg;
+  reg d_valid_reg;
+  reg [4:0] d_word_reg;
+  reg [`DGN_DATA_W-1:0] d_sum_reg;
+  reg [`DGN_DATA_W-1:0] d_term_reg;
   reg c_valid_reg;
   reg [4:0] c_word_reg;
   reg [`DGN_DATA_W-1:0] c_value_reg;
@@ -510,12 +518,14 @@ module dgn_seq_sums #(
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
       r_valid_reg <= 1'b0;
       read_enable_reg <= 1'b0;
     end else begin
       b_valid_reg <= issue && word_write;
-      c_valid_reg <= b_valid_reg || track_done;
+      d_valid_reg <= b_valid_reg;
+      c_valid_reg <= d_valid_reg || track_done;
       r_valid_reg <= read_issue;
       read_enable_reg <= (sums_state_next == S_DUMP) || (sums_state_next == S_READ) ||
           (sums_state_next == S_CONTEXT);
@@ -527,14 +537,16 @@ module dgn_seq_sums #(
     b_negate_reg <= word_negate;
     b_word_reg <= step_reg;
     b_value_reg <= word_value;
-    c_word_reg <= track_done ? WORD_CONTEXT : b_word_reg;
-    c_value_reg <= track_done ? context_word : (b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}}) +
-        (b_value_reg ^ {`DGN_DATA_W{b_negate_reg}}) + {{(`DGN_DATA_W - 1) {1'b0}}, b_negate_reg};
+    d_word_reg <= b_word_reg;
+    d_sum_reg <= b_add_reg ? ram_rdata : {`DGN_DATA_W{1'b0}};
+    d_term_reg <= b_negate_reg ? -b_value_reg : b_value_reg;
+    c_word_reg <= track_done ? WORD_CONTEXT : d_word_reg;
+    c_value_reg <= track_done ? context_word : d_sum_reg + d_term_reg;
     r_word_reg <= step_reg;
   end
 
   // every word of a dump or read-out is read, so the read enable comes from a flop. A read
-  // and a write of one dump are two words apart and never share a row.
+  // and a write of one dump are three words apart and never share a row.
   wire [2*`DGN_DATA_W-1:0] write_mask = c_word_reg[0] ? {{`DGN_DATA_W{1'b1}}, {`DGN_DATA_W{1'b0}}} :
       {{`DGN_DATA_W{1'b0}}, {`DGN_DATA_W{1'b1}}};
 
