@@ -26,25 +26,25 @@ record the host sees leaves through the output FIFO in the host port.
 Units
 -----
 
-================  ====================  ==================================================
-Unit              Module                Contents
-================  ====================  ==================================================
-Sample front      dgn_sample_front      sample FIFO, reset hold, TIC tag, frame timing,
-                                        global counters, blanker, histogram
-Code generator    dgn_code_gen          LFSR next-state and chip logic, secondary chips
-Tracking lane     dgn_lane              context register file, ten-clock pipeline, NCOs,
-                                        correlators, dump bank, TIC fields, command port
-Channel sequencer dgn_chan_seq          channel states, staging registers, coherent sums,
-                                        loop jobs, correlation and status records
-Loop processor    dgn_loop_proc         CORDIC, multiplier, discriminators, filters, rates
-Host port         dgn_host_port         APB slave, global registers, configuration bus,
-                                        measurement latch, record arbiter, output FIFO,
-                                        interrupt
-Wrappers          dgn_ram_1p,           memories (over 4,096 bits in ASAP7 macros,
-                  dgn_ram_1r1w,         smaller in flops) and synchronizers
-                  dgn_sync,
-                  dgn_reset_sync
-================  ====================  ==================================================
+==================  ====================  ==================================================
+Unit                Module                Contents
+==================  ====================  ==================================================
+Sample front        dgn_sample_front      sample FIFO, reset hold, TIC tag, frame timing,
+                                          global counters, blanker, histogram
+Code generator      dgn_code_gen          LFSR next-state and chip logic, secondary chips
+Tracking lane       dgn_lane              context register file, ten-clock pipeline, NCOs,
+                                          correlators, dump bank, TIC fields, command port
+Channel sequencer   dgn_chan_seq          channel states, staging registers, coherent sums,
+                                          loop jobs, correlation and status records
+Loop processor      dgn_loop_proc         CORDIC, multiplier, discriminators, filters, rates
+Host port           dgn_host_port         APB slave, global registers, configuration bus,
+                                          measurement latch, record arbiter, output FIFO,
+                                          interrupt
+Wrappers            dgn_ram_1p,           memories (over 4,096 bits in ASAP7 macros,
+                    dgn_ram_1r1w,         smaller in flops) and synchronizers
+                    dgn_sync,
+                    dgn_reset_sync
+==================  ====================  ==================================================
 
 Shared widths, field positions and codes are in rtl/dgn_defs.vh.
 
@@ -382,8 +382,8 @@ Memories
 
 dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH, and dgn_ram_1r1w also
 MACROS, which maps a smaller array to macros where its read multiplexer
-would make flops costly (the sequencer's status queue and context, the
-histogram and the lane's dump banks). An array of more than 4,096 bits is built from
+would make flops costly (the sequencer's status queue, written flags and
+latest rates, the histogram and the lane's dump banks). An array of more than 4,096 bits is built from
 ASAP7 fake macros (fakeram7 for one port, fakeregfile for one read and one
 write port with a write mask), tiled in depth and width. A smaller one is
 built from flops. Both have one clock of read latency, and the read data
@@ -408,8 +408,8 @@ fakeram7_2048x39    3,353.86
 ==================  ============  ==================  ============
 
 A 1,024 by 32 array (the output FIFO) therefore takes eight 128x64 register
-files instead of 32 of 32x46, and the sequencer's 512 by 32 coherent sums
-four instead of 16. An array of a single tile row has no output
+files instead of 32 of 32x46, and the sequencer's 256 by 64 sums two
+instead of 16. An array of a single tile row has no output
 multiplexer. The choice is made by functions shared by both wrappers in
 rtl/dgn_ram_tiles.vh. Simulation models of the macros are in
 rtl/macros/.
@@ -417,184 +417,196 @@ rtl/macros/.
 Sequencer
 ---------
 
-The sequencer is one serial event processor. Every per-channel field
-lives in a context row of its channel, and one event at a time is read,
-computed and written back. Events of one channel are served in the order
-they arrived, so a channel never sees a later event before an earlier
-one. The only per-channel flops are the generation numbers, which the
-dump, event and result checks need in the clock an item appears, and
-they have one writer, the processor.
+The sequencer is a set of units that work in parallel. The per-channel
+state they share is held in flops, and the fields that an event reads once
+(configuration, start and latest rates, running sums, search progress) are
+kept in memories. dgn_chan_seq connects the units and owns the loop job
+port, where an INIT, STOP or RESUME job goes first and holds back the
+interval jobs of its channel.
 
-Context row
-~~~~~~~~~~~
+==================  =========================================================
+Module              Contents
+==================  =========================================================
+dgn_seq_registers   channel register window, staging memory and its written
+                    flags, STATUS word, hand-off of COMMAND and RATE_CODE
+dgn_seq_control     staging memory and status queue arbitration, latest
+                    status rates, and the three units below
+dgn_seq_command     command executor (ARM, STOP, mode change, host rate
+                    write) and the lane control port
+dgn_seq_background  loop results, Track and Pull-in records, INIT, STOP and
+                    RESUME jobs, fallbacks and state moves
+dgn_seq_channels    per-channel state flops, lane events, channel interrupts
+dgn_seq_sums        dump selection, sums pipeline, interval queue, finished
+                    interval and soft symbol registers
+dgn_seq_sync        pull-in period count and NH sync hypothesis search
+dgn_seq_records     status queue and the record stream to the arbiter
+==================  =========================================================
 
-Word 0 of a channel's context holds its state and positions. The other
-three words hold the start rates, the latest rates and the counters, so a
-channel's context is four 64-bit words.
+The staging memory serves the configuration bus, the command executor, the
+background work and the synchronization engine in that order, and the lane
+control port the executor, the background work and the engine. Lane events
+are taken from every lane in the clock they appear. Dumps, events and
+results of an old generation are dropped by a compare with the generation
+flops.
 
-=====  =======  ====================================================
-Bits   Width    Field
-=====  =======  ====================================================
-2:0    3        state (0 Idle, 1 Armed, 2 Pull-in, 3 NH sync, 4 Track,
-                5 Reacquire, unused until aided reacquisition is built)
-4:3    2        pending job kind (0 INIT, 1 STOP, 2 RESUME, 3 reserved
-                for the acquisition job of a reacquisition)
-5      1        job pending
-6      1        Track or Pull-in record pending
-7      1        missed arm
-8      1        late rate write
-9      1        locked
-10     1        inverted
-11     1        pilot synchronized
-12     1        data synchronized
-19:13  7        interval TP from CONFIG
-20     1        records enable
-21     1        loop enable
-22     1        start in pull-in
-23     1        symbols enable
-28:24  5        job flags (carrier aided, order 3, code order 2, mode)
-35:29  7        period within the interval
-36     1        interval aligned
-37     1        first half seen
-38     1        period skipped after a mode change
-43:39  5        next symbol index
-44     1        symbol open
-45     1        symbol counted
-46     1        pull-in progress valid
-47     1        sync progress valid
-48     1        interval waiting for read-out
-63:49  15       spare
-=====  =======  ====================================================
+Per-channel flops
+~~~~~~~~~~~~~~~~~
 
-=====  ====================================================
-Word   Contents
-=====  ====================================================
-1      start carrier rate [31:0], start code rate [63:32]
-2      latest carrier rate [31:0], latest code rate [63:32]
-3      arm period [15:0], loop jobs since the last periodic
-       status record [31:16], latest C/N0 [47:32]
-=====  ====================================================
-
-Events
-~~~~~~
-
-The processor takes one event when it is idle, in this order of
-priority:
-
-1. a host command (ARM, STOP, mode change), a host RATE_CODE write or a
-   STATUS read from the configuration bus
-2. a lane event (START, MISSED, LATE), lane 0 first
-3. a loop result
-4. a dump, lane 0 first
-5. a pending loop job (INIT, STOP, RESUME)
-6. a finished interval to issue as a loop job and a correlation record
-
-A lane event is held in one register per lane until it is served, so the
-lane's event port keeps its one-clock handshake. A dump is held by its lane
-until the processor raises s_dump_ready. A host command and a STATUS read
-go first because the configuration bus must answer within 48 clocks. Items
-stamped with an old generation are dropped by the generation flops in
-the clock they are taken.
-
-Datapath
-~~~~~~~~
-
-An event reads the channel's context word 0 in its first clock and
-writes it back in its last. Between them the processor steps through the
-event's microcode with one 32-bit adder and one 32-bit magnitude
-comparator. Operands come from the context, the staging memory, the
-event payload or a constant, and products (the margin times the second
-energy) are formed by shift and add over eight clocks. A dump adds its
-twelve sums, negated by the secondary chip and the channel's inversion,
-into the sums memory one word per clock through a read, add and write
-pipeline of three clocks. An NH sync dump updates the pilot and then the
-data hypotheses one per clock through the same adder and one 16-bit
-squarer, ranks them with the comparator and writes the component's
-progress row. Every stage is registered for the 2,444 ps period, and
-the controls of every macro come from flops.
-
-A finished interval is read out once. The loop job port carries the
-twelve sums and four half-period prompts in parallel, so they are loaded
-one word per clock into the job payload register, and the correlation
-record is streamed to the arbiter word by word from the sums memory with
-one word read ahead.
+=================  ====  ====================================================
+Unit               Bits  Fields
+=================  ====  ====================================================
+dgn_seq_channels   33    state, generation, interval TP, job flags, records,
+                         loop and symbols enables, start in pull-in, missed
+                         arm, late rate write, locked, inverted, pilot and
+                         data synchronized, record pending, job pending and
+                         its kind
+dgn_seq_sums       11    interval aligned, finished interval queued, first
+                         half seen, period skipped, symbol open and counted,
+                         one interval queue entry (channel and half flag)
+dgn_seq_sync       2     pull-in and sync progress rows valid
+dgn_seq_registers  1     host row written since reset
+=================  ====  ====================================================
 
 Memories
 ~~~~~~~~
 
-==============  ===========  ========  ===========================================
-Memory          Words        Ports     Macro
-==============  ===========  ========  ===========================================
-staging         512 x 32     1p        2 fakeram7_256x32 (host rows 0 to 15 of
-                                       each channel, 16 to 31 spare)
-written flags   16 x 16      1r1w      1 fakeregfile_32x46 (MACROS=1)
-context         64 x 64      1r1w      1 fakeregfile_64x64 (MACROS=1)
-sums            256 x 64     1r1w      2 fakeregfile_128x64, two 32-bit words a
-                                       row under the write mask
-hypotheses      1,024 x 64   1r1w      8 fakeregfile_128x64
-status queue    32 x 116     1r1w      3 fakeregfile_32x46 (MACROS=1)
-==============  ===========  ========  ===========================================
+=============  ==========  ====  ============================================
+Memory         Words       Port  Macros
+=============  ==========  ====  ============================================
+staging        512 x 32    1p    2 fakeram7_256x32
+written flags  16 x 16     1r1w  1 fakeregfile_32x46 (MACROS=1)
+latest rates   16 x 64     1r1w  2 fakeregfile_32x46 (MACROS=1)
+sums           256 x 64    1r1w  2 fakeregfile_128x64
+hypotheses     1,024 x 64  1r1w  8 fakeregfile_128x64
+status queue   32 x 116    1r1w  3 fakeregfile_32x46 (MACROS=1)
+=============  ==========  ====  ============================================
 
-A host row that was never written since reset reads as its reset value.
-Its written flag is kept in a register file row per channel, beside one
-flop per channel that marks the row valid. The first host write to a
-channel after reset replaces the whole row, and every later one sets its
-flag through the write mask. Only configuration bus writes set a flag,
-because the sequencer itself writes only its own rows and row 0 (the job
-count), and it writes them before it reads them.
+A channel has 32 staging rows. Rows 1 to 15 hold the staged host registers
+at their byte offset divided by four. Row 0 counts the loop jobs since the
+last periodic status record, and rows 16 to 21 hold the start carrier and
+code rates, the arm time, the latest carrier and code rates and the latest
+C/N0. A host row that was never written since reset reads as its reset
+value. Only configuration bus writes set a written flag, because the
+sequencer writes its own rows before it reads them, and the first host
+write to a channel after reset replaces the channel's whole flag row.
 
-A channel's sums take rows 0 to 9 of its 16 sums rows: the twelve
-coherent sums, the epoch and index words of the interval, the symbol sum
-and count, and the four first-half prompts. Row 10 holds the period
-within the interval and the next symbol index, which a dump reads before
-its sums and writes back after them. The hypotheses memory holds
-twenty pilot and ten data hypotheses of each channel ({energy, last
-window negative, sum}) and one progress row per component.
+A channel has 16 sums rows of two 32-bit words, each written alone under
+the write mask. Words 0 to 11 are the coherent sums, 12 and 13 the epoch
+and index words of the interval, 14 and 15 the soft symbol sum and count,
+and 16 to 19 the first-half prompts of a pull-in period. Word 20 is the
+interval context, with the period within the interval in bits [6:0] and
+the next symbol index in bits [12:8].
 
-Cycle budget
-~~~~~~~~~~~~
+The hypotheses memory has 32 rows per channel and component. Rows 0 to 19
+hold the hypotheses ({energy, last window negative, sum}) and row 31 the
+component's progress. The latest rates are those of each channel's latest
+status record, for the Idle record of a STOP. The status queue head is read
+straight from the macro's output, which holds because no other read is
+issued until the head is popped.
 
-=====================  =========  ==============================================
-Event                  Clocks     Notes
-=====================  =========  ==============================================
-Track dump             24         context, 16 sums rows, context write-back
-Pull-in dump           30         adds the progress row and the job kind
-NH sync dump           100        two components, 20 and 10 hypotheses, margin
-loop result            20         counter, latest rates, status push, move
-ARM                    40         8 staging reads, lane ARM, Armed record
-STOP or mode change    30         lane operation, Idle or Track record
-finished interval      24         16 words to the job register, record start
-=====================  =========  ==============================================
+Processing
+~~~~~~~~~~
 
-With sixteen channels in NH sync the worst case is every channel's dump
-in one epoch, about 1,600 clocks of work. A lane holds one pending dump
-per channel and an epoch that finds its channel's dump still pending loses
-it, so a dump must be served within one code period of its channel. On
-the shortest test codes (1,023 chips at ten clocks per sample) a period
-is more than 10,000 clocks.
+The sums unit takes one dump at a time, lowest lane first. A dump waits
+while its channel has a finished interval queued or a soft symbol record
+is held. A dump that carries no work (an old generation, a skipped period,
+a half dump outside pull-in, or a state without sums) is accepted two
+clocks after it is selected. Otherwise the unit reads the interval context
+word and steps through the dump's words one per clock through a read, add
+and write pipeline. The read data is registered ahead of the adder, and a
+sum is negated a stage after its selection when the secondary chip (in
+Track only) and the channel's inversion differ. A Track or half dump writes
+16 words and a pull-in or NH sync dump 14, and the context word is written
+back once the pipeline has drained.
+
+A pull-in or NH sync dump visits the synchronization engine first. For a
+pull-in dump the engine counts the period in its progress row and returns
+the job type (FLL or COSTAS) and the move to NH sync. For an NH sync dump
+it reads three configuration words and then works on the pilot and then
+the data component. It reads the progress row and sweeps the hypotheses
+one per clock. The prompt's sign is chosen by the code chip at issue, so
+only the add follows the memory read, and the shift and clamp, the square,
+the energy update and the ranking take one stage each. When a window
+closes, the best energy is compared with the threshold and with the margin
+times the second energy, a product formed by shift and add over eight
+clocks. An accepted component issues a SECONDARY lane operation.
+
+A finished interval is queued, one entry per channel, and read out when no
+dump is waiting. Its 14 words (18 with the first-half prompts of pull-in)
+are loaded into a 20-word output register, which is held until both the
+loop job and the correlation record have been taken.
+
+The background unit serves pending Track and Pull-in records first, then
+loop results, then INIT, STOP and RESUME jobs. A loop result reads the job
+count, the status interval and the pull-in configuration, writes the job
+count, the latest rates and the C/N0, pushes a periodic or lock record when
+due, and then applies the move or fallback that the job carries. A state
+change or fallback therefore acts when the loop result of the deciding job
+arrives, and its status record carries that job's rates. A fallback also
+issues a STOP or HALF_DUMP lane operation.
+
+ARM reads eight staging rows, issues the lane ARM when the last read
+lands, writes seven rows (start and latest rates, arm time, and a cleared
+C/N0 and job count) and pushes the Armed record. It completes two clocks
+after the lane's ready, so that a MISSED event is seen and its Idle record
+pushed before the COMMAND write completes. STOP issues the lane STOP at once and, for a running channel, pushes
+the Idle record with the latest status rates. A mode change reads four
+rows, issues a HALF_DUMP with the next generation and pushes the new
+status record. A host rate write becomes a lane RATE.
+
+The clocks below are counted from an item's selection to its ready with the
+staging memory and lane port free. The checker prints the worst waits.
+
+==================  ==========  =============================================
+Item                Clocks      Notes
+==================  ==========  =============================================
+Track or half dump  22          worst wait 22 in sixteen_channels
+pull-in dump        27          7 in the synchronization engine, worst wait
+                                27 in handoff_in_pullin
+NH sync dump        75 to 93    9 more for each component that decides,
+                                worst wait 84 in nh10_symbols, 166 in
+                                nh20_threshold (two lanes dump in one clock)
+loop result         11          more with a record or lane operation, worst
+                                wait 27 in modes_and_fallback
+finished interval   16          20 with the first-half prompts
+ARM                 9 + lane    done two clocks after the lane's ready
+STOP                1 + lane
+mode change         7 + lane
+==================  ==========  =============================================
+
+The lane's part of an ARM or STOP is a drain of ten clocks and a wait for a
+free row slot. A dump must be served within one code period of its
+channel, because a lane holds one pending dump per channel. Sixteen NH sync
+dumps in one epoch take about 1,500 clocks, and the shortest test code
+(1,023 chips at ten clocks per sample) has a period of more than 10,000
+clocks.
 
 Area
 ~~~~
 
-============================================  ======
-Part                                          Cells
-============================================  ======
-processor control and microcode             1,100
-adder, comparator, operand and result muxes 600
-generation flops and item checks            250
-lane event registers and dump selection     500
-job payload register                        1,100
-record stream and status queue head         400
-configuration registers and STATUS          550
-============================================  ======
+The figures are from a synthesis of dgn_chan_seq alone with syn/unit.sdc.
+Cells are assigned to a part by instance name, and the combinational cells
+that synthesis leaves without a name are listed apart.
 
-The estimate is 4,500 cells. The job payload register is the largest
-part, because the job port is parallel and its payload must stay stable
-until the loop processor finishes the job.
+==================  ======  =========  ======================================
+Part                Cells   Registers  Macros
+==================  ======  =========  ======================================
+dgn_seq_sums        4,435   1,052      2 fakeregfile_128x64
+dgn_seq_sync        3,348   686        8 fakeregfile_128x64
+dgn_seq_channels    2,288   537
+dgn_seq_background  858     280
+dgn_seq_command     731     286
+dgn_seq_control     216     11         2 fakeregfile_32x46
+dgn_seq_registers   660     100        2 fakeram7_256x32, 1 fakeregfile_32x46
+dgn_seq_records     235     24         3 fakeregfile_32x46
+dgn_chan_seq        2       2
+unnamed logic       2,958   0
+total               15,731  2,978      18 macros, 3,934 um2
+==================  ======  =========  ======================================
 
-A channel's state changes, and its fallbacks, act when the loop result
-of the deciding job arrives, so their status records carry that job's
-rates.
+The largest parts are the finished interval's output register in
+dgn_seq_sums (640 flops, kept because the loop job port is parallel) and
+the multiplexers of the per-channel flops, most of which have many writers.
 
 Loop processor
 --------------
@@ -670,22 +682,22 @@ testbench, from the job's valid to its ready with no back-pressure.
 It must stay below 1,000 clocks, so sixteen jobs fit one 1,023-chip test
 period.
 
-==========  ================================================================  ======
-Job         Steps                                                             Clocks
-==========  ================================================================  ======
-TRACK       aiding pair, integrators, lock row, pilot atan2, in dual mode the  850
+==========  ==================================================================  ======
+Job         Steps                                                               Clocks
+==========  ==================================================================  ======
+TRACK       aiding pair, integrators, lock row, pilot atan2, in dual mode the   850
             data atan and the CUSUM, carrier filter (two or three long
             products), code discriminator (spread, den, num, linear CORDIC),
             code filter, code aiding product, rate write, lock test, moments,
             every N jobs the C/N0 estimate (square root and two logarithms),
             state write-back, result
-FLL         as TRACK with the half-period dot and cross products and a         450
+FLL         as TRACK with the half-period dot and cross products and a          450
             second atan2 in place of the pilot atan2, first-order filter
-COSTAS      as TRACK with the folded pilot atan and the pull-in coefficients   400
-INIT        aiding pair, start integrators, aiding product, state rows zeroed  80
-RESUME      lock and C/N0 rows cleared, generation set                         20
-STOP        generation set                                                     10
-==========  ================================================================  ======
+COSTAS      as TRACK with the folded pilot atan and the pull-in coefficients    400
+INIT        aiding pair, start integrators, aiding product, state rows zeroed   80
+RESUME      lock and C/N0 rows cleared, generation set                          20
+STOP        generation set                                                      10
+==========  ==================================================================  ======
 
 Area
 ~~~~
