@@ -36,8 +36,10 @@ module dgn_acq_core #(
     input  wire [      ADDRESS_W-1:0] s_replay_address,
     input  wire [    `DGN_RATE_W-1:0] s_replay_rate,
     input  wire [   `DGN_PHASE_W-1:0] s_replay_phase,
-    input  wire                       s_replay_sec_first,
-    input  wire                       s_replay_sec_second,
+    input  wire [                2:0] s_replay_sec,
+    input  wire                       s_replay_block_first,
+    input  wire                       s_replay_block_last,
+    input  wire                       s_replay_coherent,
     input  wire [  2*`DGN_LFSR_W-1:0] s_replay_data_states,
     input  wire [  2*`DGN_LFSR_W-1:0] s_replay_pilot_states,
     output reg                        skip_event,
@@ -194,8 +196,8 @@ module dgn_acq_core #(
       .s_start_data_states (s_replay_data_states),
       .s_start_pilot_states(s_replay_pilot_states),
       .s_start_wipe        (s_replay_pilot_only),
-      .s_start_sec_first   (s_replay_sec_first),
-      .s_start_sec_second  (s_replay_sec_second),
+      .s_start_sec_first   (s_replay_sec[0]),
+      .s_start_sec_second  (s_replay_sec[1]),
       .read_enable         (read_enable),
       .read_bank           (read_bank),
       .read_address        (read_address),
@@ -325,6 +327,9 @@ module dgn_acq_core #(
       .m_cell_energy(m_cell_energy),
       .m_cell_last  (m_cell_last)
   );
+
+  wire unused_request = ^{s_replay_sec[2], s_replay_block_first, s_replay_block_last,
+      s_replay_coherent};
 
   assign idle = replay_start_ready && !taps_busy && !pending_reg && !drain_busy &&
       (flight_reg == 2'd0);
