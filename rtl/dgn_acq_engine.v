@@ -75,9 +75,10 @@ module dgn_acq_engine (
       .s_cfg_rdata      (s_cfg_rdata),
       .capture_threshold(capture_threshold),
       .cancel           (cancel),
+      .code_length      (code_length),
       .busy             (busy),
       .skip_seen        (skip_seen),
-      .refused_seen     (refused),
+      .refused_event    (refused),
       .job_start        (job_start),
       .job_first_bin    (job_first_bin),
       .job_bin_count    (job_bin_count),
@@ -112,14 +113,16 @@ module dgn_acq_engine (
   wire [       PAIR_W-1:0] replay_pair;
   wire                     replay_first_term;
   wire                     replay_last_term;
+  wire                     replay_block_first;
+  wire                     replay_block_last;
+  wire                     replay_coherent;
   wire                     replay_pilot_only;
   wire [              3:0] replay_scale;
   wire [        TAG_W-1:0] replay_tag;
   wire [    ADDRESS_W-1:0] replay_address;
   wire [  `DGN_RATE_W-1:0] replay_rate;
   wire [ `DGN_PHASE_W-1:0] replay_phase;
-  wire                     replay_sec_first;
-  wire                     replay_sec_second;
+  wire [              2:0] replay_sec;
   wire [2*`DGN_LFSR_W-1:0] replay_data_states;
   wire [2*`DGN_LFSR_W-1:0] replay_pilot_states;
   wire                     skip_event;
@@ -155,7 +158,6 @@ module dgn_acq_engine (
       .cancel               (cancel),
       .stop                 (stop),
       .busy                 (busy),
-      .refused_event        (refused),
       .skip_seen_event      (skip_seen),
       .done_event           (done),
       .done_cancelled       (done_cancelled),
@@ -169,6 +171,9 @@ module dgn_acq_engine (
       .m_replay_pair        (replay_pair),
       .m_replay_first_term  (replay_first_term),
       .m_replay_last_term   (replay_last_term),
+      .m_replay_block_first (replay_block_first),
+      .m_replay_block_last  (replay_block_last),
+      .m_replay_coherent    (replay_coherent),
       .m_replay_pilot_only  (replay_pilot_only),
       .m_replay_scale       (replay_scale),
       .m_replay_data_states (replay_data_states),
@@ -177,8 +182,7 @@ module dgn_acq_engine (
       .m_replay_address     (replay_address),
       .m_replay_rate        (replay_rate),
       .m_replay_phase       (replay_phase),
-      .m_replay_sec_first   (replay_sec_first),
-      .m_replay_sec_second  (replay_sec_second),
+      .m_replay_sec         (replay_sec),
       .skip_event           (skip_event),
       .core_idle            (core_idle)
   );
@@ -227,10 +231,10 @@ module dgn_acq_engine (
       .s_replay_address     (replay_address),
       .s_replay_rate        (replay_rate),
       .s_replay_phase       (replay_phase),
-      .s_replay_sec         ({replay_sec_second, replay_sec_second, replay_sec_first}),
-      .s_replay_block_first (1'b1),
-      .s_replay_block_last  (1'b1),
-      .s_replay_coherent    (1'b0),
+      .s_replay_sec         (replay_sec),
+      .s_replay_block_first (replay_block_first),
+      .s_replay_block_last  (replay_block_last),
+      .s_replay_coherent    (replay_coherent),
       .s_replay_data_states (replay_data_states),
       .s_replay_pilot_states(replay_pilot_states),
       .skip_event           (skip_event),

@@ -12,9 +12,10 @@ module dgn_acq_jobs (
     output reg  [     `DGN_DATA_W-1:0] s_cfg_rdata,
     output reg  [                 4:0] capture_threshold,
     output reg                         cancel,
+    input  wire [     `DGN_CHIP_W-1:0] code_length,
     input  wire                        busy,
     input  wire                        skip_seen,
-    input  wire                        refused_seen,
+    output reg                         refused_event,
     output wire                        job_start,
     output wire [                15:0] job_first_bin,
     output wire [                 7:0] job_bin_count,
@@ -68,11 +69,18 @@ module dgn_acq_jobs (
   localparam ROW_W = 5;
   localparam [ROW_W-1:0] ROW_STAGING = 5'd16;
   localparam [3:0] LEVEL_FULL = 4'd15;
+  localparam [4:0] MAX_PAIRS = 5'd19;
+  localparam [6:0] MAX_COHERENT = 7'd100;
+  localparam [4:0] MAX_COHERENT_PAIRS = 5'd9;
 
   localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_READ = 3'd1;
-  localparam [2:0] STATE_PUSH = 3'd2;
-  localparam [2:0] STATE_START = 3'd3;
+  localparam [2:0] STATE_READ_WAIT = 3'd1;
+  localparam [2:0] STATE_READ = 3'd2;
+  localparam [2:0] STATE_PUSH_WAIT = 3'd3;
+  localparam [2:0] STATE_PUSH_CHECK = 3'd4;
+  localparam [2:0] STATE_PUSH = 3'd5;
+  localparam [2:0] STATE_START_WAIT = 3'd6;
+  localparam [2:0] STATE_START = 3'd7;
 
   reg  [      2:0] state_reg;
   reg  [      3:0] head_reg;
@@ -81,15 +89,19 @@ module dgn_acq_jobs (
   reg  [      3:0] number_reg;
   reg              skip_seen_reg;
   reg              refused_seen_reg;
-  reg  [      7:0] read_offset_reg;
+  reg  [      7:0] offset_reg;
+  reg  [     31:0] wdata_reg;
+
+  // register file controls, all from flops to keep the macro pins off the decode
+  reg              read_enable_reg;
+  reg  [ROW_W-1:0] read_row_reg;
+  reg              write_enable_reg;
+  reg  [ROW_W-1:0] write_row_reg;
+  reg              copy_reg;
 
   wire [JOB_W-1:0] row_data;
-  reg              read_enable;
-  reg  [ROW_W-1:0] read_row;
-  reg              write_enable;
-  reg  [ROW_W-1:0] write_row;
-  reg  [JOB_W-1:0] write_data;
-  reg  [JOB_W-1:0] write_mask;
+  wire [JOB_W-1:0] write_data;
+  wire [JOB_W-1:0] write_mask;
 
   dgn_ram_1r1w #(
       .DEPTH (32),
@@ -97,11 +109,11 @@ module dgn_acq_jobs (
       .ADDR_W(ROW_W)
   ) u_rows (
       .clk    (clk),
-      .rd_en  (read_enable),
-      .rd_addr(read_row),
+      .rd_en  (read_enable_reg),
+      .rd_addr(read_row_reg),
       .rd_data(row_data),
-      .wr_en  (write_enable),
-      .wr_addr(write_row),
+      .wr_en  (write_enable_reg),
+      .wr_addr(write_row_reg),
       .wr_data(write_data),
       .wr_mask(write_mask)
   );
@@ -121,12 +133,12 @@ module dgn_acq_jobs (
   // staging field of a register write, placed in the row
   reg [JOB_W-1:0] field_data;
   reg [JOB_W-1:0] field_mask;
-  wire [`DGN_DATA_W-1:0] w = s_cfg_wdata;
+  wire [`DGN_DATA_W-1:0] w = wdata_reg;
 
   always @(*) begin
     field_data = {JOB_W{1'b0}};
     field_mask = {JOB_W{1'b0}};
-    case (offset)
+    case (offset_reg)
       OFFSET_BINS: begin
         field_data[AT_BINS+:24] = w[23:0];
         field_mask[AT_BINS+:24] = {24{1'b1}};
@@ -166,11 +178,15 @@ module dgn_acq_jobs (
     endcase
   end
 
+  // a push copies the staging row behind the queue with its number
+  assign write_data = copy_reg ? {number_reg, row_data[AT_NUMBER-1:0]} : field_data;
+  assign write_mask = copy_reg ? {JOB_W{1'b1}} : field_mask;
+
   // staging register as read back
   reg [`DGN_DATA_W-1:0] staged_value;
 
   always @(*) begin
-    case (read_offset_reg)
+    case (offset_reg)
       OFFSET_BINS: staged_value = {8'd0, row_data[AT_BINS+:24]};
       OFFSET_STEP: staged_value = {16'd0, row_data[AT_STEP+:16]};
       OFFSET_BLOCKS:
@@ -200,28 +216,49 @@ module dgn_acq_jobs (
     endcase
   end
 
-  // memory ports
+  // checks of the staged job at its push
+  wire [4:0] staged_pairs = row_data[AT_COUNTS+:5];
+  wire [7:0] staged_terms = row_data[AT_COUNTS+5+:8];
+  wire [6:0] staged_coherent = row_data[AT_COUNTS+13+:7];
+  wire [7:0] staged_bins = row_data[AT_BINS+16+:8];
+  wire [9:0] staged_blocks = row_data[AT_BLOCKS+10+:10];
+  wire [1:0] staged_mode = row_data[AT_CONTROL+:2];
+
+  // R (2L + 127) <= 40 L holds exactly when L reaches ceil(127 R / (40 - 2 R)),
+  // so a table of 19 lengths replaces the product
+  reg [`DGN_CHIP_W-1:0] length_least;
+
   always @(*) begin
-    read_enable  = 1'b0;
-    read_row     = ROW_STAGING;
-    write_enable = 1'b0;
-    write_row    = ROW_STAGING;
-    write_data   = field_data;
-    write_mask   = field_mask;
-    if (take && staged && !s_cfg_write) read_enable = 1'b1;
-    if (take && hit_push && s_cfg_write && !full) read_enable = 1'b1;
-    if (take && staged && s_cfg_write) write_enable = 1'b1;
-    if (launch) begin
-      read_enable = 1'b1;
-      read_row    = {1'b0, head_reg};
-    end
-    if (state_reg == STATE_PUSH) begin
-      write_enable = 1'b1;
-      write_row    = {1'b0, tail_reg};
-      write_data   = {number_reg, row_data[AT_NUMBER-1:0]};
-      write_mask   = {JOB_W{1'b1}};
-    end
+    case (staged_pairs)
+      5'd1: length_least = 14'd4;
+      5'd2: length_least = 14'd8;
+      5'd3: length_least = 14'd12;
+      5'd4: length_least = 14'd16;
+      5'd5: length_least = 14'd22;
+      5'd6: length_least = 14'd28;
+      5'd7: length_least = 14'd35;
+      5'd8: length_least = 14'd43;
+      5'd9: length_least = 14'd52;
+      5'd10: length_least = 14'd64;
+      5'd11: length_least = 14'd78;
+      5'd12: length_least = 14'd96;
+      5'd13: length_least = 14'd118;
+      5'd14: length_least = 14'd149;
+      5'd15: length_least = 14'd191;
+      5'd16: length_least = 14'd254;
+      5'd17: length_least = 14'd360;
+      5'd18: length_least = 14'd572;
+      5'd19: length_least = 14'd1207;
+      default: length_least = {`DGN_CHIP_W{1'b1}};
+    endcase
   end
+
+  wire coherent_many = (staged_coherent > 7'd1);
+  wire staged_legal = (staged_pairs != 5'd0) && (staged_pairs <= MAX_PAIRS) &&
+      (code_length >= length_least) && (staged_terms != 8'd0) && (staged_bins != 8'd0) &&
+      (staged_blocks != 10'd0) && !staged_mode[1] && (staged_coherent != 7'd0) &&
+      !(coherent_many && !staged_mode[0]) && (staged_coherent <= MAX_COHERENT) &&
+      !(coherent_many && staged_pairs > MAX_COHERENT_PAIRS);
 
   wire error = s_cfg_write ? !(staged || hit_capture || (hit_push && !full) || hit_cancel) :
       !(staged || hit_capture || hit_status);
@@ -236,31 +273,50 @@ module dgn_acq_jobs (
       number_reg        <= 4'd0;
       skip_seen_reg     <= 1'b0;
       refused_seen_reg  <= 1'b0;
+      refused_event     <= 1'b0;
       capture_threshold <= CAPTURE_RESET;
       cancel            <= 1'b0;
       s_cfg_ack         <= 1'b0;
       s_cfg_error       <= 1'b0;
       s_cfg_rdata       <= {`DGN_DATA_W{1'b0}};
-      read_offset_reg   <= 8'd0;
+      offset_reg        <= 8'd0;
+      wdata_reg         <= 32'd0;
+      read_enable_reg   <= 1'b0;
+      read_row_reg      <= ROW_STAGING;
+      write_enable_reg  <= 1'b0;
+      write_row_reg     <= ROW_STAGING;
+      copy_reg          <= 1'b0;
     end else begin
-      s_cfg_ack   <= 1'b0;
-      s_cfg_error <= 1'b0;
-      s_cfg_rdata <= {`DGN_DATA_W{1'b0}};
-      cancel      <= 1'b0;
+      s_cfg_ack        <= 1'b0;
+      s_cfg_error      <= 1'b0;
+      s_cfg_rdata      <= {`DGN_DATA_W{1'b0}};
+      cancel           <= 1'b0;
+      refused_event    <= 1'b0;
+      read_enable_reg  <= 1'b0;
+      write_enable_reg <= 1'b0;
       if (skip_seen) skip_seen_reg <= 1'b1;
-      if (refused_seen) refused_seen_reg <= 1'b1;
 
       case (state_reg)
         STATE_IDLE: begin
+          copy_reg <= 1'b0;
           if (take) begin
-            read_offset_reg <= offset;
+            offset_reg <= offset;
+            wdata_reg  <= s_cfg_wdata;
             if (staged && !s_cfg_write) begin
-              state_reg <= STATE_READ;
+              read_enable_reg <= 1'b1;
+              read_row_reg    <= ROW_STAGING;
+              state_reg       <= STATE_READ_WAIT;
             end else if (hit_push && s_cfg_write && !full) begin
-              state_reg <= STATE_PUSH;
+              read_enable_reg <= 1'b1;
+              read_row_reg    <= ROW_STAGING;
+              state_reg       <= STATE_PUSH_WAIT;
             end else begin
               s_cfg_ack   <= 1'b1;
               s_cfg_error <= error;
+              if (staged && s_cfg_write) begin
+                write_enable_reg <= 1'b1;
+                write_row_reg    <= ROW_STAGING;
+              end
               if (!s_cfg_write && hit_capture) s_cfg_rdata <= {27'd0, capture_threshold};
               if (!s_cfg_write && hit_status) s_cfg_rdata <= status;
               if (s_cfg_write && hit_capture) capture_threshold <= s_cfg_wdata[4:0];
@@ -269,13 +325,17 @@ module dgn_acq_jobs (
                 head_reg         <= tail_reg;
                 level_reg        <= 4'd0;
                 skip_seen_reg    <= skip_seen;
-                refused_seen_reg <= refused_seen;
+                refused_seen_reg <= 1'b0;
               end
             end
           end else if (launch) begin
-            state_reg <= STATE_START;
+            read_enable_reg <= 1'b1;
+            read_row_reg    <= {1'b0, head_reg};
+            state_reg       <= STATE_START_WAIT;
           end
         end
+
+        STATE_READ_WAIT: state_reg <= STATE_READ;
 
         STATE_READ: begin
           s_cfg_ack   <= 1'b1;
@@ -283,13 +343,30 @@ module dgn_acq_jobs (
           state_reg   <= STATE_IDLE;
         end
 
+        STATE_PUSH_WAIT: state_reg <= STATE_PUSH_CHECK;
+
+        // the verdict becomes the write enable, the row stays on the read port
+        STATE_PUSH_CHECK: begin
+          write_enable_reg <= staged_legal;
+          write_row_reg    <= {1'b0, tail_reg};
+          copy_reg         <= 1'b1;
+          state_reg        <= STATE_PUSH;
+        end
+
         STATE_PUSH: begin
           s_cfg_ack  <= 1'b1;
-          tail_reg   <= tail_reg + 1'b1;
-          level_reg  <= level_reg + 1'b1;
           number_reg <= number_reg + 1'b1;
-          state_reg  <= STATE_IDLE;
+          if (write_enable_reg) begin
+            tail_reg  <= tail_reg + 1'b1;
+            level_reg <= level_reg + 1'b1;
+          end else begin
+            refused_event    <= 1'b1;
+            refused_seen_reg <= 1'b1;
+          end
+          state_reg <= STATE_IDLE;
         end
+
+        STATE_START_WAIT: state_reg <= STATE_START;
 
         STATE_START: begin
           head_reg  <= head_reg + 1'b1;
