@@ -30,7 +30,6 @@ module dgn_acq_sched #(
     input  wire                         cancel,
     input  wire                         stop,
     output wire                         busy,
-    output reg                          refused_event,
     output reg                          skip_seen_event,
     output reg                          done_event,
     output reg                          done_cancelled,
@@ -44,6 +43,9 @@ module dgn_acq_sched #(
     output wire [           PAIR_W-1:0] m_replay_pair,
     output wire                         m_replay_first_term,
     output wire                         m_replay_last_term,
+    output wire                         m_replay_block_first,
+    output wire                         m_replay_block_last,
+    output wire                         m_replay_coherent,
     output wire                         m_replay_pilot_only,
     output reg  [                  3:0] m_replay_scale,
     output reg  [    2*`DGN_LFSR_W-1:0] m_replay_data_states,
@@ -52,8 +54,7 @@ module dgn_acq_sched #(
     output wire [        ADDRESS_W-1:0] m_replay_address,
     output wire [      `DGN_RATE_W-1:0] m_replay_rate,
     output wire [     `DGN_PHASE_W-1:0] m_replay_phase,
-    output reg                          m_replay_sec_first,
-    output reg                          m_replay_sec_second,
+    output reg  [                  2:0] m_replay_sec,
     input  wire                         skip_event,
     input  wire                         core_idle
 );
@@ -62,7 +63,6 @@ module dgn_acq_sched #(
   localparam HI_W = 33;
   localparam MOD_W = 20;
   localparam VALUE_W = 35;
-  localparam [4:0] MAX_PAIRS = 5'd19;
   localparam [31:0] CARRIER_PER_HERTZ = 32'd53740;
   localparam [31:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
   localparam [5:0] VALUE_STEPS = VALUE_W - 1;
@@ -70,8 +70,7 @@ module dgn_acq_sched #(
 
   // states
   localparam [4:0] STATE_IDLE = 5'd0;
-  localparam [4:0] STATE_CHECK = 5'd1;
-  localparam [4:0] STATE_VERDICT = 5'd2;
+  localparam [4:0] STATE_CHIPS = 5'd1;
   localparam [4:0] STATE_PRODUCT = 5'd3;
   localparam [4:0] STATE_MODULUS = 5'd4;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
@@ -104,7 +103,8 @@ module dgn_acq_sched #(
   reg [`DGN_PERIOD_W-1:0] reference_reg;
   reg cancelled_reg;
   reg [6:0] coherent_reg;
-  reg mode_high_reg;
+
+  wire unused_mode = job_mode[1];
 
   wire [`DGN_CHIP_W:0] samples = {code_length, 1'b0};
   wire [`DGN_SEC_LENGTH_W-1:0] pilot_length = (sec_pilot_length == {`DGN_SEC_LENGTH_W{1'b0}}) ?
@@ -154,17 +154,22 @@ module dgn_acq_sched #(
   reg [PAIR_W-1:0] slot_reg;
   reg [PAIR_W-1:0] committed_reg;
   reg [7:0] term_reg;
+  reg [6:0] capture_reg;
   reg [`DGN_PERIOD_W-1:0] period_reg;
+  reg [`DGN_PERIOD_W-1:0] group_start_reg;
   reg [`DGN_PERIOD_W-1:0] first_period_reg;
 
   wire [`DGN_PERIOD_W-1:0] elapsed = period_reg - reference_reg;
 
   wire bin_last = (bin_reg == bin_count_reg - 1'b1);
-  wire block_last = (block_reg == block_count_reg - 1'b1);
-  wire pair_last = bin_last && block_last;
+  wire block_end = (block_reg == block_count_reg - 1'b1);
+  wire pair_last = bin_last && block_end;
   wire slot_last = (slot_reg == pairs_reg - 1'b1) || pair_last;
   wire term_first = (term_reg == 8'd0);
   wire term_last = (term_reg == terms_reg - 1'b1);
+  wire block_first = (capture_reg == 7'd0);
+  wire block_last = (capture_reg == coherent_reg - 1'b1);
+  wire final_capture = term_last && block_last;
   wire [9:0] block_number = first_block_reg + block_reg;
 
   // code start reduction: value modulo 2L Lp, then address and wraps
@@ -191,21 +196,17 @@ module dgn_acq_sched #(
       (index_sum >= {2'b00, pilot_length} ? index_sum - {2'b00, pilot_length} : index_sum);
   wire [`DGN_SEC_LENGTH_W-1:0] index_now = index_wrapped[`DGN_SEC_LENGTH_W-1:0];
   wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
-  wire [`DGN_SEC_LENGTH_W-1:0] index_before = (index_now == {`DGN_SEC_LENGTH_W{1'b0}}) ?
-      pilot_length - 1'b1 : index_now - 1'b1;
+  wire [`DGN_SEC_LENGTH_W-1:0] index_before = (elapsed_index_reg == {`DGN_SEC_LENGTH_W{1'b0}}) ?
+      pilot_length - 1'b1 : elapsed_index_reg - 1'b1;
+
+  // the low word of t D, rounding up past one half
+  wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
 
   // pad the code with zeros to the full index range to keep the read defined,
   // because the register refuses lengths past 20 and the pad is never selected
   localparam SEC_CHIPS = 1 << `DGN_SEC_LENGTH_W;
 
   wire [SEC_CHIPS-1:0] sec_chips = {{(SEC_CHIPS - `DGN_SEC_W) {1'b0}}, sec_pilot};
-
-  // the check R (2L + 63 + 64) <= 40 L
-  wire [MOD_W-1:0] period_clocks = {1'b0, code_length, 5'b00000} + {3'b000, code_length, 3'b000};
-  wire [MOD_W-1:0] check_product = {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
-  wire job_legal = (pairs_reg != 5'd0) && (pairs_reg <= MAX_PAIRS) && (terms_reg != 8'd0) &&
-      (bin_count_reg != 8'd0) && (block_count_reg != 10'd0) && (coherent_reg <= 7'd1) &&
-      !mode_high_reg;
 
   // request timing: offered once its capture has begun
   wire [`DGN_PERIOD_W-1:0] period_lead = frame_period_reg - period_reg;
@@ -224,7 +225,6 @@ module dgn_acq_sched #(
     if (!rst_n) begin
       state_reg        <= STATE_IDLE;
       cancelled_reg    <= 1'b0;
-      refused_event    <= 1'b0;
       skip_seen_event  <= 1'b0;
       done_event       <= 1'b0;
       done_cancelled   <= 1'b0;
@@ -238,6 +238,9 @@ module dgn_acq_sched #(
       slot_reg         <= {PAIR_W{1'b0}};
       committed_reg    <= {PAIR_W{1'b0}};
       term_reg         <= 8'd0;
+      capture_reg      <= 7'd0;
+      coherent_reg     <= 7'd1;
+      group_start_reg  <= {`DGN_PERIOD_W{1'b0}};
       bin_reg          <= 8'd0;
       block_reg        <= 10'd0;
       pairs_reg        <= 5'd0;
@@ -245,14 +248,14 @@ module dgn_acq_sched #(
       bin_count_reg    <= 8'd0;
       block_count_reg  <= 10'd0;
     end else begin
-      refused_event   <= 1'b0;
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
 
       if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
       // multiplier step
-      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_SPLIT) begin
+      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_SPLIT &&
+          state_reg != STATE_CHIPS) begin
         hi_reg <= step_sum[HI_W:1];
         lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
         if (state_reg == STATE_ELAPSED) begin
@@ -273,7 +276,6 @@ module dgn_acq_sched #(
             pairs_reg             <= job_pairs;
             terms_reg             <= job_terms;
             coherent_reg          <= job_coherent;
-            mode_high_reg         <= job_mode[1];
             pilot_only_reg        <= job_mode[0];
             nh_reg                <= job_nh_phase;
             reference_reg         <= job_reference;
@@ -281,31 +283,11 @@ module dgn_acq_sched #(
             m_replay_data_states  <= job_data_states;
             m_replay_pilot_states <= job_pilot_states;
             cached_reg            <= 1'b0;
-            state_reg             <= STATE_CHECK;
-          end
-        end
-
-        // R (2L + 127) against 40 L
-        STATE_CHECK: begin
-          hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= {{(LO_W - 5) {1'b0}}, pairs_reg};
-          multiplicand_reg <= {17'd0, samples} + 32'd127;
-          count_reg        <= 6'd5;
-          state_reg        <= STATE_VERDICT;
-        end
-
-        STATE_VERDICT: begin
-          if (count_reg == 6'd0) begin
-            if (!job_legal || check_product > period_clocks) begin
-              refused_event <= 1'b1;
-              state_reg     <= STATE_IDLE;
-            end else begin
-              hi_reg           <= {HI_W{1'b0}};
-              lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
-              multiplicand_reg <= CODE_PER_CARRIER;
-              count_reg        <= 6'd14;
-              state_reg        <= STATE_PRODUCT;
-            end
+            hi_reg                <= {HI_W{1'b0}};
+            lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+            multiplicand_reg      <= CODE_PER_CARRIER;
+            count_reg             <= 6'd14;
+            state_reg             <= STATE_PRODUCT;
           end
         end
 
@@ -343,7 +325,9 @@ module dgn_acq_sched #(
             slot_reg            <= {PAIR_W{1'b0}};
             committed_reg       <= {PAIR_W{1'b0}};
             term_reg            <= 8'd0;
+            capture_reg         <= 7'd0;
             period_reg          <= frame_period_reg + 1'b1;
+            group_start_reg     <= frame_period_reg + 1'b1;
             first_period_reg    <= frame_period_reg + 1'b1;
             schedule_count      <= 32'd1;
             group_period        <= frame_period_reg + 1'b1;
@@ -414,12 +398,13 @@ module dgn_acq_sched #(
           if (count_reg == 6'd0) state_reg <= STATE_WRAP;
         end
 
-        // floor of 64 k - t D / 2^32, reduced modulo 2L Lp, and t modulo Lp
+        // 64 k - t D / 2^32 rounded to the nearest half chip, reduced modulo 2L Lp,
+        // and t modulo Lp
         STATE_WRAP: begin
           if (count_reg == 6'd0) begin
             value_reg <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
                 {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
-                {{(VALUE_W - 1) {1'b0}}, (lo_reg[LO_W-1:8] != 32'd0)};
+                {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
             elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
             count_reg <= VALUE_STEPS + 1'b1;
           end else if (count_reg == VALUE_STEPS + 1'b1) begin
@@ -450,11 +435,18 @@ module dgn_acq_sched #(
           if (count_done) state_reg <= STATE_INDEX;
         end
 
+        // chips n, n - 1 and n - 2, one a clock
         STATE_INDEX: begin
-          address_reg         <= remainder_reg[ADDRESS_W-1:0];
-          m_replay_sec_first  <= sec_chips[index_now];
-          m_replay_sec_second <= sec_chips[index_before];
-          state_reg           <= STATE_WAIT;
+          address_reg       <= remainder_reg[ADDRESS_W-1:0];
+          elapsed_index_reg <= index_now;
+          count_reg         <= 6'd3;
+          state_reg         <= STATE_CHIPS;
+        end
+
+        STATE_CHIPS: begin
+          m_replay_sec      <= {sec_chips[elapsed_index_reg], m_replay_sec[2:1]};
+          elapsed_index_reg <= index_before;
+          if (count_done) state_reg <= STATE_WAIT;
         end
 
         STATE_WAIT: begin
@@ -463,8 +455,8 @@ module dgn_acq_sched #(
 
         STATE_OFFER: begin
           if (m_replay_ready) begin
-            if (term_last && slot_last) begin
-              group_period <= period_reg - {24'd0, terms_reg} + 1'b1;
+            if (final_capture && slot_last) begin
+              group_period <= group_start_reg;
               captures     <= schedule_count;
             end
             state_reg <= STATE_TAKEN;
@@ -475,38 +467,45 @@ module dgn_acq_sched #(
         STATE_TAKEN: begin
           if (skip_event) begin
             skip_seen_event <= 1'b1;
-            if (term_last && slot_reg > committed_reg) committed_reg <= slot_reg;
-            bin_reg        <= group_bin_reg;
-            block_reg      <= group_block_reg;
-            frequency_reg  <= group_frequency_reg;
-            slot_reg       <= {PAIR_W{1'b0}};
-            term_reg       <= 8'd0;
-            period_reg     <= period_reg + 1'b1;
-            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
-            state_reg      <= STATE_PAIR;
+            if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
+            bin_reg         <= group_bin_reg;
+            block_reg       <= group_block_reg;
+            frequency_reg   <= group_frequency_reg;
+            slot_reg        <= {PAIR_W{1'b0}};
+            term_reg        <= 8'd0;
+            capture_reg     <= 7'd0;
+            period_reg      <= period_reg + 1'b1;
+            group_start_reg <= period_reg + 1'b1;
+            schedule_count  <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            state_reg       <= STATE_PAIR;
           end else if (!slot_last) begin
             slot_reg  <= slot_reg + 1'b1;
             state_reg <= STATE_PAIR;
-            if (block_last) begin
+            if (block_end) begin
               block_reg     <= 10'd0;
               bin_reg       <= bin_reg + 1'b1;
               frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
             end else begin
               block_reg <= block_reg + 1'b1;
             end
-          end else if (!term_last) begin
-            bin_reg        <= group_bin_reg;
-            block_reg      <= group_block_reg;
-            frequency_reg  <= group_frequency_reg;
-            slot_reg       <= {PAIR_W{1'b0}};
-            term_reg       <= term_reg + 1'b1;
+          end else if (!final_capture) begin
+            bin_reg       <= group_bin_reg;
+            block_reg     <= group_block_reg;
+            frequency_reg <= group_frequency_reg;
+            slot_reg      <= {PAIR_W{1'b0}};
+            if (block_last) begin
+              term_reg    <= term_reg + 1'b1;
+              capture_reg <= 7'd0;
+            end else begin
+              capture_reg <= capture_reg + 1'b1;
+            end
             period_reg     <= period_reg + 1'b1;
             schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
             state_reg      <= STATE_PAIR;
           end else if (pair_last) begin
             state_reg <= STATE_DRAIN;
           end else begin
-            if (block_last) begin
+            if (block_end) begin
               block_reg           <= 10'd0;
               bin_reg             <= bin_reg + 1'b1;
               frequency_reg       <= frequency_reg + {16'd0, bin_step_reg};
@@ -519,12 +518,14 @@ module dgn_acq_sched #(
               group_bin_reg       <= bin_reg;
               group_frequency_reg <= frequency_reg;
             end
-            slot_reg       <= {PAIR_W{1'b0}};
-            committed_reg  <= {PAIR_W{1'b0}};
-            term_reg       <= 8'd0;
-            period_reg     <= period_reg + 1'b1;
-            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
-            state_reg      <= STATE_PAIR;
+            slot_reg        <= {PAIR_W{1'b0}};
+            committed_reg   <= {PAIR_W{1'b0}};
+            term_reg        <= 8'd0;
+            capture_reg     <= 7'd0;
+            period_reg      <= period_reg + 1'b1;
+            group_start_reg <= period_reg + 1'b1;
+            schedule_count  <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            state_reg       <= STATE_PAIR;
           end
         end
 
@@ -547,12 +548,8 @@ module dgn_acq_sched #(
       // a cancel or a stop withdraws the request on offer and waits for the core
       if ((cancel || stop) && state_reg != STATE_IDLE && state_reg != STATE_RECORD &&
           !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
-        if (state_reg == STATE_CHECK || state_reg == STATE_VERDICT) begin
-          state_reg <= STATE_IDLE;
-        end else begin
-          state_reg <= STATE_DRAIN;
-          if (cancel) cancelled_reg <= 1'b1;
-        end
+        state_reg <= STATE_DRAIN;
+        if (cancel) cancelled_reg <= 1'b1;
       end
     end
   end
@@ -564,9 +561,12 @@ module dgn_acq_sched #(
   assign m_replay_pair = slot_reg;
   assign m_replay_first_term = term_first;
   assign m_replay_last_term = term_last;
+  assign m_replay_block_first = block_first;
+  assign m_replay_block_last = block_last;
+  assign m_replay_coherent = (coherent_reg != 7'd1);
   assign m_replay_pilot_only = pilot_only_reg;
   assign m_replay_tag = {
-    term_last && slot_last, term_last && (slot_reg < committed_reg), bin_reg, block_number
+    final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_number
   };
   assign m_replay_address = address_reg;
   assign m_replay_rate = rate_reg;
