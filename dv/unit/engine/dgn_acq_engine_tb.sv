@@ -4,16 +4,18 @@ module dgn_acq_engine_tb;
 
   localparam int FRAME_CLOCKS = `DGN_FRAME_CLOCKS;
   localparam int MAX_SAMPLES = 1 << 18;
-  localparam int MAX_OPERATIONS = 64;
+  localparam int MAX_OPERATIONS = 256;
   localparam int RECORD_WORDS = 13;
   localparam int MAX_PERIODS = 64;
+  localparam int CONFIG_WORDS = 18;
 
   logic clk;
   logic rst_n;
 
-  logic [31:0] config_words[0:14];
+  logic [31:0] config_words[0:CONFIG_WORDS-1];
   logic [7:0] sample_words[0:MAX_SAMPLES-1];
   logic [31:0] operation_words[0:6*MAX_OPERATIONS-1];
+  logic [31:0] late_words[0:6*MAX_OPERATIONS-1];
   logic [31:0] record_words[0:RECORD_WORDS-1];
   logic [31:0] skip_words[0:7];
 
@@ -25,6 +27,9 @@ module dgn_acq_engine_tb;
   int window_periods;
   int pairs;
   int first_period;
+  int late_operations;
+  int late_period;
+  int refused_bit;
 
   // frame bus
   logic frame_valid;
@@ -119,12 +124,13 @@ module dgn_acq_engine_tb;
     @(posedge clk);
   endtask
 
-  task automatic run_operations();
+  task automatic run_operations(input bit late);
     logic error;
     logic [31:0] value;
-    for (int index = 0; index < operations; index++) begin
+    for (int index = 0; index < (late ? late_operations : operations); index++) begin
       automatic logic [31:0] word[0:5];
-      for (int field = 0; field < 6; field++) word[field] = operation_words[6*index+field];
+      for (int field = 0; field < 6; field++)
+      word[field] = late ? late_words[6*index+field] : operation_words[6*index+field];
       access(word[0][0], word[1][11:0], word[2], error, value);
       if (error !== word[3][0])
         fail($sformatf("access %0d to %h: error %b, expected %b", index, word[1], error,
@@ -151,6 +157,15 @@ module dgn_acq_engine_tb;
       repeat (FRAME_CLOCKS - 2) @(posedge clk);
     end
     frames_done = 1'b1;
+  endtask
+
+  // accesses in mid-run, from the first sample of their period
+  task automatic run_late();
+    if (late_operations == 0) return;
+    do @(posedge clk); while (!(frame_valid && frame_period == late_period &&
+                                frame_position == 0) && !frames_done);
+    if (frames_done) fail("frames ended before the accesses in mid-run");
+    else run_operations(1'b1);
   endtask
 
   // forced skips: the core is told that the chosen offers do not fit
@@ -213,6 +228,7 @@ module dgn_acq_engine_tb;
     $readmemh({folder, "/config.hex"}, config_words);
     $readmemh({folder, "/samples.hex"}, sample_words);
     $readmemh({folder, "/operations.hex"}, operation_words);
+    $readmemh({folder, "/late.hex"}, late_words);
     $readmemh({folder, "/record.hex"}, record_words);
     $readmemh({folder, "/skips.hex"}, skip_words);
     code_length      = config_words[0];
@@ -223,6 +239,9 @@ module dgn_acq_engine_tb;
     window_periods   = config_words[12];
     pairs            = config_words[13];
     first_period     = config_words[14];
+    late_operations  = config_words[15];
+    late_period      = config_words[16];
+    refused_bit      = config_words[17];
 
     errors           = 0;
     offers           = 0;
@@ -248,11 +267,12 @@ module dgn_acq_engine_tb;
     repeat (4) @(posedge clk);
 
     // every job is pushed and started before the first frame
-    run_operations();
+    run_operations(1'b0);
     repeat (400) @(posedge clk);
     fork
       run_frames();
       run_skips();
+      run_late();
     join
     repeat (2000) @(posedge clk);
 
@@ -260,7 +280,7 @@ module dgn_acq_engine_tb;
     if (value[3:0] != 0 || value[8] != 0)
       fail($sformatf("JOB_STATUS %h: a job is still queued or busy", value));
     if (value[9] != (skips_expected != 0)) fail($sformatf("JOB_STATUS skip bit %b", value[9]));
-    if (value[10] != refused_expected) fail($sformatf("JOB_STATUS refused bit %b", value[10]));
+    if (value[10] != refused_bit) fail($sformatf("JOB_STATUS refused bit %b", value[10]));
     access(1'b1, 12'h234, 32'd0, error, value);
     access(1'b0, 12'h238, 32'd0, error, value);
     if (value[10:9] != 2'b00) fail("JOB_CANCEL left a seen bit set");

@@ -68,7 +68,7 @@ def replay(nibbles, length, request, codes):
     sample_i, sample_q = nibble_values(nibbles)
     unwrapped = request["address"] + np.arange(steps)
     address = unwrapped % half
-    wrapped = unwrapped >= half
+    wraps = unwrapped // half
     phase = (request["phase"] + address.astype(np.uint64) * np.uint64(request["rate"])) % (1 << 32)
     state = (phase >> 29).astype(np.int64)
     cosine = np.array([CARRIER[k][0] for k in range(8)])[state]
@@ -78,7 +78,9 @@ def replay(nibbles, length, request, codes):
     wiped_i = value_i * cosine + value_q * sine
     wiped_q = value_q * cosine - value_i * sine
     if request["pilot_only"]:
-        secondary = np.where(wrapped, request["sec_second"], request["sec_first"])
+        chips = request["sec"] if "sec" in request else \
+            [request["sec_first"], request["sec_second"], request["sec_second"]]
+        secondary = np.array(chips)[wraps]
         sign = 1 - 2 * secondary
         wiped_i = wiped_i * sign
         wiped_q = wiped_q * sign
@@ -114,6 +116,18 @@ def energies(sums, scale, pilot_only):
     return result
 
 
+def pilot_scaled(sums, scale):
+    """Scaled pilot I and Q of each tap, for the coherent sums over K captures."""
+    return [(scale_clamp(sums[tap][2], scale), scale_clamp(sums[tap][3], scale))
+            for tap in range(TAPS)]
+
+
+def coherent_add(old, value, first):
+    if first:
+        return value
+    return max(-SCALED_MAX, min(SCALED_MAX, old + value))
+
+
 def accumulate(old, term, first):
     if first:
         return term
@@ -137,10 +151,30 @@ def budget_fits(length, pairs):
     return pairs * (2 * length + 63 + 64) <= 40 * length
 
 
+COHERENT_MAX = 100
+COHERENT_PAIRS_MAX = 9
+
+
+def refusal_reasons(job, length):
+    """Every refusal rule that the job breaks, checked at its push."""
+    pairs, coherent = job["pairs"], job["coherent"]
+    rules = {
+        "pairs": pairs == 0 or pairs > PAIRS_MAX,
+        "budget": not budget_fits(length, pairs),
+        "terms": job["terms"] == 0,
+        "bins": job["bin_count"] == 0,
+        "blocks": job["block_count"] == 0,
+        "mode": job["mode"] >= 2,
+        "coherent": coherent == 0,
+        "coherent-dual": coherent > 1 and job["mode"] == 0,
+        "coherent-max": coherent > COHERENT_MAX,
+        "coherent-pairs": coherent > 1 and pairs > COHERENT_PAIRS_MAX,
+    }
+    return sorted(name for name, broken in rules.items() if broken)
+
+
 def job_refused(job, length):
-    legal = (1 <= job["pairs"] <= PAIRS_MAX and job["terms"] >= 1 and job["bin_count"] >= 1
-             and job["block_count"] >= 1 and job["coherent"] <= 1 and job["mode"] <= 1)
-    return not legal or not budget_fits(length, job["pairs"])
+    return bool(refusal_reasons(job, length))
 
 
 def bin_values(job, length, bin_number):
@@ -159,27 +193,27 @@ def replay_start(job, length, pilot_length, sec_pilot, period, bin_number, block
     pilot_length = max(pilot_length, 1)
     elapsed = (period - job["reference"]) & MASK32
     half = 2 * length
-    # floor of the unwrapped start 64 k - t D / 2^32
-    start = 64 * block + ((-(elapsed * doppler)) >> 32)
+    # the unwrapped, signed start 64 k + 1/2 - t D / 2^32, rounded down
+    start = ((64 * block << 32) + (1 << 31) - elapsed * doppler) >> 32
     address = start % half
     wraps = start // half
     index = (job["nh_phase"] + elapsed - wraps) % pilot_length
-    before = (index - 1) % pilot_length
     return {
         "rate": rate & MASK32,
         "phase": (elapsed * cycles) & MASK32,
         "address": address,
-        "sec_first": (sec_pilot >> index) & 1,
-        "sec_second": (sec_pilot >> before) & 1,
+        "start": start,
+        "sec": [(sec_pilot >> ((index - step) % pilot_length)) & 1 for step in range(3)],
     }
 
 
 def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
     """Replay requests of a job in the order they are offered.
 
-    skip_at holds the offer numbers that the core skips. A skip restarts the
-    group in the next period, and cells of the restarted group's last term
-    whose slot already finished are marked ignored.
+    Each term takes K captures. skip_at holds the offer numbers that the core
+    skips. A skip restarts the group from its first capture in the next
+    period, and cells of the restarted group's last capture whose slot
+    already finished are marked ignored.
     """
     pairs = [(b, (job["first_block"] + j) & 1023)
              for b in range(job["bin_count"]) for j in range(job["block_count"])]
@@ -188,18 +222,24 @@ def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
     group_info = []
     offers = 0
     period = first_period
+    coherent = job["coherent"]
     for group_number, group in enumerate(groups):
         committed = 0
-        term = 0
-        while term < job["terms"]:
+        step = 0
+        start = period
+        while step < job["terms"] * coherent:
+            term, capture = divmod(step, coherent)
             restarted = False
             for slot, (bin_number, block) in enumerate(group):
                 last = term == job["terms"] - 1
+                block_last = capture == coherent - 1
+                final = last and block_last
                 request = {
                     "period": period, "slot": slot, "first": term == 0, "last": last,
+                    "block_first": capture == 0, "block_last": block_last,
                     "bin": bin_number, "block": block,
-                    "ignore": last and slot < committed,
-                    "group_end": last and slot == len(group) - 1,
+                    "ignore": final and slot < committed,
+                    "group_end": final and slot == len(group) - 1,
                     "group": group_number,
                     "skipped": offers in skip_at,
                 }
@@ -208,17 +248,18 @@ def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
                 requests.append(request)
                 offers += 1
                 if request["skipped"]:
-                    if last and slot > committed:
+                    if final and slot > committed:
                         committed = slot
                     period += 1
-                    term = 0
+                    step = 0
+                    start = period
                     restarted = True
                     break
             if restarted:
                 continue
-            if term == job["terms"] - 1:
-                group_info.append({"period": period - term, "captures": period - first_period + 1})
-            term += 1
+            if step == job["terms"] * coherent - 1:
+                group_info.append({"period": start, "captures": period - first_period + 1})
+            step += 1
             period += 1
     return requests, group_info
 
@@ -230,19 +271,33 @@ def job_cells(job, length, short_cycle, taps, captures, requests):
              chip_bits(length, short_cycle, taps[2], taps[3],
                        job["pilot_states"] & 0x1FFF, job["pilot_states"] >> 13))
     pilot_only = job["mode"] == 1
+    coherent = job["coherent"] > 1
     accumulators = {}
+    coherent_sums = {}
     cells = []
     for request in requests:
         if request["skipped"]:
             continue
         replay_request = dict(request, pilot_only=pilot_only)
         sums = replay(captures[request["period"]], length, replay_request, codes)
-        terms = energies(sums, job["scale"], pilot_only)
         slot = request["slot"]
+        if coherent:
+            scaled = pilot_scaled(sums, job["scale"])
+            for tap in range(TAPS):
+                old_i, old_q = coherent_sums.get((slot, tap), (0, 0))
+                coherent_sums[(slot, tap)] = (
+                    coherent_add(old_i, scaled[tap][0], request["block_first"]),
+                    coherent_add(old_q, scaled[tap][1], request["block_first"]))
+            if not request["block_last"]:
+                continue
+            terms = [coherent_sums[(slot, tap)][0] ** 2 + coherent_sums[(slot, tap)][1] ** 2
+                     for tap in range(TAPS)]
+        else:
+            terms = energies(sums, job["scale"], pilot_only)
         for tap in range(TAPS):
             key = (slot, tap)
             accumulators[key] = accumulate(accumulators.get(key, 0), terms[tap], request["first"])
-        if request["last"]:
+        if request["last"] and request["block_last"]:
             for tap in range(TAPS):
                 cells.append({
                     "bin": request["bin"], "block": request["block"], "offset": TAPS - 1 - tap,

@@ -15,24 +15,45 @@ JOB_THRESHOLD, JOB_CONTROL, JOB_DATA_STATES, JOB_PILOT_STATES = 0x210, 0x214, 0x
 JOB_REFERENCE, CAPTURE_THRESHOLD = 0x220, 0x224
 JOB_PUSH, JOB_CANCEL, JOB_STATUS = 0x230, 0x234, 0x238
 
-# case: code length, short cycle, job settings, offers to skip, refused job first
+# case: code length, short cycle, job settings, offers to skip, and the pushes that come
+# before the job whose record is checked (extra), or the cancel in mid-run (cancel_at)
+BASE_CASE = dict(first_block=0, coherent=1, stop=0, skips=(), extra=None, signal=True,
+                 elapsed=0, cancel_at=None, first_bin=None)
 CASES = {
     "window": dict(length=1207, short=1100, pairs=19, terms=10, bins=19, blocks=3,
-                   first_block=36, mode=0, scale=4, stop=0, skips=(), refused_first=False,
-                   signal=False, elapsed=0),
+                   first_block=36, mode=0, scale=4, signal=False),
     "pilot": dict(length=64, short=40, pairs=3, terms=2, bins=3, blocks=2, first_block=1,
-                  mode=1, scale=1, stop=0, skips=(), refused_first=True, signal=True,
-                  elapsed=37),
-    "restart": dict(length=64, short=64, pairs=3, terms=3, bins=2, blocks=3, first_block=0,
-                    mode=0, scale=2, stop=0, skips=(7,), refused_first=False, signal=True,
-                    elapsed=5),
-    "stop": dict(length=64, short=50, pairs=2, terms=2, bins=3, blocks=2, first_block=0,
-                 mode=0, scale=2, stop=1, skips=(), refused_first=False, signal=True,
-                 elapsed=100000),
-    "short": dict(length=16, short=9, pairs=4, terms=2, bins=8, blocks=1, first_block=0,
-                  mode=0, scale=1, stop=0, skips=(), refused_first=False, signal=True,
+                  mode=1, scale=1, extra="budget", elapsed=37),
+    "restart": dict(length=64, short=64, pairs=3, terms=3, bins=2, blocks=3, mode=0, scale=2,
+                    skips=(7,), elapsed=5),
+    "stop": dict(length=64, short=50, pairs=2, terms=2, bins=3, blocks=2, mode=0, scale=2,
+                 stop=1, elapsed=100000),
+    "short": dict(length=16, short=9, pairs=4, terms=2, bins=8, blocks=1, mode=0, scale=1,
                   elapsed=3),
+    "refused": dict(length=64, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
+                    extra="rules", elapsed=11),
+    "full": dict(length=64, short=33, pairs=3, terms=2, bins=2, blocks=1, mode=0, scale=2,
+                 extra="full", elapsed=2),
+    "cancel": dict(length=64, short=64, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
+                   extra="running", cancel_at=4, elapsed=9),
+    "wrap": dict(length=100, short=90, pairs=2, terms=2, bins=2, blocks=2, first_block=2,
+                 mode=1, scale=1, elapsed=6),
+    "drift": dict(length=64, short=64, pairs=1, terms=3, bins=1, blocks=1, mode=1, scale=1,
+                  first_bin=8000, elapsed="crossing"),
+    "coherent": dict(length=64, short=45, pairs=3, terms=2, bins=2, blocks=2, mode=1,
+                     scale=2, coherent=3, elapsed=21),
 }
+
+# one job breaking each refusal rule in turn, checked against the model's own rules
+RULE_BREAKS = [
+    ("pairs", dict(pairs=0)), ("pairs", dict(pairs=20)), ("pairs", dict(pairs=31)),
+    ("budget", dict(pairs=11)),
+    ("terms", dict(terms=0)), ("bins", dict(bin_count=0)), ("blocks", dict(block_count=0)),
+    ("mode", dict(mode=2)), ("mode", dict(mode=3)), ("coherent", dict(coherent=0)),
+    ("coherent-dual", dict(coherent=2, mode=0)), ("coherent-max", dict(coherent=101, mode=1)),
+    ("coherent-pairs", dict(coherent=2, pairs=10, mode=1)),
+]
+QUEUE_DEPTH = 15
 
 
 def write_hex(path, values, width=8):
@@ -56,13 +77,66 @@ def job_registers(job):
     ]
 
 
+def push_operations(job, expected_error=0):
+    return [(1, address, value, 0, 0, 0) for address, value in job_registers(job)] + \
+        [(1, JOB_PUSH, 0, expected_error, 0, 0)]
+
+
+def refusal_bit(expected):
+    return (0, JOB_STATUS, 0, 0, expected << 10, 1 << 10)
+
+
+def extra_pushes(kind, job, length):
+    """Pushes ahead of the checked job: operations, refusals and the numbers they take."""
+    operations, refusals, numbers = [], 0, 0
+    if kind == "budget":
+        refused = dict(job, pairs=19)
+        assert model.refusal_reasons(refused, length) == ["budget"]
+        operations += push_operations(refused) + [refusal_bit(1)]
+        refusals, numbers = 1, 1
+    elif kind == "rules":
+        operations.append(refusal_bit(0))
+        for rule, change in RULE_BREAKS:
+            refused = dict(job, **change)
+            # R above 19 always breaks the budget as well
+            reasons = model.refusal_reasons(refused, length)
+            assert rule in reasons and (len(reasons) == 1 or rule == "pairs"), (rule, reasons)
+            operations += push_operations(refused) + [refusal_bit(1)]
+            refusals += 1
+            numbers += 1
+    elif kind == "full":
+        # one job runs, fifteen wait, and the next push finds the queue full
+        operations += push_operations(job)
+        operations += [(1, JOB_PUSH, 0, 0, 0, 0)] * QUEUE_DEPTH
+        operations.append((0, JOB_STATUS, 0, 0, 0x100 | QUEUE_DEPTH, 0x10F))
+        operations.append((1, JOB_PUSH, 0, 1, 0, 0))
+        operations.append((0, JOB_STATUS, 0, 0, 0x100 | QUEUE_DEPTH, 0x70F))
+        operations.append((1, JOB_CANCEL, 0, 0, 0, 0))
+        operations.append((0, JOB_STATUS, 0, 0, 0, 0x60F))
+        refused = dict(job, terms=0)
+        operations += push_operations(refused) + [refusal_bit(1)]
+        refusals, numbers = 1, QUEUE_DEPTH + 2
+    elif kind == "running":
+        # a long job that the cancel stops in mid-run
+        operations += push_operations(dict(job, bin_count=6, terms=4))
+        numbers = 1
+    return operations, refusals, numbers
+
+
+def crossing_elapsed(job, length):
+    """Periods since the reference at which the start of block 0 first drops below zero."""
+    doppler = model.bin_values(job, length, 0)[2]
+    assert doppler > 0
+    return ((1 << 31) + doppler) // doppler
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path)
     parser.add_argument("--case", choices=sorted(CASES), default="pilot")
     parser.add_argument("--seed", type=int, default=1)
     arguments = parser.parse_args()
-    case = CASES[arguments.case]
+    case = dict(BASE_CASE, **CASES[arguments.case])
 
     rng = random.Random(arguments.seed)
     generator = np.random.default_rng(arguments.seed)
@@ -72,24 +146,44 @@ def main():
     pilot_length = rng.choice([10, 20, 7])
     sec_pilot = rng.randrange(1 << pilot_length)
     capture_threshold = rng.randint(2, 6)
-    first_period = 1
+    first_period = 1 if case["cancel_at"] is None else case["cancel_at"] + 1
 
+    first_bin = rng.randrange(-2000, 2000) if case["first_bin"] is None else case["first_bin"]
     job = {
-        "first_bin": rng.randrange(-2000, 2000) & 0xFFFF, "bin_count": case["bins"],
+        "first_bin": first_bin & 0xFFFF, "bin_count": case["bins"],
         "bin_step": rng.choice([250, 500, 333]), "first_block": case["first_block"],
         "block_count": case["blocks"], "pairs": case["pairs"], "terms": case["terms"],
-        "coherent": 1, "threshold": 0, "mode": case["mode"], "stop": case["stop"],
+        "coherent": case["coherent"], "threshold": 0, "mode": case["mode"], "stop": case["stop"],
         "nh_phase": rng.randrange(32), "scale": case["scale"],
         "data_states": rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13),
         "pilot_states": rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13),
-        "reference": (first_period - case["elapsed"]) & model.MASK32,
+        "reference": 0,
     }
+    elapsed = case["elapsed"]
+    if elapsed == "crossing":
+        # the first term starts at zero, the second at -1
+        elapsed = crossing_elapsed(job, length) - 1
+    job["reference"] = (first_period - elapsed) & model.MASK32
     if model.job_refused(job, length):
         raise SystemExit("case %s is refused by its own settings" % arguments.case)
 
     requests, groups = model.schedule(job, length, pilot_length, sec_pilot, first_period,
                                       case["skips"])
     periods = requests[-1]["period"] + 3
+
+    # the cases for the wrap and the drift must reach what they are named after
+    if arguments.case == "wrap":
+        assert any(request["address"] >= 2 * length - 62 for request in requests)
+    if arguments.case == "drift":
+        starts = [request["start"] for request in requests]
+        assert starts[0] == 0 and min(starts) < 0, starts
+    if arguments.case in ("wrap", "drift"):
+        # a secondary code whose chip after the second wrap differs from the one before it
+        while not any(request["sec"][2] != request["sec"][1] for request in requests
+                      if request["address"] >= 2 * length - 62):
+            sec_pilot = rng.randrange(1 << pilot_length)
+            requests, groups = model.schedule(job, length, pilot_length, sec_pilot,
+                                              first_period, case["skips"])
 
     # samples: the job's pilot code at an offset, plus noise
     pilot_bits = model.chip_bits(length, case["short"], taps[2], taps[3],
@@ -112,39 +206,43 @@ def main():
     energies = sorted(cell["energy"] for cell in cells)
     job["threshold"] = energies[len(energies) // 2] if not case["stop"] else \
         (energies[len(energies) // 2] + energies[-1]) // 2
-    number = 1 if case["refused_first"] else 0
-    record, stopped = model.peak_record(job, length, cells, groups, number)
-    if case["stop"] and stopped is None:
-        raise SystemExit("stop case found nothing to detect")
 
     # register accesses: write, address, data, expected error, expected read, read mask
     operations = [(1, CAPTURE_THRESHOLD, capture_threshold, 0, 0, 0),
                   (0, CAPTURE_THRESHOLD, 0, 0, capture_threshold, 0xFFFFFFFF),
                   (0, JOB_PUSH, 0, 1, 0, 0), (1, JOB_STATUS, 0, 1, 0, 0),
                   (1, BASE + 0x28, 0, 1, 0, 0)]
-    if case["refused_first"]:
-        refused = dict(job, pairs=19)
-        assert model.job_refused(refused, length)
-        for address, value in job_registers(refused):
-            operations.append((1, address, value, 0, 0, 0))
-        operations.append((1, JOB_PUSH, 0, 0, 0, 0))
+    extra, refusals, number = extra_pushes(case["extra"], job, length)
+    operations += extra
+    checked = []
     for address, value in job_registers(job):
-        operations.append((1, address, value | 0xC0000000 if address == JOB_BLOCKS else value,
-                           0, 0, 0))
-        expected = value
-        operations.append((0, address, 0, 0, expected, 0xFFFFFFFF))
-    operations.append((1, JOB_PUSH, 0, 0, 0, 0))
-    flat = []
-    for operation in operations:
-        flat.extend(operation)
-    write_hex(arguments.folder / "operations.hex", flat)
+        checked.append((1, address, value | 0xC0000000 if address == JOB_BLOCKS else value,
+                        0, 0, 0))
+        checked.append((0, address, 0, 0, value, 0xFFFFFFFF))
+    checked.append((1, JOB_PUSH, 0, 0, 0, 0))
+    late = []
+    if case["cancel_at"] is None:
+        operations += checked
+    else:
+        late = [(1, JOB_CANCEL, 0, 0, 0, 0), (0, JOB_STATUS, 0, 0, 0, 0x60F)] + checked
+
+    record, stopped = model.peak_record(job, length, cells, groups, number)
+    if case["stop"] and stopped is None:
+        raise SystemExit("stop case found nothing to detect")
+
+    def flat(entries):
+        return [field for entry in entries for field in entry]
+
+    write_hex(arguments.folder / "operations.hex", flat(operations))
+    write_hex(arguments.folder / "late.hex", flat(late) + [0] * 6)
     write_hex(arguments.folder / "record.hex", record)
     write_hex(arguments.folder / "skips.hex", list(case["skips"]) + [0xFFFFFFFF])
-    window_periods = len(groups) * job["terms"] if arguments.case == "window" else 0
+    window_periods = len(groups) * job["terms"] * job["coherent"] if arguments.case == "window" else 0
+    refused_bit = int(refusals > 0)
     write_hex(arguments.folder / "config.hex", [
         length, case["short"], taps[0], taps[1], taps[2], taps[3], sec_pilot, pilot_length,
-        periods, len(operations), len(case["skips"]), int(case["refused_first"]),
-        window_periods, job["pairs"], first_period])
+        periods, len(operations), len(case["skips"]), refusals, window_periods, job["pairs"],
+        first_period, len(late), case["cancel_at"] or 0, refused_bit])
 
 
 if __name__ == "__main__":

@@ -11,7 +11,8 @@ from pathlib import Path
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun"]
-JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window"]
+JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window", "job-refused",
+             "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent"]
 CASES = CORE_CASES + JOB_CASES
 
 
