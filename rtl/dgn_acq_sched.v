@@ -157,7 +157,6 @@ module dgn_acq_sched #(
   reg [6:0] capture_reg;
   reg [`DGN_PERIOD_W-1:0] period_reg;
   reg [`DGN_PERIOD_W-1:0] group_start_reg;
-  reg [`DGN_PERIOD_W-1:0] first_period_reg;
 
   wire [`DGN_PERIOD_W-1:0] elapsed = period_reg - reference_reg;
 
@@ -173,18 +172,16 @@ module dgn_acq_sched #(
   wire [9:0] block_number = first_block_reg + block_reg;
 
   // code start reduction: value modulo 2L Lp, then address and wraps
-  reg [VALUE_W-1:0] value_reg;
   reg [MOD_W-1:0] remainder_reg;
-  reg [31:0] elapsed_shift_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] elapsed_index_reg;
   reg [MOD_W-1:0] divisor_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] wraps_reg;
   reg [`DGN_SEC_INDEX_W-1:0] nh_phase_reg;
   reg [ADDRESS_W-1:0] address_reg;
 
-  wire [MOD_W:0] remainder_double = {remainder_reg, value_reg[VALUE_W-2]};
+  wire [MOD_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
   wire [MOD_W:0] remainder_less = remainder_double - {1'b0, modulus_reg};
-  wire [`DGN_SEC_LENGTH_W:0] index_double = {elapsed_index_reg, elapsed_shift_reg[31]};
+  wire [`DGN_SEC_LENGTH_W:0] index_double = {elapsed_index_reg, hi_reg[31]};
   wire [`DGN_SEC_LENGTH_W:0] index_less = index_double - {1'b0, pilot_length};
   wire [MOD_W:0] split_less = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
@@ -223,30 +220,29 @@ module dgn_acq_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= STATE_IDLE;
-      cancelled_reg    <= 1'b0;
-      skip_seen_event  <= 1'b0;
-      done_event       <= 1'b0;
-      done_cancelled   <= 1'b0;
-      cached_reg       <= 1'b0;
-      count_reg        <= 6'd0;
-      schedule_count   <= {`DGN_PERIOD_W{1'b0}};
-      group_period     <= {`DGN_PERIOD_W{1'b0}};
-      captures         <= {`DGN_PERIOD_W{1'b0}};
-      first_period_reg <= {`DGN_PERIOD_W{1'b0}};
-      period_reg       <= {`DGN_PERIOD_W{1'b0}};
-      slot_reg         <= {PAIR_W{1'b0}};
-      committed_reg    <= {PAIR_W{1'b0}};
-      term_reg         <= 8'd0;
-      capture_reg      <= 7'd0;
-      coherent_reg     <= 7'd1;
-      group_start_reg  <= {`DGN_PERIOD_W{1'b0}};
-      bin_reg          <= 8'd0;
-      block_reg        <= 10'd0;
-      pairs_reg        <= 5'd0;
-      terms_reg        <= 8'd0;
-      bin_count_reg    <= 8'd0;
-      block_count_reg  <= 10'd0;
+      state_reg       <= STATE_IDLE;
+      cancelled_reg   <= 1'b0;
+      skip_seen_event <= 1'b0;
+      done_event      <= 1'b0;
+      done_cancelled  <= 1'b0;
+      cached_reg      <= 1'b0;
+      count_reg       <= 6'd0;
+      schedule_count  <= {`DGN_PERIOD_W{1'b0}};
+      group_period    <= {`DGN_PERIOD_W{1'b0}};
+      captures        <= {`DGN_PERIOD_W{1'b0}};
+      period_reg      <= {`DGN_PERIOD_W{1'b0}};
+      slot_reg        <= {PAIR_W{1'b0}};
+      committed_reg   <= {PAIR_W{1'b0}};
+      term_reg        <= 8'd0;
+      capture_reg     <= 7'd0;
+      coherent_reg    <= 7'd1;
+      group_start_reg <= {`DGN_PERIOD_W{1'b0}};
+      bin_reg         <= 8'd0;
+      block_reg       <= 10'd0;
+      pairs_reg       <= 5'd0;
+      terms_reg       <= 8'd0;
+      bin_count_reg   <= 8'd0;
+      block_count_reg <= 10'd0;
     end else begin
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
@@ -328,7 +324,6 @@ module dgn_acq_sched #(
             capture_reg         <= 7'd0;
             period_reg          <= frame_period_reg + 1'b1;
             group_start_reg     <= frame_period_reg + 1'b1;
-            first_period_reg    <= frame_period_reg + 1'b1;
             schedule_count      <= 32'd1;
             group_period        <= frame_period_reg + 1'b1;
             captures            <= 32'd0;
@@ -339,14 +334,13 @@ module dgn_acq_sched #(
         // bin values once per change of bin
         STATE_PAIR: begin
           if (cached_reg && cached_bin_reg == bin_reg) begin
-            hi_reg            <= {HI_W{1'b0}};
-            lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
-            multiplicand_reg  <= doppler_reg;
-            phase_sum_reg     <= 32'd0;
-            phase_addend_reg  <= cycles_reg;
-            elapsed_shift_reg <= elapsed;
-            count_reg         <= PERIOD_STEPS;
-            state_reg         <= STATE_ELAPSED;
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
+            multiplicand_reg <= doppler_reg;
+            phase_sum_reg    <= 32'd0;
+            phase_addend_reg <= cycles_reg;
+            count_reg        <= PERIOD_STEPS;
+            state_reg        <= STATE_ELAPSED;
           end else begin
             hi_reg           <= {HI_W{1'b0}};
             lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
@@ -379,17 +373,16 @@ module dgn_acq_sched #(
 
         STATE_DOPPLER: begin
           if (count_reg == 6'd0) begin
-            doppler_reg       <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-            cached_bin_reg    <= bin_reg;
-            cached_reg        <= 1'b1;
-            hi_reg            <= {HI_W{1'b0}};
-            lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
-            multiplicand_reg  <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-            phase_sum_reg     <= 32'd0;
-            phase_addend_reg  <= cycles_reg;
-            elapsed_shift_reg <= elapsed;
-            count_reg         <= PERIOD_STEPS;
-            state_reg         <= STATE_ELAPSED;
+            doppler_reg      <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
+            cached_bin_reg   <= bin_reg;
+            cached_reg       <= 1'b1;
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
+            multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
+            phase_sum_reg    <= 32'd0;
+            phase_addend_reg <= cycles_reg;
+            count_reg        <= PERIOD_STEPS;
+            state_reg        <= STATE_ELAPSED;
           end
         end
 
@@ -402,19 +395,20 @@ module dgn_acq_sched #(
         // and t modulo Lp
         STATE_WRAP: begin
           if (count_reg == 6'd0) begin
-            value_reg <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
+            hi_reg <= {1'b0, elapsed};
+            lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
                 {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
                 {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
             elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
             count_reg <= VALUE_STEPS + 1'b1;
           end else if (count_reg == VALUE_STEPS + 1'b1) begin
-            remainder_reg <= value_reg[VALUE_W-1] ? modulus_reg - 1'b1 : {MOD_W{1'b0}};
+            remainder_reg <= lo_reg[VALUE_W-1] ? modulus_reg - 1'b1 : {MOD_W{1'b0}};
           end else begin
-            value_reg <= {value_reg[VALUE_W-2:0], 1'b0};
+            lo_reg[VALUE_W-1:0] <= {lo_reg[VALUE_W-2:0], 1'b0};
             remainder_reg <= remainder_less[MOD_W] ? remainder_double[MOD_W-1:0] :
                 remainder_less[MOD_W-1:0];
             if (count_reg <= PERIOD_STEPS) begin
-              elapsed_shift_reg <= {elapsed_shift_reg[30:0], 1'b0};
+              hi_reg <= {hi_reg[HI_W-2:0], 1'b0};
               elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
                   index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
             end
@@ -476,7 +470,7 @@ module dgn_acq_sched #(
             capture_reg     <= 7'd0;
             period_reg      <= period_reg + 1'b1;
             group_start_reg <= period_reg + 1'b1;
-            schedule_count  <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            schedule_count  <= schedule_count + 1'b1;
             state_reg       <= STATE_PAIR;
           end else if (!slot_last) begin
             slot_reg  <= slot_reg + 1'b1;
@@ -500,7 +494,7 @@ module dgn_acq_sched #(
               capture_reg <= capture_reg + 1'b1;
             end
             period_reg     <= period_reg + 1'b1;
-            schedule_count <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            schedule_count <= schedule_count + 1'b1;
             state_reg      <= STATE_PAIR;
           end else if (pair_last) begin
             state_reg <= STATE_DRAIN;
@@ -524,7 +518,7 @@ module dgn_acq_sched #(
             capture_reg     <= 7'd0;
             period_reg      <= period_reg + 1'b1;
             group_start_reg <= period_reg + 1'b1;
-            schedule_count  <= period_reg + 1'b1 - first_period_reg + 1'b1;
+            schedule_count  <= schedule_count + 1'b1;
             state_reg       <= STATE_PAIR;
           end
         end
