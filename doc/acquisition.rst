@@ -143,30 +143,72 @@ Scheduler
 dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
 the first block to the last, and packs R pairs into a group across bin
 boundaries. Pair slot s of a group accumulates in pair slot s of the
-accumulator memory. Each group is replayed on M consecutive captures, one
-term a period, and the next group starts with the period after the last
-term, so a job of G groups uses G M captures when nothing is skipped. The
-first group uses the period after the one in which the job starts.
+accumulator memory. A term is K consecutive captures, and a group is
+replayed on the K M captures of its M terms, every pair of the group once
+a capture. The next group starts with the period after the group's last
+capture, so a job of G groups uses G K M captures when nothing is skipped.
+The first group uses the period after the one in which the job starts.
 
-The schedule counter holds the periods from the job's first period up to
-and including the period of the current term. The value latched when the
-last request of a group is taken is the capture count of the peak record.
+Every request carries four flags beside its pair slot:
+
+===========  ===========================================================
+Flag         Set on
+===========  ===========================================================
+first term   every capture of the group's first term
+last term    every capture of the group's last term
+block first  the first capture of a K block, which writes CI and CQ
+block last   the last capture of a K block, which forms the term energy
+===========  ===========================================================
+
+For K = 1 both block flags are set on every request. s_replay_coherent is
+set for the whole of a job with K > 1 and selects the layout with one cell
+per accumulator word.
+
+The schedule counter counts every capture from the job's first period up
+to and including the current one. The value latched when the last request
+of the group's last capture is taken is the capture count of the peak
+record.
 
 A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. The next request is formed
 while the core works on the one before. Its arithmetic is serial (one
 shift-and-add multiplier with a 33-bit adder, and a shift-subtract
-reduction), and takes about 75 clocks, plus 71 clocks when the bin differs
+reduction), and takes about 80 clocks, plus 71 clocks when the bin differs
 from the previous request's. At L = 16 and R = 4 this keeps up with the
 core, as the short case below shows.
 
 Job start
 ~~~~~~~~~
 
-At its start a job is refused, with a job_refused_event pulse and
-JOB_STATUS bit 10 set, when R (2L + 127) > 40 L, or when R is 0 or above
-19, M, the bin count or the block count is 0, K is above 1 or the mode is
-2 or 3. A refused job writes no record.
+A job is checked when JOB_PUSH is written, against the staging registers
+and the code registers at that moment, and a refused job never reaches the
+scheduler. The job is refused when any of these holds, with L the
+CODE_LENGTH at the push:
+
+- R is 0 or above 19,
+- R (2L + 127) > 40 L,
+- M, the bin count or the block count is 0,
+- the mode is 2 or 3,
+- K is 0 or above 100,
+- K is above 1 in mode 0, or above 1 with R above 9.
+
+The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
+the check compares L with a table of 19 lengths instead of forming the
+product.
+
+A refused push still completes without an error and takes a job number,
+because job numbers count every push since reset, modulo 16. The job is
+not queued, job_refused_event pulses, and JOB_STATUS bit 10 is set. Both
+are visible to the next read. A push to a full queue (15 waiting) is
+answered with an error, takes no job number and is not checked.
+
+A queued job starts when the scheduler is idle. The host must not write
+the code registers (CODE_LENGTH, SHORT_CYCLE, the taps and the secondary
+codes) while a job is queued or runs. If it does, every later replay uses
+the values present at its set-up and the job is not checked again. A
+replay that no longer fits its period is then skipped and flagged as any
+skip, and the job still ends, with a record that is not specified beyond
+its format.
 
 Request arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -181,7 +223,8 @@ rate                ((F x 53,740) >>> 8), low 32 bits, signed
 C                   (rate x 2L) modulo 2^32
 D                   ((rate x 2L x 37,347,542) >>> 31), low 32 bits, signed
 phase               (t C) modulo 2^32
-start               floor(64 k - t D / 2^32), k the block number
+start               floor(64 k + 1/2 - t D / 2^32), with t D the exact product and
+                    k the block number
 address             start modulo 2L
 wraps w             floor(start / 2L)
 NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
@@ -189,22 +232,39 @@ NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
 
 D is the code Doppler in 2^-32 half chips per period, so the start of
 every bin moves by D each period and keeps its fraction through t D. The
-first secondary chip of the replay is chip n of the pilot secondary code
-and the second is chip (n - 1) modulo Lp. The pairs read after the wrap
-of the capture address come from the code period before the one that
-starts at the address, which is why the index steps back by one there.
-The start is reduced modulo 2L Lp by a shift-subtract pass over its 35
-bits, which gives both the address and w modulo Lp without a divider.
+start is rounded to the nearest half chip. At two samples per chip a
+fraction below one half chip cannot move a chip edge of the replayed code,
+so the fraction only decides the rounding. The start is kept unwrapped and
+signed. It goes below zero or past 2L when D drifts it there, and w
+follows it in both directions.
+
+The start is formed as 64 k - h - c in 35 bits, where h is the integer
+part of t D / 2^32 and c is 1 when its fraction is above one half. It is
+reduced modulo 2L Lp by a shift-subtract pass over its bits. The sign bit
+enters the pass as a remainder of 2L Lp - 1, which is congruent to -1, so
+a negative start needs no correction. Five restoring steps then split the
+remainder into the address and w modulo Lp, which is all that the NH index
+needs.
+
+In the pilot-only mode a replay of 2L + 63 reads from address s crosses
+the capture wrap once, or twice when s is 2L - 62 or more. The reads before
+the first wrap use chip n of the pilot secondary code, those after it chip
+(n - 1) modulo Lp and those after the second wrap chip (n - 2) modulo Lp.
+The pairs read after a wrap come from the code period before the one that
+starts at the address, which is why the index steps back there. The three
+chips go to the core as s_replay_sec bits 0, 1 and 2, and are formed one a
+clock from n.
 
 Skips
 ~~~~~
 
 When the core skips a request, search_skip_event pulses, JOB_STATUS bit 9
-is set and the group restarts from its first term with the period after
-the skipped request's. Every cell of the group therefore still gets
-exactly M terms. When the skip falls in the last term, the slots before it
-have already delivered their cells, so in the restarted last term their
-cells are marked ignored and the peak list takes each cell once.
+is set and the group restarts from the first capture of its first term,
+with the period after the skipped request's. Every cell of the group
+therefore still gets exactly M terms of K captures each. Cells leave the
+core only in the group's last capture, so only a skip there can find slots
+that have already delivered their cells. Those slots are marked ignored in
+the restarted last capture, and the peak list takes each cell once.
 
 The core tag carries two flags beside the bin and block:
 
@@ -213,20 +273,20 @@ Bits     Meaning
 =======  ==========================================================
 [9:0]    block number k
 [17:10]  bin number within the job
-[18]     ignore, a slot of a restarted last term that already ended
-[19]     group end, the last pair of the group's last term
+[18]     ignore, a slot of a restarted last capture that already ended
+[19]     group end, the last pair of the group's last capture
 =======  ==========================================================
 
 Peak list
 ---------
 
-dgn_acq_peaks takes every cell presented after a last term. A cell whose
-offset 64 k + j (j the offset within the block) reaches 2L is a
-duplicate, and it and every ignored cell are left out. Every other cell
-adds its energy to the noise-floor sum and counts once, and enters the
-four-entry peak list when its energy is above JOB_THRESHOLD. The list is
-kept in decreasing energy, and a cell enters behind entries of equal
-energy, so the earlier cell wins a tie.
+dgn_acq_peaks takes every cell presented after the last capture of a
+group. A cell whose offset 64 k + j (j the offset within the block)
+reaches 2L is a duplicate, and it and every ignored cell are left out.
+Every other cell adds its energy to the noise-floor sum and counts once,
+and enters the four-entry peak list when its energy is above
+JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
+behind entries of equal energy, so the earlier cell wins a tie.
 
 At the last cell of a group the list is checked. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
@@ -245,32 +305,36 @@ specification with these contents:
 Word    Contents
 ======  ===============================================================
 1       [3:0] job number (pushes since reset, modulo 16), [4] detected
-2       first period of the last group taken into the list
+2       first period of the last group taken into the list, the period
+        of its first capture after any restart
 3       noise floor
-4       captures used, the schedule count of that group
+4       captures used, the schedule count at that group's last capture
 5-12    four peaks, [31:16] bin and [15:0] offset, then the energy
 ======  ===============================================================
 
 Job queue and registers
 -----------------------
 
-dgn_acq_jobs answers the 0x200 window of the configuration bus within
-three clocks. The staging registers and up to 15 queued jobs are kept in a
+dgn_acq_jobs answers the 0x200 window of the configuration bus within four
+clocks. The staging registers and up to 15 queued jobs are kept in a
 32-row register file (dgn_ram_1r1w, rows 0 to 15 the queue, row 16 the
 staging registers), which is built from macros. Reserved bits are not
-stored and read as zero.
+stored and read as zero. Every control of the register file comes from a
+flop, and the write data passes only a field select, so the bus decode
+never reaches the macro pins.
 
 ==================  ===================================================================
 Access              Outcome
 ==================  ===================================================================
 staging write       the row 16 field is written under its mask
-JOB_PUSH            row 16 is copied behind the queue with the job number; an error
-                    when 15 jobs wait
+JOB_PUSH            row 16 is checked, and copied behind the queue with the job number
+                    when it passes; an error when 15 jobs wait
 JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and the
                     running job stops as on detection, without a record or
                     search_done_event
 CAPTURE_THRESHOLD   a flop, reset 4, used by the capture from the next pair
-JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] and [10]
+JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] a skip and
+                    [10] a refusal since reset or the last JOB_CANCEL
 other offsets       error, as are reads of JOB_PUSH and JOB_CANCEL and writes of
                     JOB_STATUS
 ==================  ===================================================================
@@ -278,15 +342,14 @@ other offsets       error, as are reads of JOB_PUSH and JOB_CANCEL and writes of
 A job leaves the queue when the scheduler is idle. Because a later job
 starts only after the core is idle, and the first term of every group
 writes its cells and every first spill writes its tap sums, nothing of a
-cancelled or stopped job is read by a later one. A cancel that meets the
-record of a finishing job lets the record complete.
+cancelled or stopped job is read by a later one. A cancel
+that meets the record of a finishing job lets the record complete.
 
 Sequencer jobs
 ~~~~~~~~~~~~~~
 
-Sequencer jobs, auto handoff and coherent sums over K > 1 periods are not
-built. The channel and auto handoff fields are stored and read back but
-have no effect. The intended port is a second job source into
+Sequencer jobs and auto handoff are not built. The channel and auto
+handoff fields are stored and read back but have no effect. The intended port is a second job source into
 dgn_acq_jobs (valid, ready, the job fields, the channel and its
 generation), taken ahead of the host queue, and a result port (valid,
 channel, generation, the four peaks) that the sequencer drops when the
