@@ -90,6 +90,8 @@ module dgn_acq_jobs (
   reg              skip_seen_reg;
   reg              refused_seen_reg;
   reg  [      7:0] offset_reg;
+
+  // the write data is sampled every clock, a staging write uses it in the clock after the take
   reg  [     31:0] wdata_reg;
 
   // register file controls, all from flops to keep the macro pins off the decode
@@ -294,6 +296,7 @@ module dgn_acq_jobs (
       refused_event    <= 1'b0;
       read_enable_reg  <= 1'b0;
       write_enable_reg <= 1'b0;
+      wdata_reg        <= s_cfg_wdata;
       if (skip_seen) skip_seen_reg <= 1'b1;
 
       case (state_reg)
@@ -301,7 +304,6 @@ module dgn_acq_jobs (
           copy_reg <= 1'b0;
           if (take) begin
             offset_reg <= offset;
-            wdata_reg  <= s_cfg_wdata;
             if (staged && !s_cfg_write) begin
               read_enable_reg <= 1'b1;
               read_row_reg    <= ROW_STAGING;

@@ -71,6 +71,7 @@ module dgn_acq_sched #(
   // states
   localparam [4:0] STATE_IDLE = 5'd0;
   localparam [4:0] STATE_CHIPS = 5'd1;
+  localparam [4:0] STATE_FIRST = 5'd2;
   localparam [4:0] STATE_PRODUCT = 5'd3;
   localparam [4:0] STATE_MODULUS = 5'd4;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
@@ -111,11 +112,15 @@ module dgn_acq_sched #(
       {{(`DGN_SEC_LENGTH_W - 1) {1'b0}}, 1'b1} : sec_pilot_length;
 
   // latest frame period
-  reg [`DGN_PERIOD_W-1:0] frame_period_reg;
+  // low bits of the latest frame period, enough because a request is never
+  // more than a few periods from the frames
+  localparam LEAD_W = 8;
+
+  reg [LEAD_W-1:0] frame_period_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) frame_period_reg <= {`DGN_PERIOD_W{1'b0}};
-    else if (s_frame_valid) frame_period_reg <= s_frame_period;
+    if (!rst_n) frame_period_reg <= {LEAD_W{1'b0}};
+    else if (s_frame_valid) frame_period_reg <= s_frame_period[LEAD_W-1:0];
   end
 
   // serial multiplier, multiplier bits from lo[0], product shifted into lo
@@ -206,9 +211,10 @@ module dgn_acq_sched #(
   wire [SEC_CHIPS-1:0] sec_chips = {{(SEC_CHIPS - `DGN_SEC_W) {1'b0}}, sec_pilot};
 
   // request timing: offered once its capture has begun
-  wire [`DGN_PERIOD_W-1:0] period_lead = frame_period_reg - period_reg;
-  wire period_open = !period_lead[`DGN_PERIOD_W-1];
-  wire [`DGN_PERIOD_W-2:0] unused_period_lead = period_lead[`DGN_PERIOD_W-2:0];
+  wire [LEAD_W-1:0] period_lead = frame_period_reg - period_reg[LEAD_W-1:0];
+  wire period_open = !period_lead[LEAD_W-1];
+  wire [LEAD_W-2:0] unused_period_lead = period_lead[LEAD_W-2:0];
+  wire [`DGN_PERIOD_W-1:0] period_next = s_frame_period + 1'b1;
 
   reg [2:0] quiet_reg;
 
@@ -306,11 +312,15 @@ module dgn_acq_sched #(
           end
         end
 
-        // NH phase reduced below Lp; the first group starts with the next period
+        // NH phase reduced below Lp
         STATE_PHASE_NH: begin
-          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) begin
-            nh_reg <= nh_reg - pilot_length;
-          end else begin
+          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
+          else state_reg <= STATE_FIRST;
+        end
+
+        // the first period follows the frame seen here
+        STATE_FIRST: begin
+          if (s_frame_valid) begin
             nh_phase_reg        <= nh_reg;
             bin_reg             <= 8'd0;
             block_reg           <= 10'd0;
@@ -322,10 +332,10 @@ module dgn_acq_sched #(
             committed_reg       <= {PAIR_W{1'b0}};
             term_reg            <= 8'd0;
             capture_reg         <= 7'd0;
-            period_reg          <= frame_period_reg + 1'b1;
-            group_start_reg     <= frame_period_reg + 1'b1;
+            period_reg          <= period_next;
+            group_start_reg     <= period_next;
             schedule_count      <= 32'd1;
-            group_period        <= frame_period_reg + 1'b1;
+            group_period        <= period_next;
             captures            <= 32'd0;
             state_reg           <= STATE_PAIR;
           end
