@@ -196,8 +196,7 @@ module dgn_acq_core #(
       .s_start_data_states (s_replay_data_states),
       .s_start_pilot_states(s_replay_pilot_states),
       .s_start_wipe        (s_replay_pilot_only),
-      .s_start_sec_first   (s_replay_sec[0]),
-      .s_start_sec_second  (s_replay_sec[1]),
+      .s_start_sec         (s_replay_sec),
       .read_enable         (read_enable),
       .read_bank           (read_bank),
       .read_address        (read_address),
@@ -211,7 +210,7 @@ module dgn_acq_core #(
   );
 
   // replay tags wait in a two-entry queue until their bank drains
-  localparam ENTRY_W = PAIR_W + 3 + 4 + TAG_W;
+  localparam ENTRY_W = PAIR_W + 6 + 4 + TAG_W;
 
   reg [ENTRY_W-1:0] entry_reg       [0:1];
   reg               entry_write_reg;
@@ -228,6 +227,9 @@ module dgn_acq_core #(
         s_replay_pair,
         s_replay_first_term,
         s_replay_last_term,
+        s_replay_block_first,
+        s_replay_block_last,
+        s_replay_coherent,
         s_replay_pilot_only,
         s_replay_scale,
         s_replay_tag
@@ -308,8 +310,11 @@ module dgn_acq_core #(
       .s_bank_ready (drain_ready),
       .s_bank       (pending_bank_reg),
       .s_pair       (entry[ENTRY_W-1-:PAIR_W]),
-      .s_first_term (entry[TAG_W+4+2]),
-      .s_last_term  (entry[TAG_W+4+1]),
+      .s_first_term (entry[TAG_W+4+5]),
+      .s_last_term  (entry[TAG_W+4+4]),
+      .s_block_first(entry[TAG_W+4+3]),
+      .s_block_last (entry[TAG_W+4+2]),
+      .s_coherent   (entry[TAG_W+4+1]),
       .s_pilot_only (entry[TAG_W+4]),
       .s_scale      (entry[TAG_W+:4]),
       .s_tag        (entry[TAG_W-1:0]),
@@ -327,9 +332,6 @@ module dgn_acq_core #(
       .m_cell_energy(m_cell_energy),
       .m_cell_last  (m_cell_last)
   );
-
-  wire unused_request = ^{s_replay_sec[2], s_replay_block_first, s_replay_block_last,
-      s_replay_coherent};
 
   assign idle = replay_start_ready && !taps_busy && !pending_reg && !drain_busy &&
       (flight_reg == 2'd0);

@@ -16,6 +16,9 @@ module dgn_acq_drain #(
     input  wire [     PAIR_W-1:0] s_pair,
     input  wire                   s_first_term,
     input  wire                   s_last_term,
+    input  wire                   s_block_first,
+    input  wire                   s_block_last,
+    input  wire                   s_coherent,
     input  wire                   s_pilot_only,
     input  wire [            3:0] s_scale,
     input  wire [      TAG_W-1:0] s_tag,
@@ -50,6 +53,9 @@ module dgn_acq_drain #(
   reg  [PAIR_W-1:0] pair_reg;
   reg               first_term_reg;
   reg               last_term_reg;
+  reg               block_first_reg;
+  reg               block_last_reg;
+  reg               coherent_reg;
   reg               pilot_only_reg;
   reg  [       3:0] scale_reg;
   reg  [ TAG_W-1:0] tag_reg;
@@ -92,13 +98,16 @@ module dgn_acq_drain #(
 
   always @(posedge clk) begin
     if (s_bank_valid && s_bank_ready) begin
-      bank_reg       <= s_bank;
-      pair_reg       <= s_pair;
-      first_term_reg <= s_first_term;
-      last_term_reg  <= s_last_term;
-      pilot_only_reg <= s_pilot_only;
-      scale_reg      <= s_scale;
-      tag_reg        <= s_tag;
+      bank_reg        <= s_bank;
+      pair_reg        <= s_pair;
+      first_term_reg  <= s_first_term;
+      last_term_reg   <= s_last_term;
+      block_first_reg <= s_block_first;
+      block_last_reg  <= s_block_last;
+      coherent_reg    <= s_coherent;
+      pilot_only_reg  <= s_pilot_only;
+      scale_reg       <= s_scale;
+      tag_reg         <= s_tag;
     end
   end
 
@@ -197,6 +206,57 @@ module dgn_acq_drain #(
     scaled_second_reg <= value_zero ? {SCALED_W{1'b0}} : scale_clamp(second_value, scale_reg);
   end
 
+  // coherent sums of the K block, read one clock ahead of the cell's pilot
+  // half and added after the scaling
+  localparam SUM_LIMIT_W = SCALED_W + 1;
+
+  wire [2*ENERGY_W-1:0] memory_data;
+  reg  [  SCALED_W-1:0] old_first_reg;
+  reg  [  SCALED_W-1:0] old_second_reg;
+
+  always @(posedge clk) begin
+    old_first_reg  <= memory_data[ENERGY_W+:SCALED_W];
+    old_second_reg <= memory_data[ENERGY_W+SCALED_W+:SCALED_W];
+  end
+
+  function [SCALED_W-1:0] coherent_add;
+    input [SCALED_W-1:0] old;
+    input [SCALED_W-1:0] value;
+    reg signed [SUM_LIMIT_W-1:0] sum;
+    begin
+      sum = $signed({old[SCALED_W-1], old}) + $signed({value[SCALED_W-1], value});
+      if (sum > $signed({1'b0, SCALED_MAX})) coherent_add = SCALED_MAX;
+      else if (sum < -$signed({1'b0, SCALED_MAX})) coherent_add = -SCALED_MAX;
+      else coherent_add = sum[SCALED_W-1:0];
+    end
+  endfunction
+
+  wire                add_coherent = coherent_reg && scaled_half_reg && !block_first_reg;
+
+  reg                 combined_valid_reg;
+  reg                 combined_half_reg;
+  reg                 combined_last_reg;
+  reg  [         5:0] combined_tap_reg;
+  reg  [SCALED_W-1:0] combined_first_reg;
+  reg  [SCALED_W-1:0] combined_second_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) combined_valid_reg <= 1'b0;
+    else combined_valid_reg <= scaled_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    combined_half_reg <= scaled_half_reg;
+    combined_last_reg <= scaled_last_reg;
+    combined_tap_reg <= scaled_tap_reg;
+    combined_first_reg <= add_coherent ? coherent_add(
+        old_first_reg, scaled_first_reg
+    ) : scaled_first_reg;
+    combined_second_reg <= add_coherent ? coherent_add(
+        old_second_reg, scaled_second_reg
+    ) : scaled_second_reg;
+  end
+
   // squares
   reg                          square_valid_reg;
   reg                          square_half_reg;
@@ -205,9 +265,9 @@ module dgn_acq_drain #(
   reg         [  SQUARE_W-1:0] square_first_reg;
   reg         [  SQUARE_W-1:0] square_second_reg;
 
-  wire signed [  SCALED_W-1:0] first_signed = $signed(scaled_first_reg);
-  wire signed [  SCALED_W-1:0] second_signed = $signed(scaled_second_reg);
-  // the clamp keeps every square below 2^30
+  wire signed [  SCALED_W-1:0] first_signed = $signed(combined_first_reg);
+  wire signed [  SCALED_W-1:0] second_signed = $signed(combined_second_reg);
+  // both clamps keep every square below 2^30
   wire        [           1:0] unused_first_top;
   wire        [           1:0] unused_second_top;
   wire signed [2*SCALED_W-1:0] first_product = first_signed * first_signed;
@@ -215,16 +275,16 @@ module dgn_acq_drain #(
 
   always @(posedge clk) begin
     if (!rst_n) square_valid_reg <= 1'b0;
-    else square_valid_reg <= scaled_valid_reg;
+    else square_valid_reg <= combined_valid_reg;
   end
 
   assign unused_first_top  = first_product[2*SCALED_W-1:SQUARE_W];
   assign unused_second_top = second_product[2*SCALED_W-1:SQUARE_W];
 
   always @(posedge clk) begin
-    square_half_reg   <= scaled_half_reg;
-    square_last_reg   <= scaled_last_reg;
-    square_tap_reg    <= scaled_tap_reg;
+    square_half_reg   <= combined_half_reg;
+    square_last_reg   <= combined_last_reg;
+    square_tap_reg    <= combined_tap_reg;
     square_first_reg  <= first_product[SQUARE_W-1:0];
     square_second_reg <= second_product[SQUARE_W-1:0];
   end
@@ -236,7 +296,7 @@ module dgn_acq_drain #(
   reg [ENERGY_W-1:0] data_energy_reg;
   reg [ENERGY_W-1:0] term_reg;
 
-  wire [      ENERGY_W-1:0] half_energy = {{(ENERGY_W - SQUARE_W) {1'b0}}, square_first_reg} +
+  wire [ENERGY_W-1:0] half_energy = {{(ENERGY_W - SQUARE_W) {1'b0}}, square_first_reg} +
       {{(ENERGY_W - SQUARE_W) {1'b0}}, square_second_reg};
 
   always @(posedge clk) begin
@@ -251,34 +311,55 @@ module dgn_acq_drain #(
     term_reg      <= data_energy_reg + half_energy;
   end
 
-  // accumulator memory, two cells a word, cells k and k + 32 together so
-  // that back-to-back cells never share a row
-  wire [            5:0] term_offset = ~term_tap_reg;
-  wire [WORD_ADDR_W-1:0] term_word = {pair_reg, term_offset[4:0]};
+  // accumulator memory: two cells a word, cells k and k + 32 together so
+  // that back-to-back cells never share a row, or in the coherent mode one
+  // cell a word with its sums above the energy
+  wire [5:0] walk_offset = ~tap_reg;
+  wire [5:0] combined_offset = ~combined_tap_reg;
+  wire [5:0] term_offset = ~term_tap_reg;
+  wire [WORD_ADDR_W-1:0] walk_word = {pair_reg[PAIR_W-2:0], walk_offset};
+  wire [WORD_ADDR_W-1:0] combined_word = {pair_reg[PAIR_W-2:0], combined_offset};
+  wire [WORD_ADDR_W-1:0] term_word = coherent_reg ? {pair_reg[PAIR_W-2:0], term_offset} :
+      {pair_reg, term_offset[4:0]};
 
-  reg                    add_valid_reg;
-  reg                    add_last_reg;
-  reg  [            5:0] add_offset_reg;
-  reg  [   ENERGY_W-1:0] add_term_reg;
-  wire [ 2*ENERGY_W-1:0] memory_data;
+  // the energy of a term adds at the last capture of its K block
+  wire energy_step = !coherent_reg || block_last_reg;
+
+  reg add_valid_reg;
+  reg add_last_reg;
+  reg add_high_reg;
+  reg add_low_reg;
+  reg [5:0] add_offset_reg;
+  reg [WORD_ADDR_W-1:0] add_word_reg;
+  reg [ENERGY_W-1:0] add_term_reg;
 
   always @(posedge clk) begin
     if (!rst_n) add_valid_reg <= 1'b0;
     else add_valid_reg <= term_valid_reg;
   end
 
+  // separate high and low half selects, to keep the fan-out of each low
   always @(posedge clk) begin
     add_last_reg   <= term_last_reg;
+    add_high_reg   <= !coherent_reg && term_offset[5];
+    add_low_reg    <= coherent_reg || !term_offset[5];
     add_offset_reg <= term_offset;
+    add_word_reg   <= term_word;
     add_term_reg   <= term_reg;
   end
 
-  wire [ENERGY_W-1:0] old_energy = add_offset_reg[5] ? memory_data[ENERGY_W+:ENERGY_W] :
+  wire [ENERGY_W-1:0] old_energy = add_high_reg ? memory_data[ENERGY_W+:ENERGY_W] :
       memory_data[0+:ENERGY_W];
   wire [ENERGY_W:0] energy_sum = {1'b0, old_energy} + {1'b0, add_term_reg};
   wire [ENERGY_W-1:0] energy = first_term_reg ? add_term_reg :
       (energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0]);
-  wire [WORD_ADDR_W-1:0] add_word = {pair_reg, add_offset_reg[4:0]};
+
+  // the coherent read at the walk and the energy read at the term fall on
+  // clocks of opposite parity, and so do the sum and energy writes
+  wire coherent_read = active_reg && half_reg && coherent_reg && !block_first_reg;
+  wire energy_read = term_valid_reg && !first_term_reg && energy_step;
+  wire sum_write = combined_valid_reg && combined_half_reg && coherent_reg;
+  wire energy_write = add_valid_reg && energy_step;
 
   dgn_ram_1r1w #(
       .DEPTH (PAIRS * 32),
@@ -286,20 +367,21 @@ module dgn_acq_drain #(
       .ADDR_W(WORD_ADDR_W)
   ) u_cells (
       .clk(clk),
-      .rd_en(term_valid_reg && !first_term_reg),
-      .rd_addr(term_word),
+      .rd_en(coherent_read || energy_read),
+      .rd_addr(coherent_read ? walk_word : term_word),
       .rd_data(memory_data),
-      .wr_en(add_valid_reg),
-      .wr_addr(add_word),
-      .wr_data({energy, energy}),
-      .wr_mask(add_offset_reg[5] ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
-                                   {{ENERGY_W{1'b0}}, {ENERGY_W{1'b1}}})
+      .wr_en(sum_write || energy_write),
+      .wr_addr(sum_write ? combined_word : add_word_reg),
+      .wr_data(sum_write ? {combined_second_reg, combined_first_reg, {ENERGY_W{1'b0}}} :
+                           {energy, energy}),
+      .wr_mask(sum_write ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
+                           {{ENERGY_W{add_high_reg}}, {ENERGY_W{add_low_reg}}})
   );
 
   // cell energies after the group's last term
   always @(posedge clk) begin
     if (!rst_n) m_cell_valid <= 1'b0;
-    else m_cell_valid <= add_valid_reg && last_term_reg;
+    else m_cell_valid <= add_valid_reg && last_term_reg && energy_step;
   end
 
   always @(posedge clk) begin
@@ -313,7 +395,7 @@ module dgn_acq_drain #(
   assign s_bank_ready = !busy;
   assign walking = active_reg;
 
-  assign busy = active_reg || read_valid_reg || scaled_valid_reg || square_valid_reg ||
-      term_valid_reg || add_valid_reg;
+  assign busy = active_reg || read_valid_reg || scaled_valid_reg || combined_valid_reg ||
+      square_valid_reg || term_valid_reg || add_valid_reg;
 
 endmodule

@@ -23,8 +23,7 @@ module dgn_acq_replay #(
     input  wire [ 2*`DGN_LFSR_W-1:0] s_start_data_states,
     input  wire [ 2*`DGN_LFSR_W-1:0] s_start_pilot_states,
     input  wire                      s_start_wipe,
-    input  wire                      s_start_sec_first,
-    input  wire                      s_start_sec_second,
+    input  wire [               2:0] s_start_sec,
     output wire                      read_enable,
     output wire                      read_bank,
     output wire [        WORD_W-1:0] read_address,
@@ -57,8 +56,7 @@ module dgn_acq_replay #(
   reg [    2*LFSR_W-1:0] data_init_reg;
   reg [    2*LFSR_W-1:0] pilot_init_reg;
   reg                    wipe_reg;
-  reg                    sec_first_reg;
-  reg                    sec_second_reg;
+  reg [             2:0] sec_reg;
 
   // carrier phase at the start address, one address bit a clock
   reg [`DGN_PHASE_W-1:0] product_reg;
@@ -68,7 +66,6 @@ module dgn_acq_replay #(
   reg [   ADDRESS_W-1:0] address_reg;
   reg [`DGN_PHASE_W-1:0] phase_reg;
   reg [      STEP_W-1:0] step_reg;
-  reg                    wrapped_reg;
 
   localparam [STEP_W-1:0] PRE_ROLL_STEPS = PRE_ROLL;
 
@@ -120,8 +117,7 @@ module dgn_acq_replay #(
       data_init_reg  <= s_start_data_states;
       pilot_init_reg <= s_start_pilot_states;
       wipe_reg       <= s_start_wipe;
-      sec_first_reg  <= s_start_sec_first;
-      sec_second_reg <= s_start_sec_second;
+      sec_reg        <= s_start_sec;
       product_reg    <= {`DGN_PHASE_W{1'b0}};
     end
 
@@ -132,7 +128,6 @@ module dgn_acq_replay #(
       end else begin
         address_reg <= start_reg;
         phase_reg   <= phase_zero_reg + product_reg;
-        wrapped_reg <= 1'b0;
       end
     end
 
@@ -140,7 +135,7 @@ module dgn_acq_replay #(
       if (address_last) begin
         address_reg <= {ADDRESS_W{1'b0}};
         phase_reg   <= phase_zero_reg;
-        wrapped_reg <= 1'b1;
+        sec_reg     <= {1'b0, sec_reg[2:1]};
       end else begin
         address_reg <= address_reg + 1'b1;
         phase_reg   <= phase_reg + rate_reg;
@@ -180,7 +175,7 @@ module dgn_acq_replay #(
   always @(posedge clk) begin
     sample_slot_reg    <= address_reg[2:0];
     sample_carrier_reg <= phase_reg[`DGN_PHASE_W-1-:3];
-    sample_negate_reg  <= wipe_reg && (wrapped_reg ? sec_second_reg : sec_first_reg);
+    sample_negate_reg  <= wipe_reg && sec_reg[0];
     if (sample_fresh_reg) word_hold_reg <= read_data;
   end
 
