@@ -5,20 +5,22 @@ module dgn_acq_core_tb;
   localparam int FRAME_CLOCKS = `DGN_FRAME_CLOCKS;
   localparam int TAPS = 64;
   localparam int REQUEST_WORDS = 14;
-  localparam int MAX_SAMPLES = 1 << 14;
+  localparam int MAX_SAMPLES = 1 << 16;
   localparam int MAX_REQUESTS = 64;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_CELLS = 19 * TAPS;
+  localparam int MAX_SUMS = 32 * TAPS;
 
   logic clk;
   logic rst_n;
 
-  logic [31:0] config_words[0:13];
+  logic [31:0] config_words[0:15];
   logic [7:0] sample_words[0:MAX_SAMPLES-1];
   logic [31:0] request_words[0:MAX_REQUESTS*REQUEST_WORDS-1];
   logic [31:0] capture_words[0:MAX_WORDS-1];
   logic [31:0] sum_words[0:4*TAPS-1];
   logic [31:0] cell_words[0:MAX_CELLS-1];
+  logic [31:0] coherent_words[0:MAX_SUMS-1];
 
   int code_length;
   int periods;
@@ -28,6 +30,8 @@ module dgn_acq_core_tb;
   int words_per_period;
   int terms;
   int pilot_only;
+  int block;
+  int sums_expected;
 
   // frame bus
   logic frame_valid;
@@ -81,10 +85,10 @@ module dgn_acq_core_tb;
       .s_replay_address     (request[7][14:0]),
       .s_replay_rate        (request[8]),
       .s_replay_phase       (request[9]),
-      .s_replay_sec         ({request[11][0], request[11][0], request[10][0]}),
-      .s_replay_block_first (1'b1),
-      .s_replay_block_last  (1'b1),
-      .s_replay_coherent    (1'b0),
+      .s_replay_sec         (request[10][2:0]),
+      .s_replay_block_first (request[11][0]),
+      .s_replay_block_last  (request[11][1]),
+      .s_replay_coherent    (request[11][2]),
       .s_replay_data_states (request[12][25:0]),
       .s_replay_pilot_states(request[13][25:0]),
       .skip_event           (skip_event),
@@ -252,6 +256,36 @@ module dgn_acq_core_tb;
     end
   end
 
+  // coherent sums as the drain writes them, in replay and tap order
+  int sums_seen;
+
+  always @(posedge clk) begin
+    if (u_core.u_drain.sum_write) begin
+      if (sums_seen >= sums_expected) fail("coherent sum written past the expected ones");
+      else if ({u_core.u_drain.combined_second_reg, u_core.u_drain.combined_first_reg} !==
+               coherent_words[sums_seen])
+        fail($sformatf(
+             "coherent sum %0d (pair %0d offset %0d): CI %0d CQ %0d, expected %0d %0d",
+             sums_seen,
+             u_core.u_drain.pair_reg,
+             u_core.u_drain.combined_offset,
+             $signed(
+                 u_core.u_drain.combined_first_reg
+             ),
+             $signed(
+                 u_core.u_drain.combined_second_reg
+             ),
+             $signed(
+                 coherent_words[sums_seen][15:0]
+             ),
+             $signed(
+                 coherent_words[sums_seen][31:16]
+             )
+             ));
+      sums_seen++;
+    end
+  end
+
   int skips;
 
   always @(posedge clk) if (skip_event) skips++;
@@ -269,6 +303,7 @@ module dgn_acq_core_tb;
     $readmemh({folder, "/words.hex"}, capture_words);
     $readmemh({folder, "/sums.hex"}, sum_words);
     $readmemh({folder, "/cells.hex"}, cell_words);
+    $readmemh({folder, "/coherent.hex"}, coherent_words);
     code_length      = config_words[0];
     periods          = config_words[7];
     requests         = config_words[8];
@@ -277,6 +312,8 @@ module dgn_acq_core_tb;
     words_per_period = config_words[11];
     terms            = config_words[12];
     pilot_only       = config_words[13];
+    block            = config_words[14];
+    sums_expected    = config_words[15];
 
     errors           = 0;
     checks           = 0;
@@ -284,6 +321,7 @@ module dgn_acq_core_tb;
     drain_reads      = 0;
     sums_checked     = 0;
     cells_seen       = 0;
+    sums_seen        = 0;
     skips            = 0;
     for (int index = 0; index < MAX_CELLS; index++) writes[index] = 0;
     frame_valid    = 1'b0;
@@ -314,14 +352,17 @@ module dgn_acq_core_tb;
         fail($sformatf("%0d correlations checked", sums_checked));
       if (cells_seen != cells_expected)
         fail($sformatf("%0d cells, expected %0d", cells_seen, cells_expected));
+      if (sums_seen != sums_expected)
+        fail($sformatf("%0d coherent sums, expected %0d", sums_seen, sums_expected));
       for (int index = 0; index < cells_expected; index++)
-      if (writes[index] != terms)
-        fail($sformatf("cell %0d got %0d terms, expected %0d", index, writes[index], terms));
+      if (writes[index] != terms * block)
+        fail($sformatf(
+             "cell %0d got %0d captures, expected %0d", index, writes[index], terms * block));
     end
     if (checks == 0) fail("no capture word checked");
 
-    $display("engine: %0d capture words, %0d correlations, %0d cells, %0d skips", checks,
-             sums_checked, cells_seen, skips);
+    $display("engine: %0d capture words, %0d correlations, %0d coherent sums, %0d cells, %0d skips",
+             checks, sums_checked, sums_seen, cells_seen, skips);
     if (errors == 0) $display("engine: 1 passed, 0 failed");
     else $display("engine: 0 passed, 1 failed (%0d errors)", errors);
     $finish;

@@ -10,7 +10,7 @@ from pathlib import Path
 
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun"]
+CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent"]
 JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window"]
 CASES = CORE_CASES + JOB_CASES
 
