@@ -233,22 +233,6 @@ module dgn_acq_sched #(
       done_cancelled  <= 1'b0;
       cached_reg      <= 1'b0;
       count_reg       <= 6'd0;
-      schedule_count  <= {`DGN_PERIOD_W{1'b0}};
-      group_period    <= {`DGN_PERIOD_W{1'b0}};
-      captures        <= {`DGN_PERIOD_W{1'b0}};
-      period_reg      <= {`DGN_PERIOD_W{1'b0}};
-      slot_reg        <= {PAIR_W{1'b0}};
-      committed_reg   <= {PAIR_W{1'b0}};
-      term_reg        <= 8'd0;
-      capture_reg     <= 7'd0;
-      coherent_reg    <= 7'd1;
-      group_start_reg <= {`DGN_PERIOD_W{1'b0}};
-      bin_reg         <= 8'd0;
-      block_reg       <= 10'd0;
-      pairs_reg       <= 5'd0;
-      terms_reg       <= 8'd0;
-      bin_count_reg   <= 8'd0;
-      block_count_reg <= 10'd0;
     end else begin
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
@@ -458,17 +442,15 @@ module dgn_acq_sched #(
         end
 
         STATE_OFFER: begin
-          if (m_replay_ready) begin
-            if (final_capture && slot_last) begin
-              group_period <= group_start_reg;
-              captures     <= schedule_count;
-            end
-            state_reg <= STATE_TAKEN;
-          end
+          if (m_replay_ready) state_reg <= STATE_TAKEN;
         end
 
         // the skip of the request just taken shows in this clock
         STATE_TAKEN: begin
+          if (final_capture && slot_last) begin
+            group_period <= group_start_reg;
+            captures     <= schedule_count;
+          end
           if (skip_event) begin
             skip_seen_event <= 1'b1;
             if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;

@@ -4,7 +4,10 @@ module dgn_acq_jobs_checker (
     input logic       cfg_valid,
     input logic       cfg_ack,
     input logic [3:0] level,
-    input logic       job_start
+    input logic       job_start,
+    input logic       pushing,
+    input logic       accepted,
+    input logic       refused
 );
 
   // an access is answered within 48 clocks
@@ -21,6 +24,19 @@ module dgn_acq_jobs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> level != 4'd0)
   else $error("dgn_acq_jobs: job started from an empty queue");
 
+  // a refused push leaves the queue as it was and takes no row
+  a_refused_level :
+  assert property (@(posedge clk) disable iff (!rst_n) pushing && !accepted |=> $stable(level))
+  else $error("dgn_acq_jobs: a refused job changed the queue level");
+
+  a_refused_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pushing |=> refused == !$past(accepted))
+  else $error("dgn_acq_jobs: refusal event does not match the verdict");
+
+  a_level_max :
+  assert property (@(posedge clk) disable iff (!rst_n) level <= 4'd15)
+  else $error("dgn_acq_jobs: queue level above 15");
+
 endmodule
 
 bind dgn_acq_jobs dgn_acq_jobs_checker u_acq_jobs_checker (
@@ -29,5 +45,8 @@ bind dgn_acq_jobs dgn_acq_jobs_checker u_acq_jobs_checker (
     .cfg_valid(s_cfg_valid),
     .cfg_ack  (s_cfg_ack),
     .level    (level_reg),
-    .job_start(job_start)
+    .job_start(job_start),
+    .pushing  (state_reg == STATE_PUSH),
+    .accepted (write_enable_reg),
+    .refused  (refused_event)
 );
