@@ -41,7 +41,7 @@ CASES = {
     "drift": dict(length=64, short=64, pairs=1, terms=3, bins=1, blocks=1, mode=1, scale=1,
                   first_bin=8000, elapsed="crossing"),
     "coherent": dict(length=64, short=45, pairs=3, terms=2, bins=2, blocks=2, mode=1,
-                     scale=2, coherent=3, elapsed=21),
+                     scale=2, coherent=3, skips=(4, 21), elapsed=21),
 }
 
 # one job breaking each refusal rule in turn, checked against the model's own rules
