@@ -181,8 +181,6 @@ module dgn_acq_sched #(
   reg [`DGN_SEC_LENGTH_W-1:0] elapsed_index_reg;
   reg [MOD_W-1:0] divisor_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] wraps_reg;
-  reg [`DGN_SEC_INDEX_W-1:0] nh_phase_reg;
-  reg [ADDRESS_W-1:0] address_reg;
 
   wire [MOD_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
   wire [MOD_W:0] remainder_less = remainder_double - {1'b0, modulus_reg};
@@ -191,7 +189,7 @@ module dgn_acq_sched #(
   wire [MOD_W:0] split_less = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
   // secondary index of the replay: NH + t - w modulo Lp
-  wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_phase_reg} + {2'b00, elapsed_index_reg} -
+  wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_reg} + {2'b00, elapsed_index_reg} -
       {2'b00, wraps_reg};
   wire [`DGN_SEC_LENGTH_W+1:0] index_wrapped = index_sum[`DGN_SEC_LENGTH_W+1] ?
       index_sum + {2'b00, pilot_length} :
@@ -305,7 +303,6 @@ module dgn_acq_sched #(
         // the first period follows the frame seen here
         STATE_FIRST: begin
           if (s_frame_valid) begin
-            nh_phase_reg        <= nh_reg;
             bin_reg             <= 8'd0;
             block_reg           <= 10'd0;
             frequency_reg       <= {{16{first_bin_reg[15]}}, first_bin_reg};
@@ -425,7 +422,6 @@ module dgn_acq_sched #(
 
         // chips n, n - 1 and n - 2, one a clock
         STATE_INDEX: begin
-          address_reg       <= remainder_reg[ADDRESS_W-1:0];
           elapsed_index_reg <= index_now;
           count_reg         <= 6'd3;
           state_reg         <= STATE_CHIPS;
@@ -554,7 +550,8 @@ module dgn_acq_sched #(
   assign m_replay_tag = {
     final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_number
   };
-  assign m_replay_address = address_reg;
+  // the remainder stays put from the split until the next request's reduction
+  assign m_replay_address = remainder_reg[ADDRESS_W-1:0];
   assign m_replay_rate = rate_reg;
   assign m_replay_phase = phase_sum_reg;
 
