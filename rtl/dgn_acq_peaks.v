@@ -46,20 +46,34 @@ module dgn_acq_peaks #(
   wire group_end = s_cell_tag[TAG_W-1] && s_cell_last;
   wire take = s_cell_valid && running && !closed_reg && !ignore && !duplicate;
 
-  // top four, highest first, an empty entry holds zero energy
+  // top four in fixed slots, with slot_reg[r] the slot of rank r (highest
+  // first), so that an entry is written once and never moved
   reg [ENERGY_W-1:0] energy_reg[0:PEAKS-1];
   reg [23:0] place_reg[0:PEAKS-1];
+  reg [PEAKS-1:0] full_reg;
+  reg [1:0] slot_reg[0:PEAKS-1];
   wire [PEAKS-1:0] keeps;
 
   genvar peak;
   generate
     for (peak = 0; peak < PEAKS; peak = peak + 1) begin : g_compare
-      assign keeps[peak] = (energy_reg[peak] >= s_cell_energy);
+      assign keeps[peak] = full_reg[peak] && (energy_reg[peak] >= s_cell_energy);
     end
   endgenerate
 
-  wire    [    PEAKS:0] prior = {keeps, 1'b1};
-  wire                  enter = take && (s_cell_energy > threshold_reg);
+  // the new cell takes the rank behind every entry at least as high
+  wire [2:0] rank = {2'b00, keeps[0]} + {2'b00, keeps[1]} + {2'b00, keeps[2]} + {2'b00, keeps[3]};
+  wire enter = take && (s_cell_energy > threshold_reg) && !rank[2];
+  wire [1:0] free_slot = slot_reg[PEAKS-1];
+  wire detected = |full_reg;
+
+  // entries hold data only, an empty slot is known by its full bit
+  always @(posedge clk) begin
+    if (enter) begin
+      energy_reg[free_slot] <= s_cell_energy;
+      place_reg[free_slot]  <= {s_cell_tag[17:10], offset};
+    end
+  end
 
   // noise floor sum and count
   reg     [       31:0] sum_low_reg;
@@ -92,10 +106,8 @@ module dgn_acq_peaks #(
       sending_reg  <= 1'b0;
       word_reg     <= 4'd0;
       record_done  <= 1'b0;
-      for (index = 0; index < PEAKS; index = index + 1) begin
-        energy_reg[index] <= {ENERGY_W{1'b0}};
-        place_reg[index]  <= 24'd0;
-      end
+      full_reg     <= {PEAKS{1'b0}};
+      for (index = 0; index < PEAKS; index = index + 1) slot_reg[index] <= index[1:0];
     end else begin
       stop        <= 1'b0;
       record_done <= 1'b0;
@@ -110,24 +122,17 @@ module dgn_acq_peaks #(
         sum_low_reg     <= 32'd0;
         sum_high_reg    <= {COUNT_W{1'b0}};
         cells_reg       <= {COUNT_W{1'b0}};
-        for (index = 0; index < PEAKS; index = index + 1) begin
-          energy_reg[index] <= {ENERGY_W{1'b0}};
-          place_reg[index]  <= 24'd0;
-        end
+        full_reg        <= {PEAKS{1'b0}};
+        for (index = 0; index < PEAKS; index = index + 1) slot_reg[index] <= index[1:0];
       end else begin
-        // insert behind every entry that is at least as high
+        // the last rank's slot, empty or the lowest entry, takes the cell and
+        // the ranks behind the new one move down
         if (enter) begin
-          for (index = 0; index < PEAKS; index = index + 1) begin
-            if (!keeps[index]) begin
-              if (prior[index]) begin
-                energy_reg[index] <= s_cell_energy;
-                place_reg[index]  <= {s_cell_tag[17:10], offset};
-              end else begin
-                energy_reg[index] <= energy_reg[(index==0)?0 : index-1];
-                place_reg[index]  <= place_reg[(index==0)?0 : index-1];
-              end
-            end
+          full_reg[free_slot] <= 1'b1;
+          for (index = 1; index < PEAKS; index = index + 1) begin
+            if (index > rank) slot_reg[index] <= slot_reg[index-1];
           end
+          slot_reg[rank[1:0]] <= free_slot;
         end
 
         // the high word takes the carry a clock later
@@ -139,7 +144,7 @@ module dgn_acq_peaks #(
         if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
 
         // detection at the end of a group
-        if (check_reg && stop_enable_reg && energy_reg[0] != {ENERGY_W{1'b0}}) begin
+        if (check_reg && stop_enable_reg && detected) begin
           stop       <= 1'b1;
           closed_reg <= 1'b1;
         end
@@ -177,7 +182,14 @@ module dgn_acq_peaks #(
     end
   end
 
-  // record words
+  // record words, the peaks in rank order
+  wire [3:0] rank_word = word_reg - 4'd5;
+  wire [1:0] out_slot = slot_reg[rank_word[2:1]];
+  wire out_full = full_reg[out_slot];
+  wire [`DGN_DATA_W-1:0] out_peak = !out_full ? {`DGN_DATA_W{1'b0}} :
+      rank_word[0] ? energy_reg[out_slot] : {8'd0, place_reg[out_slot]};
+  wire unused_rank_word = rank_word[3];
+
   reg [`DGN_DATA_W-1:0] word;
 
   always @(*) begin
@@ -186,18 +198,11 @@ module dgn_acq_peaks #(
       word = {
         `DGN_RECORD_PEAKS, `DGN_SOURCE_HOST_JOB, `DGN_LENGTH_PEAKS, {`DGN_PERIOD_LOW_W{1'b0}}
       };
-      4'd1: word = {27'd0, energy_reg[0] != {ENERGY_W{1'b0}}, number_reg};
+      4'd1: word = {27'd0, detected, number_reg};
       4'd2: word = group_period;
       4'd3: word = sum_low_reg;
       4'd4: word = captures;
-      4'd5: word = {8'd0, place_reg[0]};
-      4'd6: word = energy_reg[0];
-      4'd7: word = {8'd0, place_reg[1]};
-      4'd8: word = energy_reg[1];
-      4'd9: word = {8'd0, place_reg[2]};
-      4'd10: word = energy_reg[2];
-      4'd11: word = {8'd0, place_reg[3]};
-      default: word = energy_reg[3];
+      default: word = out_peak;
     endcase
   end
 
