@@ -18,7 +18,7 @@ JOB_PUSH, JOB_CANCEL, JOB_STATUS = 0x230, 0x234, 0x238
 # case: code length, short cycle, job settings, offers to skip, and the pushes that come
 # before the job whose record is checked (extra), or the cancel in mid-run (cancel_at)
 BASE_CASE = dict(first_block=0, coherent=1, stop=0, skips=(), extra=None, signal=True,
-                 elapsed=0, cancel_at=None, first_bin=None)
+                 elapsed=0, cancel_at=None, first_bin=None, threshold="median")
 CASES = {
     "window": dict(length=1207, short=1100, pairs=19, terms=10, bins=19, blocks=3,
                    first_block=36, mode=0, scale=4, signal=False),
@@ -40,6 +40,10 @@ CASES = {
                  mode=1, scale=1, elapsed=6),
     "drift": dict(length=64, short=64, pairs=1, terms=3, bins=1, blocks=1, mode=1, scale=1,
                   first_bin=8000, elapsed="crossing"),
+    "few": dict(length=64, short=50, pairs=3, terms=2, bins=2, blocks=2, mode=0, scale=2,
+                threshold="third", elapsed=4),
+    "ties": dict(length=64, short=61, pairs=3, terms=2, bins=2, blocks=2, mode=0, scale=7,
+                 threshold="zero", signal=False, elapsed=8),
     "coherent": dict(length=64, short=45, pairs=3, terms=2, bins=2, blocks=2, mode=1,
                      scale=2, coherent=3, skips=(4, 21), elapsed=21),
 }
@@ -202,10 +206,16 @@ def main():
                               capture_threshold)[0] for p in range(periods)]
 
     cells = model.job_cells(job, length, case["short"], taps, captures, requests)
-    # a threshold between the median cell and the strongest, so that some cells qualify
+    # a threshold between the median cell and the strongest, so that some cells qualify,
+    # or one that lets at most two cells in, or every cell above zero
     energies = sorted(cell["energy"] for cell in cells)
-    job["threshold"] = energies[len(energies) // 2] if not case["stop"] else \
-        (energies[len(energies) // 2] + energies[-1]) // 2
+    job["threshold"] = {
+        "median": energies[len(energies) // 2],
+        "third": energies[-3],
+        "zero": 0,
+    }[case["threshold"]]
+    if case["stop"]:
+        job["threshold"] = (energies[len(energies) // 2] + energies[-1]) // 2
 
     # register accesses: write, address, data, expected error, expected read, read mask
     operations = [(1, CAPTURE_THRESHOLD, capture_threshold, 0, 0, 0),
@@ -229,6 +239,14 @@ def main():
     record, stopped = model.peak_record(job, length, cells, groups, number)
     if case["stop"] and stopped is None:
         raise SystemExit("stop case found nothing to detect")
+    # the peaks of these cases must show what they are named after
+    peak_energies = record[6::2]
+    if arguments.case == "few":
+        assert 0 in peak_energies, peak_energies
+    if arguments.case == "ties":
+        tied = [energy for energy in set(peak_energies) if peak_energies.count(energy) > 1]
+        ranked = sorted(energies, reverse=True)
+        assert tied or ranked[3] == ranked[4], (peak_energies, ranked[:6])
 
     def flat(entries):
         return [field for entry in entries for field in entry]

@@ -12,7 +12,8 @@ REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent"]
 JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window", "job-refused",
-             "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent"]
+             "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent", "job-few",
+             "job-ties"]
 CASES = CORE_CASES + JOB_CASES
 
 
