@@ -286,7 +286,10 @@ reaches 2L is a duplicate, and it and every ignored cell are left out.
 Every other cell adds its energy to the noise-floor sum and counts once,
 and enters the four-entry peak list when its energy is above
 JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
-behind entries of equal energy, so the earlier cell wins a tie.
+behind entries of equal energy, so the earlier cell wins a tie. The
+entries stay in four fixed slots, and a 2-bit slot number per rank gives
+their order. A new cell is written into the slot of the last rank, which
+is empty or holds the lowest entry, and only the slot numbers move.
 
 At the last cell of a group the list is checked. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
