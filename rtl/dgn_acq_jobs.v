@@ -132,51 +132,45 @@ module dgn_acq_jobs (
   wire full = (level_reg == LEVEL_FULL);
   wire launch = !take && (state_reg == STATE_IDLE) && !busy && !cancel && (level_reg != 4'd0);
 
-  // staging field of a register write, placed in the row
-  reg [JOB_W-1:0] field_data;
-  reg [JOB_W-1:0] field_mask;
+  // a register write places its value in every field of the row, and the
+  // mask picks the one field it belongs to
   wire [`DGN_DATA_W-1:0] w = wdata_reg;
+  wire [JOB_W-1:0] field_data = {
+    4'd0,
+    w,
+    w[28:16],
+    w[12:0],
+    w[28:16],
+    w[12:0],
+    w[27:24],
+    w[20:16],
+    w[11:8],
+    w[5],
+    w[4],
+    w[1:0],
+    w,
+    w[22:16],
+    w[15:8],
+    w[4:0],
+    w[25:16],
+    w[9:0],
+    w[15:0],
+    w[23:0]
+  };
+  reg [JOB_W-1:0] field_mask;
 
   always @(*) begin
-    field_data = {JOB_W{1'b0}};
     field_mask = {JOB_W{1'b0}};
     case (offset_reg)
-      OFFSET_BINS: begin
-        field_data[AT_BINS+:24] = w[23:0];
-        field_mask[AT_BINS+:24] = {24{1'b1}};
-      end
-      OFFSET_STEP: begin
-        field_data[AT_STEP+:16] = w[15:0];
-        field_mask[AT_STEP+:16] = {16{1'b1}};
-      end
-      OFFSET_BLOCKS: begin
-        field_data[AT_BLOCKS+:20] = {w[25:16], w[9:0]};
-        field_mask[AT_BLOCKS+:20] = {20{1'b1}};
-      end
-      OFFSET_COUNTS: begin
-        field_data[AT_COUNTS+:20] = {w[22:16], w[15:8], w[4:0]};
-        field_mask[AT_COUNTS+:20] = {20{1'b1}};
-      end
-      OFFSET_THRESHOLD: begin
-        field_data[AT_THRESHOLD+:32] = w;
-        field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
-      end
-      OFFSET_CONTROL: begin
-        field_data[AT_CONTROL+:17] = {w[27:24], w[20:16], w[11:8], w[5], w[4], w[1:0]};
-        field_mask[AT_CONTROL+:17] = {17{1'b1}};
-      end
-      OFFSET_DATA: begin
-        field_data[AT_DATA+:26] = {w[28:16], w[12:0]};
-        field_mask[AT_DATA+:26] = {26{1'b1}};
-      end
-      OFFSET_PILOT: begin
-        field_data[AT_PILOT+:26] = {w[28:16], w[12:0]};
-        field_mask[AT_PILOT+:26] = {26{1'b1}};
-      end
-      default: begin
-        field_data[AT_REFERENCE+:32] = w;
-        field_mask[AT_REFERENCE+:32] = {32{1'b1}};
-      end
+      OFFSET_BINS: field_mask[AT_BINS+:24] = {24{1'b1}};
+      OFFSET_STEP: field_mask[AT_STEP+:16] = {16{1'b1}};
+      OFFSET_BLOCKS: field_mask[AT_BLOCKS+:20] = {20{1'b1}};
+      OFFSET_COUNTS: field_mask[AT_COUNTS+:20] = {20{1'b1}};
+      OFFSET_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
+      OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
+      OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
+      OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
+      default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
     endcase
   end
 
