@@ -173,7 +173,7 @@ A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. The next request is formed
 while the core works on the one before. Its arithmetic is serial (one
 shift-and-add multiplier with a 33-bit adder, and a shift-subtract
-reduction), and takes about 80 clocks, plus 71 clocks when the bin differs
+reduction), and takes about 75 clocks, plus 71 clocks when the bin differs
 from the previous request's. At L = 16 and R = 4 this keeps up with the
 core, as the short case below shows.
 
@@ -239,12 +239,13 @@ signed. It goes below zero or past 2L when D drifts it there, and w
 follows it in both directions.
 
 The start is formed as 64 k - h - c in 35 bits, where h is the integer
-part of t D / 2^32 and c is 1 when its fraction is above one half. It is
-reduced modulo 2L Lp by a shift-subtract pass over its bits. The sign bit
-enters the pass as a remainder of 2L Lp - 1, which is congruent to -1, so
-a negative start needs no correction. Five restoring steps then split the
-remainder into the address and w modulo Lp, which is all that the NH index
-needs.
+part of t D / 2^32 and c is 1 when its fraction is above one half. A
+restoring division by 2L runs over its bits, one a clock, and leaves the
+address as the remainder. Each quotient bit enters a second register that
+doubles and reduces modulo Lp, so it ends with w modulo Lp, which is all
+that the NH index needs. The sign bit weighs -2^34 and enters as a
+remainder of 2L - 1 and a quotient of Lp - 1, both congruent to -1, so a
+negative start needs no correction.
 
 In the pilot-only mode a replay of 2L + 63 reads from address s crosses
 the capture wrap once, or twice when s is 2L - 62 or more. The reads before

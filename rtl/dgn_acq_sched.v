@@ -61,7 +61,6 @@ module dgn_acq_sched #(
 
   localparam LO_W = 40;
   localparam HI_W = 33;
-  localparam MOD_W = 20;
   localparam VALUE_W = 35;
   localparam [31:0] CARRIER_PER_HERTZ = 32'd53740;
   localparam [31:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
@@ -73,7 +72,6 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_CHIPS = 5'd1;
   localparam [4:0] STATE_FIRST = 5'd2;
   localparam [4:0] STATE_PRODUCT = 5'd3;
-  localparam [4:0] STATE_MODULUS = 5'd4;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
   localparam [4:0] STATE_PAIR = 5'd6;
   localparam [4:0] STATE_RATE = 5'd7;
@@ -81,7 +79,6 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_DOPPLER = 5'd9;
   localparam [4:0] STATE_ELAPSED = 5'd10;
   localparam [4:0] STATE_WRAP = 5'd11;
-  localparam [4:0] STATE_SPLIT = 5'd12;
   localparam [4:0] STATE_INDEX = 5'd13;
   localparam [4:0] STATE_WAIT = 5'd14;
   localparam [4:0] STATE_OFFER = 5'd15;
@@ -142,7 +139,6 @@ module dgn_acq_sched #(
 
   // results
   reg [LO_W-1:0] scaled_code_reg;
-  reg [MOD_W-1:0] modulus_reg;
   reg [31:0] rate_reg;
   reg [31:0] cycles_reg;
   reg [31:0] doppler_reg;
@@ -176,17 +172,18 @@ module dgn_acq_sched #(
   wire final_capture = term_last && block_last;
   wire [9:0] block_number = first_block_reg + block_reg;
 
-  // code start reduction: value modulo 2L Lp, then address and wraps
-  reg [MOD_W-1:0] remainder_reg;
+  // code start divided by 2L, the address the remainder and w the quotient modulo Lp
+  reg [ADDRESS_W-1:0] remainder_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] elapsed_index_reg;
-  reg [MOD_W-1:0] divisor_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] wraps_reg;
 
-  wire [MOD_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
-  wire [MOD_W:0] remainder_less = remainder_double - {1'b0, modulus_reg};
+  wire [ADDRESS_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
+  wire [ADDRESS_W+1:0] remainder_less = {1'b0, remainder_double} - {2'b00, samples};
+  wire quotient_bit = !remainder_less[ADDRESS_W+1];
+  wire [`DGN_SEC_LENGTH_W:0] wraps_double = {wraps_reg, quotient_bit};
+  wire [`DGN_SEC_LENGTH_W:0] wraps_less = wraps_double - {1'b0, pilot_length};
   wire [`DGN_SEC_LENGTH_W:0] index_double = {elapsed_index_reg, hi_reg[31]};
   wire [`DGN_SEC_LENGTH_W:0] index_less = index_double - {1'b0, pilot_length};
-  wire [MOD_W:0] split_less = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
   // secondary index of the replay: NH + t - w modulo Lp
   wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_reg} + {2'b00, elapsed_index_reg} -
@@ -238,8 +235,7 @@ module dgn_acq_sched #(
       if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
       // multiplier step
-      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_SPLIT &&
-          state_reg != STATE_CHIPS) begin
+      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_CHIPS) begin
         hi_reg <= step_sum[HI_W:1];
         lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
         if (state_reg == STATE_ELAPSED) begin
@@ -278,19 +274,9 @@ module dgn_acq_sched #(
         // L x 2^32 / 115, then 2L Lp
         STATE_PRODUCT: begin
           if (count_reg == 6'd0) begin
-            scaled_code_reg  <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - `DGN_SEC_LENGTH_W) {1'b0}}, pilot_length};
-            multiplicand_reg <= {17'd0, samples};
-            count_reg        <= 6'd5;
-            state_reg        <= STATE_MODULUS;
-          end
-        end
-
-        STATE_MODULUS: begin
-          if (count_reg == 6'd0) begin
-            modulus_reg <= {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
-            state_reg   <= STATE_PHASE_NH;
+            scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+            hi_reg          <= {HI_W{1'b0}};
+            state_reg       <= STATE_PHASE_NH;
           end
         end
 
@@ -382,7 +368,7 @@ module dgn_acq_sched #(
           if (count_reg == 6'd0) state_reg <= STATE_WRAP;
         end
 
-        // 64 k - t D / 2^32 rounded to the nearest half chip, reduced modulo 2L Lp,
+        // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
         // and t modulo Lp
         STATE_WRAP: begin
           if (count_reg == 6'd0) begin
@@ -393,31 +379,23 @@ module dgn_acq_sched #(
             elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
             count_reg <= VALUE_STEPS + 1'b1;
           end else if (count_reg == VALUE_STEPS + 1'b1) begin
-            remainder_reg <= lo_reg[VALUE_W-1] ? modulus_reg - 1'b1 : {MOD_W{1'b0}};
+            // the sign bit weighs -2^34, which enters as a remainder of 2L - 1
+            // and a quotient of Lp - 1, both congruent to -1
+            remainder_reg <= lo_reg[VALUE_W-1] ? samples - 1'b1 : {ADDRESS_W{1'b0}};
+            wraps_reg <= lo_reg[VALUE_W-1] ? pilot_length - 1'b1 : {`DGN_SEC_LENGTH_W{1'b0}};
           end else begin
             lo_reg[VALUE_W-1:0] <= {lo_reg[VALUE_W-2:0], 1'b0};
-            remainder_reg <= remainder_less[MOD_W] ? remainder_double[MOD_W-1:0] :
-                remainder_less[MOD_W-1:0];
+            remainder_reg <= quotient_bit ? remainder_less[ADDRESS_W-1:0] :
+                remainder_double[ADDRESS_W-1:0];
+            wraps_reg <= wraps_less[`DGN_SEC_LENGTH_W] ? wraps_double[`DGN_SEC_LENGTH_W-1:0] :
+                wraps_less[`DGN_SEC_LENGTH_W-1:0];
             if (count_reg <= PERIOD_STEPS) begin
               hi_reg <= {hi_reg[HI_W-2:0], 1'b0};
               elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
                   index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
             end
-            if (count_done) begin
-              divisor_reg <= {1'b0, samples, 4'd0};
-              wraps_reg   <= {`DGN_SEC_LENGTH_W{1'b0}};
-              count_reg   <= 6'd5;
-              state_reg   <= STATE_SPLIT;
-            end
+            if (count_done) state_reg <= STATE_INDEX;
           end
-        end
-
-        // address and wraps modulo Lp
-        STATE_SPLIT: begin
-          divisor_reg <= {1'b0, divisor_reg[MOD_W-1:1]};
-          wraps_reg   <= {wraps_reg[`DGN_SEC_LENGTH_W-2:0], !split_less[MOD_W]};
-          if (!split_less[MOD_W]) remainder_reg <= split_less[MOD_W-1:0];
-          if (count_done) state_reg <= STATE_INDEX;
         end
 
         // chips n, n - 1 and n - 2, one a clock
@@ -550,7 +528,7 @@ module dgn_acq_sched #(
   assign m_replay_tag = {
     final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_number
   };
-  // the remainder stays put from the split until the next request's reduction
+  // the remainder stays put until the next request's reduction
   assign m_replay_address = remainder_reg[ADDRESS_W-1:0];
   assign m_replay_rate = rate_reg;
   assign m_replay_phase = phase_sum_reg;
