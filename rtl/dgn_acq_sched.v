@@ -71,6 +71,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_IDLE = 5'd0;
   localparam [4:0] STATE_CHIPS = 5'd1;
   localparam [4:0] STATE_FIRST = 5'd2;
+  localparam [4:0] STATE_FREQUENCY = 5'd4;
   localparam [4:0] STATE_PRODUCT = 5'd3;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
   localparam [4:0] STATE_PAIR = 5'd6;
@@ -148,10 +149,8 @@ module dgn_acq_sched #(
   // walker: pair (bin, block), group start, slot and term
   reg [7:0] bin_reg;
   reg [9:0] block_reg;
-  reg [31:0] frequency_reg;
   reg [7:0] group_bin_reg;
   reg [9:0] group_block_reg;
-  reg [31:0] group_frequency_reg;
   reg [PAIR_W-1:0] slot_reg;
   reg [PAIR_W-1:0] committed_reg;
   reg [7:0] term_reg;
@@ -195,6 +194,8 @@ module dgn_acq_sched #(
   wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
   wire [`DGN_SEC_LENGTH_W-1:0] index_before = (elapsed_index_reg == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : elapsed_index_reg - 1'b1;
+  wire [`DGN_SEC_LENGTH_W-1:0] index_second = (index_before == {`DGN_SEC_LENGTH_W{1'b0}}) ?
+      pilot_length - 1'b1 : index_before - 1'b1;
 
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
@@ -235,7 +236,7 @@ module dgn_acq_sched #(
       if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
       // multiplier step
-      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_CHIPS) begin
+      if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
         hi_reg <= step_sum[HI_W:1];
         lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
         if (state_reg == STATE_ELAPSED) begin
@@ -289,22 +290,20 @@ module dgn_acq_sched #(
         // the first period follows the frame seen here
         STATE_FIRST: begin
           if (s_frame_valid) begin
-            bin_reg             <= 8'd0;
-            block_reg           <= 10'd0;
-            frequency_reg       <= {{16{first_bin_reg[15]}}, first_bin_reg};
-            group_bin_reg       <= 8'd0;
-            group_block_reg     <= 10'd0;
-            group_frequency_reg <= {{16{first_bin_reg[15]}}, first_bin_reg};
-            slot_reg            <= {PAIR_W{1'b0}};
-            committed_reg       <= {PAIR_W{1'b0}};
-            term_reg            <= 8'd0;
-            capture_reg         <= 7'd0;
-            period_reg          <= period_next;
-            group_start_reg     <= period_next;
-            schedule_count      <= 32'd1;
-            group_period        <= period_next;
-            captures            <= 32'd0;
-            state_reg           <= STATE_PAIR;
+            bin_reg         <= 8'd0;
+            block_reg       <= 10'd0;
+            group_bin_reg   <= 8'd0;
+            group_block_reg <= 10'd0;
+            slot_reg        <= {PAIR_W{1'b0}};
+            committed_reg   <= {PAIR_W{1'b0}};
+            term_reg        <= 8'd0;
+            capture_reg     <= 7'd0;
+            period_reg      <= period_next;
+            group_start_reg <= period_next;
+            schedule_count  <= 32'd1;
+            group_period    <= period_next;
+            captures        <= 32'd0;
+            state_reg       <= STATE_PAIR;
           end
         end
 
@@ -319,9 +318,20 @@ module dgn_acq_sched #(
             count_reg        <= PERIOD_STEPS;
             state_reg        <= STATE_ELAPSED;
           end else begin
+            hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
+            lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
+            multiplicand_reg <= {16'd0, bin_step_reg};
+            count_reg        <= 6'd8;
+            state_reg        <= STATE_FREQUENCY;
+          end
+        end
+
+        // the product starts from the first bin, so it ends as first + b step
+        STATE_FREQUENCY: begin
+          if (count_reg == 6'd0) begin
             hi_reg           <= {HI_W{1'b0}};
             lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
-            multiplicand_reg <= frequency_reg;
+            multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
             count_reg        <= 6'd16;
             state_reg        <= STATE_RATE;
           end
@@ -398,17 +408,17 @@ module dgn_acq_sched #(
           end
         end
 
-        // chips n, n - 1 and n - 2, one a clock
+        // chips n, n - 1 and n - 2 from the registered index
         STATE_INDEX: begin
           elapsed_index_reg <= index_now;
-          count_reg         <= 6'd3;
           state_reg         <= STATE_CHIPS;
         end
 
         STATE_CHIPS: begin
-          m_replay_sec      <= {sec_chips[elapsed_index_reg], m_replay_sec[2:1]};
-          elapsed_index_reg <= index_before;
-          if (count_done) state_reg <= STATE_WAIT;
+          m_replay_sec <= {
+            sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
+          };
+          state_reg <= STATE_WAIT;
         end
 
         STATE_WAIT: begin
@@ -430,7 +440,6 @@ module dgn_acq_sched #(
             if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
             bin_reg         <= group_bin_reg;
             block_reg       <= group_block_reg;
-            frequency_reg   <= group_frequency_reg;
             slot_reg        <= {PAIR_W{1'b0}};
             term_reg        <= 8'd0;
             capture_reg     <= 7'd0;
@@ -442,17 +451,15 @@ module dgn_acq_sched #(
             slot_reg  <= slot_reg + 1'b1;
             state_reg <= STATE_PAIR;
             if (block_end) begin
-              block_reg     <= 10'd0;
-              bin_reg       <= bin_reg + 1'b1;
-              frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+              block_reg <= 10'd0;
+              bin_reg   <= bin_reg + 1'b1;
             end else begin
               block_reg <= block_reg + 1'b1;
             end
           end else if (!final_capture) begin
-            bin_reg       <= group_bin_reg;
-            block_reg     <= group_block_reg;
-            frequency_reg <= group_frequency_reg;
-            slot_reg      <= {PAIR_W{1'b0}};
+            bin_reg   <= group_bin_reg;
+            block_reg <= group_block_reg;
+            slot_reg  <= {PAIR_W{1'b0}};
             if (block_last) begin
               term_reg    <= term_reg + 1'b1;
               capture_reg <= 7'd0;
@@ -466,17 +473,14 @@ module dgn_acq_sched #(
             state_reg <= STATE_DRAIN;
           end else begin
             if (block_end) begin
-              block_reg           <= 10'd0;
-              bin_reg             <= bin_reg + 1'b1;
-              frequency_reg       <= frequency_reg + {16'd0, bin_step_reg};
-              group_block_reg     <= 10'd0;
-              group_bin_reg       <= bin_reg + 1'b1;
-              group_frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+              block_reg       <= 10'd0;
+              bin_reg         <= bin_reg + 1'b1;
+              group_block_reg <= 10'd0;
+              group_bin_reg   <= bin_reg + 1'b1;
             end else begin
-              block_reg           <= block_reg + 1'b1;
-              group_block_reg     <= block_reg + 1'b1;
-              group_bin_reg       <= bin_reg;
-              group_frequency_reg <= frequency_reg;
+              block_reg       <= block_reg + 1'b1;
+              group_block_reg <= block_reg + 1'b1;
+              group_bin_reg   <= bin_reg;
             end
             slot_reg        <= {PAIR_W{1'b0}};
             committed_reg   <= {PAIR_W{1'b0}};
