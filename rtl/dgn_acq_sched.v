@@ -141,10 +141,6 @@ module dgn_acq_sched #(
   // results
   reg [LO_W-1:0] scaled_code_reg;
   reg [31:0] rate_reg;
-  reg [31:0] cycles_reg;
-  reg [31:0] doppler_reg;
-  reg [7:0] cached_bin_reg;
-  reg cached_reg;
 
   // walker: pair (bin, block), group start, slot and term
   reg [7:0] bin_reg;
@@ -227,7 +223,6 @@ module dgn_acq_sched #(
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
       done_cancelled  <= 1'b0;
-      cached_reg      <= 1'b0;
       count_reg       <= 6'd0;
     end else begin
       skip_seen_event <= 1'b0;
@@ -263,7 +258,6 @@ module dgn_acq_sched #(
             m_replay_scale        <= job_scale;
             m_replay_data_states  <= job_data_states;
             m_replay_pilot_states <= job_pilot_states;
-            cached_reg            <= 1'b0;
             hi_reg                <= {HI_W{1'b0}};
             lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
             multiplicand_reg      <= CODE_PER_CARRIER;
@@ -307,23 +301,13 @@ module dgn_acq_sched #(
           end
         end
 
-        // bin values once per change of bin
+        // bin values for every request
         STATE_PAIR: begin
-          if (cached_reg && cached_bin_reg == bin_reg) begin
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
-            multiplicand_reg <= doppler_reg;
-            phase_sum_reg    <= 32'd0;
-            phase_addend_reg <= cycles_reg;
-            count_reg        <= PERIOD_STEPS;
-            state_reg        <= STATE_ELAPSED;
-          end else begin
-            hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
-            lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
-            multiplicand_reg <= {16'd0, bin_step_reg};
-            count_reg        <= 6'd8;
-            state_reg        <= STATE_FREQUENCY;
-          end
+          hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
+          lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
+          multiplicand_reg <= {16'd0, bin_step_reg};
+          count_reg        <= 6'd8;
+          state_reg        <= STATE_FREQUENCY;
         end
 
         // the product starts from the first bin, so it ends as first + b step
@@ -350,24 +334,20 @@ module dgn_acq_sched #(
 
         STATE_CYCLES: begin
           if (count_reg == 6'd0) begin
-            cycles_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
-            hi_reg     <= {HI_W{1'b0}};
-            lo_reg     <= scaled_code_reg;
-            count_reg  <= 6'd40;
-            state_reg  <= STATE_DOPPLER;
+            phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= scaled_code_reg;
+            count_reg        <= 6'd40;
+            state_reg        <= STATE_DOPPLER;
           end
         end
 
         STATE_DOPPLER: begin
           if (count_reg == 6'd0) begin
-            doppler_reg      <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-            cached_bin_reg   <= bin_reg;
-            cached_reg       <= 1'b1;
             hi_reg           <= {HI_W{1'b0}};
             lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
             multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
             phase_sum_reg    <= 32'd0;
-            phase_addend_reg <= cycles_reg;
             count_reg        <= PERIOD_STEPS;
             state_reg        <= STATE_ELAPSED;
           end
