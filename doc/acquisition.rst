@@ -175,7 +175,7 @@ while the core works on the one before. Its arithmetic is serial (one
 shift-and-add multiplier with a 33-bit adder, and a restoring division)
 and takes about 158 clocks a request, bin values included. The bin values
 start from F, which the multiplier forms as b step with its sum preset to
-the first bin. A replay occupies the core for at least 2L + 127 clocks, so
+the first bin. The period budget gives each replay 2L + 127 clocks, so
 the scheduler keeps up for L of 16 or more, with four clocks to spare at
 L = 16 and R = 4 (the short case below). Shorter codes can lose replays to
 skips.
