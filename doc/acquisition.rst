@@ -323,12 +323,15 @@ Job queue and registers
 -----------------------
 
 dgn_acq_jobs answers the 0x200 window of the configuration bus within four
-clocks. The staging registers and up to 15 queued jobs are kept in a
+clocks, and a push that passes its checks within 13. The staging registers and up to 15 queued jobs are kept in a
 32-row register file (dgn_ram_1r1w, rows 0 to 15 the queue, row 16 the
 staging registers), which is built from macros. Reserved bits are not
 stored and read as zero. Every control of the register file comes from a
 flop, and the write data passes only a field select, so the bus decode
-never reaches the macro pins.
+never reaches the macro pins. A register write places its value in every
+field of the row and the mask picks its own field. A push reads row 16
+once and copies it one register a clock through the same path, with the
+job number written beside the last register.
 
 ==================  ===================================================================
 Access              Outcome

@@ -73,16 +73,17 @@ module dgn_acq_jobs (
   localparam [6:0] MAX_COHERENT = 7'd100;
   localparam [4:0] MAX_COHERENT_PAIRS = 5'd9;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_READ_WAIT = 3'd1;
-  localparam [2:0] STATE_READ = 3'd2;
-  localparam [2:0] STATE_PUSH_WAIT = 3'd3;
-  localparam [2:0] STATE_PUSH_CHECK = 3'd4;
-  localparam [2:0] STATE_PUSH = 3'd5;
-  localparam [2:0] STATE_START_WAIT = 3'd6;
-  localparam [2:0] STATE_START = 3'd7;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_READ_WAIT = 4'd1;
+  localparam [3:0] STATE_READ = 4'd2;
+  localparam [3:0] STATE_PUSH_WAIT = 4'd3;
+  localparam [3:0] STATE_PUSH_CHECK = 4'd4;
+  localparam [3:0] STATE_PUSH = 4'd5;
+  localparam [3:0] STATE_START_WAIT = 4'd6;
+  localparam [3:0] STATE_START = 4'd7;
+  localparam [3:0] STATE_COPY = 4'd8;
 
-  reg  [      2:0] state_reg;
+  reg  [      3:0] state_reg;
   reg  [      3:0] head_reg;
   reg  [      3:0] tail_reg;
   reg  [      3:0] level_reg;
@@ -132,51 +133,6 @@ module dgn_acq_jobs (
   wire full = (level_reg == LEVEL_FULL);
   wire launch = !take && (state_reg == STATE_IDLE) && !busy && !cancel && (level_reg != 4'd0);
 
-  // a register write places its value in every field of the row, and the
-  // mask picks the one field it belongs to
-  wire [`DGN_DATA_W-1:0] w = wdata_reg;
-  wire [JOB_W-1:0] field_data = {
-    4'd0,
-    w,
-    w[28:16],
-    w[12:0],
-    w[28:16],
-    w[12:0],
-    w[27:24],
-    w[20:16],
-    w[11:8],
-    w[5],
-    w[4],
-    w[1:0],
-    w,
-    w[22:16],
-    w[15:8],
-    w[4:0],
-    w[25:16],
-    w[9:0],
-    w[15:0],
-    w[23:0]
-  };
-  reg [JOB_W-1:0] field_mask;
-
-  always @(*) begin
-    field_mask = {JOB_W{1'b0}};
-    case (offset_reg)
-      OFFSET_BINS: field_mask[AT_BINS+:24] = {24{1'b1}};
-      OFFSET_STEP: field_mask[AT_STEP+:16] = {16{1'b1}};
-      OFFSET_BLOCKS: field_mask[AT_BLOCKS+:20] = {20{1'b1}};
-      OFFSET_COUNTS: field_mask[AT_COUNTS+:20] = {20{1'b1}};
-      OFFSET_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
-      OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
-      OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
-      OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
-      default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
-    endcase
-  end
-
-  // a push copies the staging row behind the queue with its number
-  assign write_data = copy_reg ? {number_reg, row_data[AT_NUMBER-1:0]} : field_data;
-  assign write_mask = copy_reg ? {JOB_W{1'b1}} : field_mask;
 
   // staging register as read back
   reg [`DGN_DATA_W-1:0] staged_value;
@@ -211,6 +167,54 @@ module dgn_acq_jobs (
       default: staged_value = row_data[AT_REFERENCE+:32];
     endcase
   end
+
+  // a register write places its value in every field of the row, and the
+  // mask picks the one field it belongs to; a push copies the staging row one
+  // register a clock through the same path, the job number with the last
+  wire [`DGN_DATA_W-1:0] w = copy_reg ? staged_value : wdata_reg;
+  wire [JOB_W-1:0] field_data = {
+    number_reg,
+    w,
+    w[28:16],
+    w[12:0],
+    w[28:16],
+    w[12:0],
+    w[27:24],
+    w[20:16],
+    w[11:8],
+    w[5],
+    w[4],
+    w[1:0],
+    w,
+    w[22:16],
+    w[15:8],
+    w[4:0],
+    w[25:16],
+    w[9:0],
+    w[15:0],
+    w[23:0]
+  };
+  reg [AT_NUMBER-1:0] field_mask;
+
+  always @(*) begin
+    field_mask = {AT_NUMBER{1'b0}};
+    case (offset_reg)
+      OFFSET_BINS: field_mask[AT_BINS+:24] = {24{1'b1}};
+      OFFSET_STEP: field_mask[AT_STEP+:16] = {16{1'b1}};
+      OFFSET_BLOCKS: field_mask[AT_BLOCKS+:20] = {20{1'b1}};
+      OFFSET_COUNTS: field_mask[AT_COUNTS+:20] = {20{1'b1}};
+      OFFSET_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
+      OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
+      OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
+      OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
+      default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
+    endcase
+  end
+
+  wire copy_last = copy_reg && (offset_reg == OFFSET_REFERENCE);
+
+  assign write_data = field_data;
+  assign write_mask = {copy_last ? 4'hF : 4'h0, field_mask};
 
   // checks of the staged job at its push
   wire [4:0] staged_pairs = row_data[AT_COUNTS+:5];
@@ -341,18 +345,28 @@ module dgn_acq_jobs (
 
         STATE_PUSH_WAIT: state_reg <= STATE_PUSH_CHECK;
 
-        // the verdict becomes the write enable, the row stays on the read port
+        // a job that passes is copied while the row stays on the read port
         STATE_PUSH_CHECK: begin
           write_enable_reg <= staged_legal;
           write_row_reg    <= {1'b0, tail_reg};
-          copy_reg         <= 1'b1;
-          state_reg        <= STATE_PUSH;
+          copy_reg         <= staged_legal;
+          offset_reg       <= OFFSET_BINS;
+          state_reg        <= staged_legal ? STATE_COPY : STATE_PUSH;
+        end
+
+        STATE_COPY: begin
+          if (offset_reg == OFFSET_REFERENCE) begin
+            state_reg <= STATE_PUSH;
+          end else begin
+            write_enable_reg <= 1'b1;
+            offset_reg       <= offset_reg + 8'd4;
+          end
         end
 
         STATE_PUSH: begin
           s_cfg_ack  <= 1'b1;
           number_reg <= number_reg + 1'b1;
-          if (write_enable_reg) begin
+          if (copy_reg) begin
             tail_reg  <= tail_reg + 1'b1;
             level_reg <= level_reg + 1'b1;
           end else begin

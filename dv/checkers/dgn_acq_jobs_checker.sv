@@ -47,6 +47,6 @@ bind dgn_acq_jobs dgn_acq_jobs_checker u_acq_jobs_checker (
     .level    (level_reg),
     .job_start(job_start),
     .pushing  (state_reg == STATE_PUSH),
-    .accepted (write_enable_reg),
+    .accepted (copy_reg),
     .refused  (refused_event)
 );
