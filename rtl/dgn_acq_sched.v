@@ -81,6 +81,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_ELAPSED = 5'd10;
   localparam [4:0] STATE_WRAP = 5'd11;
   localparam [4:0] STATE_INDEX = 5'd13;
+  localparam [4:0] STATE_GROUP = 5'd12;
   localparam [4:0] STATE_WAIT = 5'd14;
   localparam [4:0] STATE_OFFER = 5'd15;
   localparam [4:0] STATE_TAKEN = 5'd16;
@@ -206,7 +207,6 @@ module dgn_acq_sched #(
   wire [LEAD_W-1:0] period_lead = frame_period_reg - period_reg[LEAD_W-1:0];
   wire period_open = !period_lead[LEAD_W-1];
   wire [LEAD_W-2:0] unused_period_lead = period_lead[LEAD_W-2:0];
-  wire [`DGN_PERIOD_W-1:0] period_next = s_frame_period + 1'b1;
 
   reg [2:0] quiet_reg;
 
@@ -284,21 +284,26 @@ module dgn_acq_sched #(
         // the first period follows the frame seen here
         STATE_FIRST: begin
           if (s_frame_valid) begin
-            bin_reg         <= 8'd0;
-            block_reg       <= 10'd0;
-            group_bin_reg   <= 8'd0;
-            group_block_reg <= 10'd0;
-            slot_reg        <= {PAIR_W{1'b0}};
-            committed_reg   <= {PAIR_W{1'b0}};
-            term_reg        <= 8'd0;
-            capture_reg     <= 7'd0;
-            period_reg      <= period_next;
-            group_start_reg <= period_next;
-            schedule_count  <= 32'd1;
-            group_period    <= period_next;
-            captures        <= 32'd0;
-            state_reg       <= STATE_PAIR;
+            period_reg <= s_frame_period;
+            state_reg  <= STATE_GROUP;
           end
+        end
+
+        STATE_GROUP: begin
+          bin_reg         <= 8'd0;
+          block_reg       <= 10'd0;
+          group_bin_reg   <= 8'd0;
+          group_block_reg <= 10'd0;
+          slot_reg        <= {PAIR_W{1'b0}};
+          committed_reg   <= {PAIR_W{1'b0}};
+          term_reg        <= 8'd0;
+          capture_reg     <= 7'd0;
+          period_reg      <= period_reg + 1'b1;
+          group_start_reg <= period_reg + 1'b1;
+          schedule_count  <= 32'd1;
+          group_period    <= period_reg + 1'b1;
+          captures        <= 32'd0;
+          state_reg       <= STATE_PAIR;
         end
 
         // bin values for every request
