@@ -147,7 +147,8 @@ accumulator memory. A term is K consecutive captures, and a group is
 replayed on the K M captures of its M terms, every pair of the group once
 a capture. The next group starts with the period after the group's last
 capture, so a job of G groups uses G K M captures when nothing is skipped.
-The first group uses the period after the one in which the job starts.
+The first group uses the period after that of the first frame seen once
+the job has started and its set-up (about 20 clocks) is done.
 
 Every request carries four flags beside its pair slot:
 
@@ -170,7 +171,9 @@ of the group's last capture is taken is the capture count of the peak
 record.
 
 A request is offered once its period has begun on the frame bus, so the
-core holds it while that period is captured. The next request is formed
+core holds it while that period is captured. Only the low eight bits of
+the two periods are compared, which is enough because a request never
+runs more than a few periods from the frames. The next request is formed
 while the core works on the one before. Its arithmetic is serial (one
 shift-and-add multiplier with a 33-bit adder, and a restoring division)
 and takes about 158 clocks a request, bin values included. The bin values
