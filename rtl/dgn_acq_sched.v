@@ -217,6 +217,284 @@ module dgn_acq_sched #(
   end
 
   always @(posedge clk) begin
+    // data registers take no reset, so the reset is applied last and only
+    // to the control state, keeping rst_n out of their enables
+    skip_seen_event <= 1'b0;
+    done_event      <= 1'b0;
+
+    if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
+
+    // multiplier step
+    if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
+      hi_reg <= step_sum[HI_W:1];
+      lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
+      if (state_reg == STATE_ELAPSED) begin
+        if (lo_reg[0]) phase_sum_reg <= phase_sum_reg + phase_addend_reg;
+        phase_addend_reg <= {phase_addend_reg[30:0], 1'b0};
+      end
+    end
+
+    case (state_reg)
+      STATE_IDLE: begin
+        cancelled_reg <= 1'b0;
+        if (job_start) begin
+          first_bin_reg         <= job_first_bin;
+          bin_count_reg         <= job_bin_count;
+          bin_step_reg          <= job_bin_step;
+          first_block_reg       <= job_first_block;
+          block_count_reg       <= job_block_count;
+          pairs_reg             <= job_pairs;
+          terms_reg             <= job_terms;
+          coherent_reg          <= job_coherent;
+          pilot_only_reg        <= job_mode[0];
+          nh_reg                <= job_nh_phase;
+          reference_reg         <= job_reference;
+          m_replay_scale        <= job_scale;
+          m_replay_data_states  <= job_data_states;
+          m_replay_pilot_states <= job_pilot_states;
+          hi_reg                <= {HI_W{1'b0}};
+          lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+          multiplicand_reg      <= CODE_PER_CARRIER;
+          count_reg             <= 6'd14;
+          state_reg             <= STATE_PRODUCT;
+        end
+      end
+
+      // L x 2^32 / 115, then 2L Lp
+      STATE_PRODUCT: begin
+        if (count_reg == 6'd0) begin
+          scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+          hi_reg          <= {HI_W{1'b0}};
+          state_reg       <= STATE_PHASE_NH;
+        end
+      end
+
+      // NH phase reduced below Lp
+      STATE_PHASE_NH: begin
+        if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
+        else state_reg <= STATE_FIRST;
+      end
+
+      // the first period follows the frame seen here
+      STATE_FIRST: begin
+        if (s_frame_valid) begin
+          period_reg <= s_frame_period;
+          state_reg  <= STATE_GROUP;
+        end
+      end
+
+      STATE_GROUP: begin
+        bin_reg         <= 8'd0;
+        block_reg       <= 10'd0;
+        group_bin_reg   <= 8'd0;
+        group_block_reg <= 10'd0;
+        slot_reg        <= {PAIR_W{1'b0}};
+        committed_reg   <= {PAIR_W{1'b0}};
+        term_reg        <= 8'd0;
+        capture_reg     <= 7'd0;
+        period_reg      <= period_reg + 1'b1;
+        group_start_reg <= period_reg + 1'b1;
+        schedule_count  <= 32'd1;
+        group_period    <= period_reg + 1'b1;
+        captures        <= 32'd0;
+        state_reg       <= STATE_PAIR;
+      end
+
+      // bin values for every request
+      STATE_PAIR: begin
+        hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
+        lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
+        multiplicand_reg <= {16'd0, bin_step_reg};
+        count_reg        <= 6'd8;
+        state_reg        <= STATE_FREQUENCY;
+      end
+
+      // the product starts from the first bin, so it ends as first + b step
+      STATE_FREQUENCY: begin
+        if (count_reg == 6'd0) begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
+          multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+          count_reg        <= 6'd16;
+          state_reg        <= STATE_RATE;
+        end
+      end
+
+      STATE_RATE: begin
+        if (count_reg == 6'd0) begin
+          rate_reg         <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
+          multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+          count_reg        <= 6'd15;
+          state_reg        <= STATE_CYCLES;
+        end
+      end
+
+      STATE_CYCLES: begin
+        if (count_reg == 6'd0) begin
+          phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= scaled_code_reg;
+          count_reg        <= 6'd40;
+          state_reg        <= STATE_DOPPLER;
+        end
+      end
+
+      STATE_DOPPLER: begin
+        if (count_reg == 6'd0) begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
+          multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
+          phase_sum_reg    <= 32'd0;
+          count_reg        <= PERIOD_STEPS;
+          state_reg        <= STATE_ELAPSED;
+        end
+      end
+
+      // t D and t C together, t = period - reference
+      STATE_ELAPSED: begin
+        if (count_reg == 6'd0) state_reg <= STATE_WRAP;
+      end
+
+      // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
+      // and t modulo Lp
+      STATE_WRAP: begin
+        if (count_reg == 6'd0) begin
+          hi_reg <= {1'b0, elapsed};
+          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
+                {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
+                {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
+          elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
+          count_reg <= VALUE_STEPS + 1'b1;
+        end else if (count_reg == VALUE_STEPS + 1'b1) begin
+          // the sign bit weighs -2^34, which enters as a remainder of 2L - 1
+          // and a quotient of Lp - 1, both congruent to -1
+          remainder_reg <= lo_reg[VALUE_W-1] ? samples - 1'b1 : {ADDRESS_W{1'b0}};
+          wraps_reg <= lo_reg[VALUE_W-1] ? pilot_length - 1'b1 : {`DGN_SEC_LENGTH_W{1'b0}};
+        end else begin
+          lo_reg[VALUE_W-1:0] <= {lo_reg[VALUE_W-2:0], 1'b0};
+          remainder_reg <= quotient_bit ? remainder_less[ADDRESS_W-1:0] :
+                remainder_double[ADDRESS_W-1:0];
+          wraps_reg <= wraps_less[`DGN_SEC_LENGTH_W] ? wraps_double[`DGN_SEC_LENGTH_W-1:0] :
+                wraps_less[`DGN_SEC_LENGTH_W-1:0];
+          if (count_reg <= PERIOD_STEPS) begin
+            hi_reg <= {hi_reg[HI_W-2:0], 1'b0};
+            elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
+                  index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
+          end
+          if (count_done) state_reg <= STATE_INDEX;
+        end
+      end
+
+      // chips n, n - 1 and n - 2 from the registered index
+      STATE_INDEX: begin
+        elapsed_index_reg <= index_now;
+        state_reg         <= STATE_CHIPS;
+      end
+
+      STATE_CHIPS: begin
+        m_replay_sec <= {
+          sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
+        };
+        state_reg <= STATE_WAIT;
+      end
+
+      STATE_WAIT: begin
+        if (period_open) state_reg <= STATE_OFFER;
+      end
+
+      STATE_OFFER: begin
+        if (m_replay_ready) state_reg <= STATE_TAKEN;
+      end
+
+      // the skip of the request just taken shows in this clock
+      STATE_TAKEN: begin
+        if (final_capture && slot_last) begin
+          group_period <= group_start_reg;
+          captures     <= schedule_count;
+        end
+        if (skip_event) begin
+          skip_seen_event <= 1'b1;
+          if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
+          bin_reg         <= group_bin_reg;
+          block_reg       <= group_block_reg;
+          slot_reg        <= {PAIR_W{1'b0}};
+          term_reg        <= 8'd0;
+          capture_reg     <= 7'd0;
+          period_reg      <= period_reg + 1'b1;
+          group_start_reg <= period_reg + 1'b1;
+          schedule_count  <= schedule_count + 1'b1;
+          state_reg       <= STATE_PAIR;
+        end else if (!slot_last) begin
+          slot_reg  <= slot_reg + 1'b1;
+          state_reg <= STATE_PAIR;
+          if (block_end) begin
+            block_reg <= 10'd0;
+            bin_reg   <= bin_reg + 1'b1;
+          end else begin
+            block_reg <= block_reg + 1'b1;
+          end
+        end else if (!final_capture) begin
+          bin_reg   <= group_bin_reg;
+          block_reg <= group_block_reg;
+          slot_reg  <= {PAIR_W{1'b0}};
+          if (block_last) begin
+            term_reg    <= term_reg + 1'b1;
+            capture_reg <= 7'd0;
+          end else begin
+            capture_reg <= capture_reg + 1'b1;
+          end
+          period_reg     <= period_reg + 1'b1;
+          schedule_count <= schedule_count + 1'b1;
+          state_reg      <= STATE_PAIR;
+        end else if (pair_last) begin
+          state_reg <= STATE_DRAIN;
+        end else begin
+          if (block_end) begin
+            block_reg       <= 10'd0;
+            bin_reg         <= bin_reg + 1'b1;
+            group_block_reg <= 10'd0;
+            group_bin_reg   <= bin_reg + 1'b1;
+          end else begin
+            block_reg       <= block_reg + 1'b1;
+            group_block_reg <= block_reg + 1'b1;
+            group_bin_reg   <= bin_reg;
+          end
+          slot_reg        <= {PAIR_W{1'b0}};
+          committed_reg   <= {PAIR_W{1'b0}};
+          term_reg        <= 8'd0;
+          capture_reg     <= 7'd0;
+          period_reg      <= period_reg + 1'b1;
+          group_start_reg <= period_reg + 1'b1;
+          schedule_count  <= schedule_count + 1'b1;
+          state_reg       <= STATE_PAIR;
+        end
+      end
+
+      // the last cells leave the core before the record
+      STATE_DRAIN: begin
+        if (quiet_reg == 3'd7) begin
+          done_event     <= 1'b1;
+          done_cancelled <= cancelled_reg;
+          state_reg      <= cancelled_reg ? STATE_IDLE : STATE_RECORD;
+        end
+      end
+
+      STATE_RECORD: begin
+        if (record_done) state_reg <= STATE_IDLE;
+      end
+
+      default: state_reg <= STATE_IDLE;
+    endcase
+
+    // a cancel or a stop withdraws the request on offer and waits for the core
+    if ((cancel || stop) && state_reg != STATE_IDLE && state_reg != STATE_RECORD &&
+          !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
+      state_reg <= STATE_DRAIN;
+      if (cancel) cancelled_reg <= 1'b1;
+    end
+
     if (!rst_n) begin
       state_reg       <= STATE_IDLE;
       cancelled_reg   <= 1'b0;
@@ -224,282 +502,6 @@ module dgn_acq_sched #(
       done_event      <= 1'b0;
       done_cancelled  <= 1'b0;
       count_reg       <= 6'd0;
-    end else begin
-      skip_seen_event <= 1'b0;
-      done_event      <= 1'b0;
-
-      if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
-
-      // multiplier step
-      if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
-        hi_reg <= step_sum[HI_W:1];
-        lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
-        if (state_reg == STATE_ELAPSED) begin
-          if (lo_reg[0]) phase_sum_reg <= phase_sum_reg + phase_addend_reg;
-          phase_addend_reg <= {phase_addend_reg[30:0], 1'b0};
-        end
-      end
-
-      case (state_reg)
-        STATE_IDLE: begin
-          cancelled_reg <= 1'b0;
-          if (job_start) begin
-            first_bin_reg         <= job_first_bin;
-            bin_count_reg         <= job_bin_count;
-            bin_step_reg          <= job_bin_step;
-            first_block_reg       <= job_first_block;
-            block_count_reg       <= job_block_count;
-            pairs_reg             <= job_pairs;
-            terms_reg             <= job_terms;
-            coherent_reg          <= job_coherent;
-            pilot_only_reg        <= job_mode[0];
-            nh_reg                <= job_nh_phase;
-            reference_reg         <= job_reference;
-            m_replay_scale        <= job_scale;
-            m_replay_data_states  <= job_data_states;
-            m_replay_pilot_states <= job_pilot_states;
-            hi_reg                <= {HI_W{1'b0}};
-            lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
-            multiplicand_reg      <= CODE_PER_CARRIER;
-            count_reg             <= 6'd14;
-            state_reg             <= STATE_PRODUCT;
-          end
-        end
-
-        // L x 2^32 / 115, then 2L Lp
-        STATE_PRODUCT: begin
-          if (count_reg == 6'd0) begin
-            scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
-            hi_reg          <= {HI_W{1'b0}};
-            state_reg       <= STATE_PHASE_NH;
-          end
-        end
-
-        // NH phase reduced below Lp
-        STATE_PHASE_NH: begin
-          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
-          else state_reg <= STATE_FIRST;
-        end
-
-        // the first period follows the frame seen here
-        STATE_FIRST: begin
-          if (s_frame_valid) begin
-            period_reg <= s_frame_period;
-            state_reg  <= STATE_GROUP;
-          end
-        end
-
-        STATE_GROUP: begin
-          bin_reg         <= 8'd0;
-          block_reg       <= 10'd0;
-          group_bin_reg   <= 8'd0;
-          group_block_reg <= 10'd0;
-          slot_reg        <= {PAIR_W{1'b0}};
-          committed_reg   <= {PAIR_W{1'b0}};
-          term_reg        <= 8'd0;
-          capture_reg     <= 7'd0;
-          period_reg      <= period_reg + 1'b1;
-          group_start_reg <= period_reg + 1'b1;
-          schedule_count  <= 32'd1;
-          group_period    <= period_reg + 1'b1;
-          captures        <= 32'd0;
-          state_reg       <= STATE_PAIR;
-        end
-
-        // bin values for every request
-        STATE_PAIR: begin
-          hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
-          lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
-          multiplicand_reg <= {16'd0, bin_step_reg};
-          count_reg        <= 6'd8;
-          state_reg        <= STATE_FREQUENCY;
-        end
-
-        // the product starts from the first bin, so it ends as first + b step
-        STATE_FREQUENCY: begin
-          if (count_reg == 6'd0) begin
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
-            multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-            count_reg        <= 6'd16;
-            state_reg        <= STATE_RATE;
-          end
-        end
-
-        STATE_RATE: begin
-          if (count_reg == 6'd0) begin
-            rate_reg         <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
-            multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-            count_reg        <= 6'd15;
-            state_reg        <= STATE_CYCLES;
-          end
-        end
-
-        STATE_CYCLES: begin
-          if (count_reg == 6'd0) begin
-            phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= scaled_code_reg;
-            count_reg        <= 6'd40;
-            state_reg        <= STATE_DOPPLER;
-          end
-        end
-
-        STATE_DOPPLER: begin
-          if (count_reg == 6'd0) begin
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
-            multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-            phase_sum_reg    <= 32'd0;
-            count_reg        <= PERIOD_STEPS;
-            state_reg        <= STATE_ELAPSED;
-          end
-        end
-
-        // t D and t C together, t = period - reference
-        STATE_ELAPSED: begin
-          if (count_reg == 6'd0) state_reg <= STATE_WRAP;
-        end
-
-        // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
-        // and t modulo Lp
-        STATE_WRAP: begin
-          if (count_reg == 6'd0) begin
-            hi_reg <= {1'b0, elapsed};
-            lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
-                {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
-                {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
-            elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
-            count_reg <= VALUE_STEPS + 1'b1;
-          end else if (count_reg == VALUE_STEPS + 1'b1) begin
-            // the sign bit weighs -2^34, which enters as a remainder of 2L - 1
-            // and a quotient of Lp - 1, both congruent to -1
-            remainder_reg <= lo_reg[VALUE_W-1] ? samples - 1'b1 : {ADDRESS_W{1'b0}};
-            wraps_reg <= lo_reg[VALUE_W-1] ? pilot_length - 1'b1 : {`DGN_SEC_LENGTH_W{1'b0}};
-          end else begin
-            lo_reg[VALUE_W-1:0] <= {lo_reg[VALUE_W-2:0], 1'b0};
-            remainder_reg <= quotient_bit ? remainder_less[ADDRESS_W-1:0] :
-                remainder_double[ADDRESS_W-1:0];
-            wraps_reg <= wraps_less[`DGN_SEC_LENGTH_W] ? wraps_double[`DGN_SEC_LENGTH_W-1:0] :
-                wraps_less[`DGN_SEC_LENGTH_W-1:0];
-            if (count_reg <= PERIOD_STEPS) begin
-              hi_reg <= {hi_reg[HI_W-2:0], 1'b0};
-              elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
-                  index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
-            end
-            if (count_done) state_reg <= STATE_INDEX;
-          end
-        end
-
-        // chips n, n - 1 and n - 2 from the registered index
-        STATE_INDEX: begin
-          elapsed_index_reg <= index_now;
-          state_reg         <= STATE_CHIPS;
-        end
-
-        STATE_CHIPS: begin
-          m_replay_sec <= {
-            sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
-          };
-          state_reg <= STATE_WAIT;
-        end
-
-        STATE_WAIT: begin
-          if (period_open) state_reg <= STATE_OFFER;
-        end
-
-        STATE_OFFER: begin
-          if (m_replay_ready) state_reg <= STATE_TAKEN;
-        end
-
-        // the skip of the request just taken shows in this clock
-        STATE_TAKEN: begin
-          if (final_capture && slot_last) begin
-            group_period <= group_start_reg;
-            captures     <= schedule_count;
-          end
-          if (skip_event) begin
-            skip_seen_event <= 1'b1;
-            if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
-            bin_reg         <= group_bin_reg;
-            block_reg       <= group_block_reg;
-            slot_reg        <= {PAIR_W{1'b0}};
-            term_reg        <= 8'd0;
-            capture_reg     <= 7'd0;
-            period_reg      <= period_reg + 1'b1;
-            group_start_reg <= period_reg + 1'b1;
-            schedule_count  <= schedule_count + 1'b1;
-            state_reg       <= STATE_PAIR;
-          end else if (!slot_last) begin
-            slot_reg  <= slot_reg + 1'b1;
-            state_reg <= STATE_PAIR;
-            if (block_end) begin
-              block_reg <= 10'd0;
-              bin_reg   <= bin_reg + 1'b1;
-            end else begin
-              block_reg <= block_reg + 1'b1;
-            end
-          end else if (!final_capture) begin
-            bin_reg   <= group_bin_reg;
-            block_reg <= group_block_reg;
-            slot_reg  <= {PAIR_W{1'b0}};
-            if (block_last) begin
-              term_reg    <= term_reg + 1'b1;
-              capture_reg <= 7'd0;
-            end else begin
-              capture_reg <= capture_reg + 1'b1;
-            end
-            period_reg     <= period_reg + 1'b1;
-            schedule_count <= schedule_count + 1'b1;
-            state_reg      <= STATE_PAIR;
-          end else if (pair_last) begin
-            state_reg <= STATE_DRAIN;
-          end else begin
-            if (block_end) begin
-              block_reg       <= 10'd0;
-              bin_reg         <= bin_reg + 1'b1;
-              group_block_reg <= 10'd0;
-              group_bin_reg   <= bin_reg + 1'b1;
-            end else begin
-              block_reg       <= block_reg + 1'b1;
-              group_block_reg <= block_reg + 1'b1;
-              group_bin_reg   <= bin_reg;
-            end
-            slot_reg        <= {PAIR_W{1'b0}};
-            committed_reg   <= {PAIR_W{1'b0}};
-            term_reg        <= 8'd0;
-            capture_reg     <= 7'd0;
-            period_reg      <= period_reg + 1'b1;
-            group_start_reg <= period_reg + 1'b1;
-            schedule_count  <= schedule_count + 1'b1;
-            state_reg       <= STATE_PAIR;
-          end
-        end
-
-        // the last cells leave the core before the record
-        STATE_DRAIN: begin
-          if (quiet_reg == 3'd7) begin
-            done_event     <= 1'b1;
-            done_cancelled <= cancelled_reg;
-            state_reg      <= cancelled_reg ? STATE_IDLE : STATE_RECORD;
-          end
-        end
-
-        STATE_RECORD: begin
-          if (record_done) state_reg <= STATE_IDLE;
-        end
-
-        default: state_reg <= STATE_IDLE;
-      endcase
-
-      // a cancel or a stop withdraws the request on offer and waits for the core
-      if ((cancel || stop) && state_reg != STATE_IDLE && state_reg != STATE_RECORD &&
-          !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
-        state_reg <= STATE_DRAIN;
-        if (cancel) cancelled_reg <= 1'b1;
-      end
     end
   end
 
