@@ -257,13 +257,15 @@ module dgn_acq_drain #(
     ) : scaled_second_reg;
   end
 
-  // squares
+  // squares, with the coherent sums kept beside them for their write
   reg                          square_valid_reg;
   reg                          square_half_reg;
   reg                          square_last_reg;
   reg         [           5:0] square_tap_reg;
   reg         [  SQUARE_W-1:0] square_first_reg;
   reg         [  SQUARE_W-1:0] square_second_reg;
+  reg         [  SCALED_W-1:0] sum_first_reg;
+  reg         [  SCALED_W-1:0] sum_second_reg;
 
   wire signed [  SCALED_W-1:0] first_signed = $signed(combined_first_reg);
   wire signed [  SCALED_W-1:0] second_signed = $signed(combined_second_reg);
@@ -287,6 +289,8 @@ module dgn_acq_drain #(
     square_tap_reg    <= combined_tap_reg;
     square_first_reg  <= first_product[SQUARE_W-1:0];
     square_second_reg <= second_product[SQUARE_W-1:0];
+    sum_first_reg     <= combined_first_reg;
+    sum_second_reg    <= combined_second_reg;
   end
 
   // term energy over the two halves of a cell
@@ -315,16 +319,17 @@ module dgn_acq_drain #(
   // that back-to-back cells never share a row, or in the coherent mode one
   // cell a word with its sums above the energy
   wire [5:0] walk_offset = ~tap_reg;
-  wire [5:0] combined_offset = ~combined_tap_reg;
+  wire [5:0] square_offset = ~square_tap_reg;
   wire [5:0] term_offset = ~term_tap_reg;
   wire [WORD_ADDR_W-1:0] walk_word = {pair_reg[PAIR_W-2:0], walk_offset};
-  wire [WORD_ADDR_W-1:0] combined_word = {pair_reg[PAIR_W-2:0], combined_offset};
+  wire [WORD_ADDR_W-1:0] square_word = {pair_reg[PAIR_W-2:0], square_offset};
   wire [WORD_ADDR_W-1:0] term_word = coherent_reg ? {pair_reg[PAIR_W-2:0], term_offset} :
       {pair_reg, term_offset[4:0]};
 
   // the energy of a term adds at the last capture of its K block
   wire energy_step = !coherent_reg || block_last_reg;
 
+  // old energy, registered out of the memory before the add
   reg add_valid_reg;
   reg add_last_reg;
   reg add_high_reg;
@@ -338,7 +343,6 @@ module dgn_acq_drain #(
     else add_valid_reg <= term_valid_reg;
   end
 
-  // separate high and low half selects, to keep the fan-out of each low
   always @(posedge clk) begin
     add_last_reg   <= term_last_reg;
     add_high_reg   <= !coherent_reg && term_offset[5];
@@ -348,18 +352,41 @@ module dgn_acq_drain #(
     add_term_reg   <= term_reg;
   end
 
-  wire [ENERGY_W-1:0] old_energy = add_high_reg ? memory_data[ENERGY_W+:ENERGY_W] :
-      memory_data[0+:ENERGY_W];
-  wire [ENERGY_W:0] energy_sum = {1'b0, old_energy} + {1'b0, add_term_reg};
-  wire [ENERGY_W-1:0] energy = first_term_reg ? add_term_reg :
+  reg                   total_valid_reg;
+  reg                   total_last_reg;
+  reg                   total_high_reg;
+  reg                   total_low_reg;
+  reg [            5:0] total_offset_reg;
+  reg [WORD_ADDR_W-1:0] total_word_reg;
+  reg [   ENERGY_W-1:0] total_term_reg;
+  reg [   ENERGY_W-1:0] old_energy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) total_valid_reg <= 1'b0;
+    else total_valid_reg <= add_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    total_last_reg   <= add_last_reg;
+    total_high_reg   <= add_high_reg;
+    total_low_reg    <= add_low_reg;
+    total_offset_reg <= add_offset_reg;
+    total_word_reg   <= add_word_reg;
+    total_term_reg   <= add_term_reg;
+    old_energy_reg   <= add_high_reg ? memory_data[ENERGY_W+:ENERGY_W] : memory_data[0+:ENERGY_W];
+  end
+
+  wire [ENERGY_W:0] energy_sum = {1'b0, old_energy_reg} + {1'b0, total_term_reg};
+  wire [ENERGY_W-1:0] energy = first_term_reg ? total_term_reg :
       (energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0]);
 
   // the coherent read at the walk and the energy read at the term fall on
-  // clocks of opposite parity, and so do the sum and energy writes
+  // clocks of opposite parity, and so do the sum and energy writes; the ports
+  // are held off in reset, before the valid flops clear
   wire coherent_read = active_reg && half_reg && coherent_reg && !block_first_reg;
   wire energy_read = term_valid_reg && !first_term_reg && energy_step;
-  wire sum_write = combined_valid_reg && combined_half_reg && coherent_reg;
-  wire energy_write = add_valid_reg && energy_step;
+  wire sum_write = square_valid_reg && square_half_reg && coherent_reg;
+  wire energy_write = total_valid_reg && energy_step;
 
   dgn_ram_1r1w #(
       .DEPTH (PAIRS * 32),
@@ -367,35 +394,34 @@ module dgn_acq_drain #(
       .ADDR_W(WORD_ADDR_W)
   ) u_cells (
       .clk(clk),
-      .rd_en(coherent_read || energy_read),
+      .rd_en(rst_n && (coherent_read || energy_read)),
       .rd_addr(coherent_read ? walk_word : term_word),
       .rd_data(memory_data),
-      .wr_en(sum_write || energy_write),
-      .wr_addr(sum_write ? combined_word : add_word_reg),
-      .wr_data(sum_write ? {combined_second_reg, combined_first_reg, {ENERGY_W{1'b0}}} :
-                           {energy, energy}),
+      .wr_en(rst_n && (sum_write || energy_write)),
+      .wr_addr(sum_write ? square_word : total_word_reg),
+      .wr_data(sum_write ? {sum_second_reg, sum_first_reg, {ENERGY_W{1'b0}}} : {energy, energy}),
       .wr_mask(sum_write ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
-                           {{ENERGY_W{add_high_reg}}, {ENERGY_W{add_low_reg}}})
+                           {{ENERGY_W{total_high_reg}}, {ENERGY_W{total_low_reg}}})
   );
 
   // cell energies after the group's last term
   always @(posedge clk) begin
     if (!rst_n) m_cell_valid <= 1'b0;
-    else m_cell_valid <= add_valid_reg && last_term_reg && energy_step;
+    else m_cell_valid <= total_valid_reg && last_term_reg && energy_step;
   end
 
   always @(posedge clk) begin
     m_cell_pair   <= pair_reg;
-    m_cell_offset <= add_offset_reg;
+    m_cell_offset <= total_offset_reg;
     m_cell_tag    <= tag_reg;
     m_cell_energy <= energy;
-    m_cell_last   <= add_last_reg;
+    m_cell_last   <= total_last_reg;
   end
 
   assign s_bank_ready = !busy;
   assign walking = active_reg;
 
   assign busy = active_reg || read_valid_reg || scaled_valid_reg || combined_valid_reg ||
-      square_valid_reg || term_valid_reg || add_valid_reg;
+      square_valid_reg || term_valid_reg || add_valid_reg || total_valid_reg;
 
 endmodule

@@ -88,7 +88,8 @@ module dgn_acq_taps #(
   wire spill_bank = s_tap_first ? !bank_reg : bank_reg;
 
   // partial counters hold gated sums, so a code chip of -1 adds nothing and
-  // the drain forms 2 A - W; no reset here, the clearing pass zeroes them
+  // the drain forms 2 A - W; they run free without reset, and a spill adds
+  // the change since the row's last spill
   reg [PARTIAL_W-1:0] partial_reg[0:SUMS-1];
   wire [LANES*PARTIAL_W-1:0] spill_data;
 
@@ -100,8 +101,6 @@ module dgn_acq_taps #(
     for (sum = 0; sum < SUMS; sum = sum + 1) begin : g_sum
       localparam TAP = sum / 4;
       localparam PART = sum % 4;
-      localparam integer ROW_NUMBER = sum / LANES;
-      localparam [ROW_W-1:0] ROW = ROW_NUMBER[ROW_W-1:0];
 
       wire [VALUE_W-1:0] sample_i = s_tap_samples[TAP*2*VALUE_W+:VALUE_W];
       wire [VALUE_W-1:0] sample_q = s_tap_samples[TAP*2*VALUE_W+VALUE_W+:VALUE_W];
@@ -109,10 +108,8 @@ module dgn_acq_taps #(
       wire gate = (PART < 2) ? data_gate : pilot_gate;
       wire [VALUE_W-1:0] gated = value & {VALUE_W{gate}};
       wire [PARTIAL_W-1:0] addend = {{(PARTIAL_W - VALUE_W) {gated[VALUE_W-1]}}, gated};
-      wire restart = spill && (spill_row == ROW);
-
       wire [PARTIAL_W-1:0] current = partial_reg[sum] ^ POLARITY;
-      wire [PARTIAL_W-1:0] next = (restart ? {PARTIAL_W{1'b0}} : current) + addend;
+      wire [PARTIAL_W-1:0] next = current + addend;
 
       always @(posedge clk) begin
         partial_reg[sum] <= next ^ POLARITY;
@@ -156,6 +153,7 @@ module dgn_acq_taps #(
   endgenerate
 
   // read, add and write back the spilled row
+  reg                        spill_any_reg;
   reg                        spill_valid_reg;
   reg                        spill_first_reg;
   reg                        spill_bank_reg;
@@ -166,10 +164,12 @@ module dgn_acq_taps #(
   wire [       ROW_BITS-1:0] bank_data                             [0:1];
   wire [       ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
   wire [       ROW_BITS-1:0] spill_sum;
+  wire [LANES*PARTIAL_W-1:0] base_data;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_add
-      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W];
+      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W] -
+          base_data[lane*PARTIAL_W+:PARTIAL_W];
       wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {part[PARTIAL_W-1]}}, part};
       assign spill_sum[lane*SUM_W+:SUM_W] = spill_first_reg ? extended :
           spill_old[lane*SUM_W+:SUM_W] + extended;
@@ -178,11 +178,13 @@ module dgn_acq_taps #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      spill_any_reg   <= 1'b0;
       spill_valid_reg <= 1'b0;
       spill_end_reg   <= 1'b0;
       done_valid      <= 1'b0;
       done_bank       <= 1'b0;
     end else begin
+      spill_any_reg   <= spill;
       spill_valid_reg <= spill && !clearing_reg;
       spill_end_reg   <= flush_end && !clearing_reg;
       done_valid      <= spill_end_reg;
@@ -199,6 +201,26 @@ module dgn_acq_taps #(
 
   assign busy = active_reg || spill_valid_reg;
 
+  // counter values at the last spill of each row; the clearing pass after
+  // reset fills it, so the counters may start from any value. The memory
+  // ports are held off in reset because the spill flops only clear at the
+  // first clock edge
+  dgn_ram_1r1w #(
+      .DEPTH (ROWS),
+      .WIDTH (LANES * PARTIAL_W),
+      .ADDR_W(ROW_W),
+      .MACROS(1)
+  ) u_base (
+      .clk    (clk),
+      .rd_en  (rst_n && spill),
+      .rd_addr(spill_row),
+      .rd_data(base_data),
+      .wr_en  (rst_n && spill_any_reg),
+      .wr_addr(spill_row_reg),
+      .wr_data(spill_data_reg),
+      .wr_mask({LANES * PARTIAL_W{1'b1}})
+  );
+
   // two tap-sum banks, the drain reads the one the spills have left
   reg drain_bank_reg;
 
@@ -214,10 +236,10 @@ module dgn_acq_taps #(
           .ADDR_W(ROW_W)
       ) u_sums (
           .clk    (clk),
-          .rd_en  (spill_read || other_read),
+          .rd_en  (rst_n && (spill_read || other_read)),
           .rd_addr(spill_read ? spill_row : drain_row),
           .rd_data(bank_data[bank]),
-          .wr_en  (spill_valid_reg && (spill_bank_reg == bank)),
+          .wr_en  (rst_n && spill_valid_reg && (spill_bank_reg == bank)),
           .wr_addr(spill_row_reg),
           .wr_data(spill_sum),
           .wr_mask({ROW_BITS{1'b1}})

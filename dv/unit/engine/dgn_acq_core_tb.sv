@@ -156,7 +156,7 @@ module dgn_acq_core_tb;
       replay_period <= request[0];
       started++;
     end
-    read_check   <= u_core.read_enable;
+    read_check   <= rst_n && u_core.read_enable;
     read_address <= u_core.read_address;
     if (read_check) begin
       if (read_address >= words_per_period)
@@ -180,7 +180,7 @@ module dgn_acq_core_tb;
   int sums_checked;
 
   always @(posedge clk) begin
-    if (drain_reads < 2 * TAPS && u_core.u_drain.read_valid_reg) begin
+    if (rst_n && drain_reads < 2 * TAPS && u_core.u_drain.read_valid_reg) begin
       automatic int tap = u_core.u_drain.read_tap_reg;
       if (u_core.u_drain.read_half_reg) begin
         sums_checked += 2;
@@ -232,7 +232,7 @@ module dgn_acq_core_tb;
                ));
       end
     end
-    if (u_core.u_drain.read_valid_reg) drain_reads++;
+    if (rst_n && u_core.u_drain.read_valid_reg) drain_reads++;
   end
 
   // accumulator writes per cell, and the cells after the last term
@@ -240,9 +240,9 @@ module dgn_acq_core_tb;
   int cells_seen;
 
   always @(posedge clk) begin
-    if (u_core.u_drain.add_valid_reg)
+    if (rst_n && u_core.u_drain.add_valid_reg)
       writes[u_core.u_drain.pair_reg*TAPS+u_core.u_drain.add_offset_reg]++;
-    if (cell_valid) begin
+    if (rst_n && cell_valid) begin
       if (cells_seen < cells_expected && cell_energy !== cell_words[cells_seen])
         fail($sformatf(
              "cell %0d (pair %0d offset %0d): energy %0d, expected %0d",
@@ -260,20 +260,20 @@ module dgn_acq_core_tb;
   int sums_seen;
 
   always @(posedge clk) begin
-    if (u_core.u_drain.sum_write) begin
+    if (rst_n && u_core.u_drain.sum_write) begin
       if (sums_seen >= sums_expected) fail("coherent sum written past the expected ones");
-      else if ({u_core.u_drain.combined_second_reg, u_core.u_drain.combined_first_reg} !==
+      else if ({u_core.u_drain.sum_second_reg, u_core.u_drain.sum_first_reg} !==
                coherent_words[sums_seen])
         fail($sformatf(
              "coherent sum %0d (pair %0d offset %0d): CI %0d CQ %0d, expected %0d %0d",
              sums_seen,
              u_core.u_drain.pair_reg,
-             u_core.u_drain.combined_offset,
+             u_core.u_drain.square_offset,
              $signed(
-                 u_core.u_drain.combined_first_reg
+                 u_core.u_drain.sum_first_reg
              ),
              $signed(
-                 u_core.u_drain.combined_second_reg
+                 u_core.u_drain.sum_second_reg
              ),
              $signed(
                  coherent_words[sums_seen][15:0]
@@ -288,7 +288,7 @@ module dgn_acq_core_tb;
 
   int skips;
 
-  always @(posedge clk) if (skip_event) skips++;
+  always @(posedge clk) if (rst_n && skip_event) skips++;
 
   string folder;
 

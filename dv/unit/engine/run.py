@@ -15,18 +15,21 @@ JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window"]
 CASES = CORE_CASES + JOB_CASES
 
 
-def run_case(simulator, folder, case, seed):
+def run_case(simulator, random_unit, folder, case, seed):
     folder.mkdir(parents=True, exist_ok=True)
     if case in JOB_CASES:
-        stimulus, files, top = "job_stim.py", "job.f", "dgn_acq_engine_tb"
+        stimulus, files, top, unit = "job_stim.py", "job.f", "dgn_acq_engine_tb", "dgn_acq_taps"
         case_name = case[len("job-"):]
     else:
-        stimulus, files, top = "engine_stim.py", "engine.f", "dgn_acq_core_tb"
+        stimulus, files, top, unit = "engine_stim.py", "engine.f", "dgn_acq_core_tb", "dgn_acq_core"
         case_name = case
     subprocess.run([sys.executable, str(HERE / stimulus), str(folder), "--case", case_name,
                     "--seed", str(seed)], check=True)
     command = shlex.split(simulator) + [
         "-f", "dv/unit/engine/" + files, "--top", top, "+case=%s" % folder]
+    # the unit starts from a random state, as it does in the block; the job
+    # cases randomize the tap sums alone, whose counters have no reset
+    command += shlex.split(random_unit.replace("SEED", str(seed)).replace("MODULE", unit))
     result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
     (folder / "sim.log").write_text(result.stdout + result.stderr)
     passed = result.returncode == 0 and "engine: 1 passed, 0 failed" in result.stdout
@@ -44,14 +47,15 @@ def main():
     arguments = parser.parse_args()
 
     simulator = os.environ.get("DGN_SIM")
-    if not simulator:
-        print("FAIL engine: DGN_SIM is not set")
+    random_unit = os.environ.get("DGN_SIM_RANDOM_UNIT")
+    if not simulator or not random_unit:
+        print("FAIL engine: DGN_SIM or DGN_SIM_RANDOM_UNIT is not set")
         return 1
 
     failures = 0
     for case in arguments.case or CASES:
         folder = (arguments.build / ("%s_seed%d" % (case, arguments.seed))).resolve()
-        if not run_case(simulator, folder, case, arguments.seed):
+        if not run_case(simulator, random_unit, folder, case, arguments.seed):
             failures += 1
     return 1 if failures else 0
 
