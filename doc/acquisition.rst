@@ -46,7 +46,7 @@ Replay
 
 A replay is given a bank, a start address s, a carrier rate r and a phase
 at address zero (both in 2^-32 cycles per capture sample), the data and
-pilot LFSR start states, and for the pilot-only mode two secondary chips.
+pilot LFSR start states, and for the pilot-only mode three secondary chips.
 It runs 2L + 63 steps. Step n reads the pair at address a = (s + n) mod
 2L. The carrier phase of address a is (phase + a r) mod 2^32, so the phase
 restarts at the wrap and every tap sees the same phase for the same pair.
@@ -56,8 +56,10 @@ during the replay's set-up.
 The wipe uses the eight-state table of the tracking channel in the
 interface specification, giving Iw and Qw from -9 to 9. In the pilot-only
 mode both are negated when the secondary chip is 1, using the first chip
-before the read address wraps and the second chip after it. The wiped
-pair enters a 64-deep line, so tap j holds the pair of step n - j.
+before the read address wraps, the second after the first wrap and the
+third after the second. A replay wraps twice when its start address is
+2L - 62 or more. The wiped pair enters a 64-deep line, so tap j holds the
+pair of step n - j.
 
 After 63 steps the code generators start from chip 0 and advance one chip
 every two steps, using the global taps, code length and short cycle. For
@@ -91,19 +93,26 @@ counters add every value and hold W instead of the data sums.
 
 The 256 counters are arranged as 13 rows of 20 (five taps a row, the last
 row holding four). One row spills per clock in rotation, so a counter
-spills every 13 clocks and never holds more than 13 x 9 = 117. A spill
-reads the row's sums, adds the 20 partials and writes the row back in the
-next clock, and the spilling counters restart from the current value. The
-first spill of each row in a replay writes without reading. After the last
-code sample every row spills once more (13 clocks). The two tap-sum banks
-alternate between replays, so one replay's sums drain while the next
+spills every 13 clocks. The counters never restart. They wrap modulo 256,
+and a base memory (dgn_ram_1r1w, 13 words of 160 bits, built from macros)
+keeps each row's counter values at its last spill. A spill reads the row's
+sums and base, adds the change of each counter since the last spill
+(taken modulo 256 as a signed value, at most 13 x 9 = 117 in magnitude)
+and writes the sums and the new base in the next clock. The first spill of
+each row in a replay writes the change without reading the sums. After the
+last code sample every row spills once more (13 clocks). The two tap-sum
+banks alternate between replays, so one replay's sums drain while the next
 accumulates.
 
-The partial counters have no reset. A spill pass without writes runs for
-13 clocks after reset and leaves them at zero, and every later flush does
-the same. Every other bit of a counter is stored complemented, which lets
-synthesis use the inverting full adders and flops of the library without
-inverters.
+The partial counters have no reset and may start from any value. A spill
+pass runs for 13 clocks after reset and writes only the base memory, which
+is then consistent with the counters. Between replays the counters add
+nothing, so the first spill of a replay sees only that replay's values.
+Every other bit of a counter is stored complemented, which lets synthesis
+use the inverting full adders and flops of the library without inverters.
+The memory ports of the tap sums and the drain are held off while reset is
+asserted, because the flops that drive them clear only at the first clock
+edge.
 
 Drain and accumulator
 ---------------------
@@ -120,6 +129,38 @@ k / 32, where k = 63 - j is the offset within the block. The first term of
 a group writes the energy, later terms add it with saturation at 2^32 - 1.
 After the last term the cell's energy, pair slot, offset and tag are
 presented on the cell output for the peak list.
+
+Coherent reacquisition
+~~~~~~~~~~~~~~~~~~~~~~
+
+When s_replay_coherent is set (pilot reacquisition with K > 1), each term
+is the coherent sum of K captures and the accumulator holds one cell per
+word, with this layout at word 64 g + k:
+
+=========  ==============================================
+Bits       Contents
+=========  ==============================================
+[31:0]     energy
+[47:32]    CI, signed
+[63:48]    CQ, signed
+=========  ==============================================
+
+R is at most 9 in this mode, so the cells fit the 608 words. For every
+capture the scaled and clamped PI and PQ of a cell are written into CI and
+CQ at the first capture of a K block (s_replay_block_first) and added with
+saturation to -32,767 to 32,767 at the others. At the last capture of the
+block (s_replay_block_last) the term energy CI^2 + CQ^2 of the new sums is
+written into the energy field for the first term and added with
+saturation at 2^32 - 1 for later terms. Cells are presented to the peak
+list at the last capture of the last term.
+
+The drain reads the cell's word one clock before the pilot half of the
+cell reaches the correlation stage and writes the new sums back four
+clocks later. The energy is read again at the term stage and written
+two clocks after it. The two reads, and the two writes, always fall on
+clocks of opposite parity, so the one-read one-write memory serves both.
+The word of a cell is not used again until the next capture of its pair,
+whose drain starts only after this drain has finished.
 
 Replay requests and the period budget
 -------------------------------------
@@ -330,35 +371,38 @@ job_refused_event       out    1      a job was refused at its start
 
 dgn_acq_core adds to the frame bus and code settings these ports:
 
-======================  =====  =====  ==================================================
-Port                    Dir    Width  Description
-======================  =====  =====  ==================================================
-capture_threshold       in     5      requantization threshold
-capture_valid           out    1      a capture is complete
-capture_period          out    32     its period
-s_replay_valid, _ready  in/out 1      replay request
-s_replay_period         in     32     capture to replay
-s_replay_pair           in     5      pair slot within the group (0 to 18)
-s_replay_first_term     in     1      first term of the group
-s_replay_last_term      in     1      last term of the group
-s_replay_pilot_only     in     1      pilot-only mode with secondary wipe
-s_replay_scale          in     4      correlation shift
-s_replay_tag            in     20     flags [19:18], bin [17:10] and block [9:0]
-s_replay_address        in     15     start address
-s_replay_rate           in     32     carrier rate
-s_replay_phase          in     32     carrier phase at address zero
-s_replay_sec_first      in     1      secondary chip before the wrap
-s_replay_sec_second     in     1      secondary chip after the wrap
-s_replay_data_states    in     26     data LFSRs, A in [12:0]
-s_replay_pilot_states   in     26     pilot LFSRs, A in [12:0]
-skip_event              out    1      a request was skipped
-idle                    out    1      nothing in flight
-m_cell_valid            out    1      one cell after the last term
-m_cell_pair, _offset    out    5, 6   pair slot and offset within the block
-m_cell_tag              out    20     the request's tag
-m_cell_energy           out    32     accumulated energy
-m_cell_last             out    1      last cell of the replay
-======================  =====  =====  ==================================================
+======================  ======  =====  ==================================================
+Port                    Dir     Width  Description
+======================  ======  =====  ==================================================
+capture_threshold       in      5      requantization threshold
+capture_valid           out     1      a capture is complete
+capture_period          out     32     its period
+s_replay_valid, _ready  in/out  1      replay request
+s_replay_period         in      32     capture to replay
+s_replay_pair           in      5      pair slot within the group (0 to 18)
+s_replay_first_term     in      1      first term of the group
+s_replay_last_term      in      1      last term of the group
+s_replay_pilot_only     in      1      pilot-only mode with secondary wipe
+s_replay_scale          in      4      correlation shift
+s_replay_tag            in      20     flags [19:18], bin [17:10] and block [9:0]
+s_replay_address        in      15     start address
+s_replay_rate           in      32     carrier rate
+s_replay_phase          in      32     carrier phase at address zero
+s_replay_sec            in      3      secondary chips before the first wrap (bit 0),
+                                       after the first (bit 1), after the second (bit 2)
+s_replay_block_first    in      1      first capture of a K block, 1 when K is 1
+s_replay_block_last     in      1      last capture of a K block, 1 when K is 1
+s_replay_coherent       in      1      K > 1, one cell per accumulator word
+s_replay_data_states    in      26     data LFSRs, A in [12:0]
+s_replay_pilot_states   in      26     pilot LFSRs, A in [12:0]
+skip_event              out     1      a request was skipped
+idle                    out     1      nothing in flight
+m_cell_valid            out     1      one cell after the last term
+m_cell_pair, _offset    out     5, 6   pair slot and offset within the block
+m_cell_tag              out     20     the request's tag
+m_cell_energy           out     32     accumulated energy
+m_cell_last             out     1      last cell of the replay
+======================  ======  =====  ==================================================
 
 JOB_CONTROL mode 0 is the dual search and mode 1 the pilot-only search
 with the secondary code wiped.
