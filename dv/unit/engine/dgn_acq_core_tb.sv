@@ -184,23 +184,23 @@ module dgn_acq_core_tb;
       automatic int tap = u_core.u_drain.read_tap_reg;
       if (u_core.u_drain.read_half_reg) begin
         sums_checked += 2;
-        if (u_core.u_drain.pilot_i !== 20'(signed'(sum_words[4*tap+2])))
+        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+2])))
           fail($sformatf(
                "tap %0d pilot I %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.pilot_i
+                   u_core.u_drain.first_value
                ),
                $signed(
                    sum_words[4*tap+2]
                )
                ));
-        if (u_core.u_drain.pilot_q !== 20'(signed'(sum_words[4*tap+3])))
+        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+3])))
           fail($sformatf(
                "tap %0d pilot Q %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.pilot_q
+                   u_core.u_drain.second_value
                ),
                $signed(
                    sum_words[4*tap+3]
@@ -208,23 +208,23 @@ module dgn_acq_core_tb;
                ));
       end else if (!pilot_only) begin
         sums_checked += 2;
-        if (u_core.u_drain.data_i !== 20'(signed'(sum_words[4*tap+0])))
+        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+0])))
           fail($sformatf(
                "tap %0d data I %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.data_i
+                   u_core.u_drain.first_value
                ),
                $signed(
                    sum_words[4*tap+0]
                )
                ));
-        if (u_core.u_drain.data_q !== 20'(signed'(sum_words[4*tap+1])))
+        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+1])))
           fail($sformatf(
                "tap %0d data Q %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.data_q
+                   u_core.u_drain.second_value
                ),
                $signed(
                    sum_words[4*tap+1]
