@@ -411,7 +411,9 @@ Verification and area
 ---------------------
 
 The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
-the core with frames and replay requests. dgn_acq_engine_tb drives the
+the core with frames and replay requests, starting the core from a random
+state, and checks the capture words on every replay read, the first
+replay's 256 correlations, every coherent sum written and every cell. dgn_acq_engine_tb drives the
 engine through the configuration bus, with random back-pressure on the
 record port, and compares the record with engine_model.py, a NumPy
 implementation of this document. Both check every access's answer within
@@ -426,6 +428,10 @@ pilot           100    2   3   core, pilot only, scale 2
 extreme         100    2   2   core, pilot only, full-scale input
 budget          16     4   2   core, R at the budget limit, no skip
 overrun         16     5   2   core, R over the budget, at least one skip
+wrap            100    2   3   core, pilot only, start addresses from 2L - 62, so
+                               that every replay wraps twice
+coherent        1,100  2   3   core, K = 3 coherent terms on a strong pilot, CI
+                               saturating both ways and the energy saturating
 job-window      1,207  19  10  3 groups across bin boundaries, 19 replays (1,216
                                cells) in each of the 30 periods, 30 captures, record
 job-pilot       64     3   2   a refused job first, then a pilot-only job with t = 37,
@@ -444,11 +450,11 @@ Synthesis of each module alone for ASAP7 at the slow corner with a
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_capture                  1,161
-dgn_acq_replay                   2,595
-dgn_acq_taps                    11,460  13,000
-dgn_acq_drain                    2,081
-dgn_acq_core (all four)         17,025
+dgn_acq_capture                  1,147
+dgn_acq_replay                   2,599
+dgn_acq_taps                     9,775  13,000
+dgn_acq_drain                    2,676
+dgn_acq_core (all four)         16,003
 dgn_acq_sched                    4,466
 dgn_acq_jobs                       616
 dgn_acq_peaks                    1,720
