@@ -329,7 +329,8 @@ module dgn_acq_drain #(
   // the energy of a term adds at the last capture of its K block
   wire energy_step = !coherent_reg || block_last_reg;
 
-  // old energy, registered out of the memory before the add
+  // old energy, registered out of the memory before the add, and zero for
+  // the first term so that the add needs no bypass
   reg add_valid_reg;
   reg add_last_reg;
   reg add_high_reg;
@@ -373,12 +374,13 @@ module dgn_acq_drain #(
     total_offset_reg <= add_offset_reg;
     total_word_reg   <= add_word_reg;
     total_term_reg   <= add_term_reg;
-    old_energy_reg   <= add_high_reg ? memory_data[ENERGY_W+:ENERGY_W] : memory_data[0+:ENERGY_W];
+    if (first_term_reg) old_energy_reg <= {ENERGY_W{1'b0}};
+    else if (add_high_reg) old_energy_reg <= memory_data[ENERGY_W+:ENERGY_W];
+    else old_energy_reg <= memory_data[0+:ENERGY_W];
   end
 
   wire [ENERGY_W:0] energy_sum = {1'b0, old_energy_reg} + {1'b0, total_term_reg};
-  wire [ENERGY_W-1:0] energy = first_term_reg ? total_term_reg :
-      (energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0]);
+  wire [ENERGY_W-1:0] energy = energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0];
 
   // the coherent read at the walk and the energy read at the term fall on
   // clocks of opposite parity, and so do the sum and energy writes; the ports
