@@ -126,9 +126,11 @@ def main():
     frames_q = np.clip(noise_q - signal, -8, 7)
     if arguments.case == "extreme":
         # full-scale samples on a fixed carrier state, so that every product
-        # is 9 and the data partials of the pilot-alone mode reach 13 x 9
-        frames_i = np.full(total, 7)
-        frames_q = np.full(total, 7)
+        # is 9 in even periods and -9 in odd ones, and the data partials of
+        # the pilot-alone mode change by the most either way between spills
+        sign = np.repeat(np.array([1, -1] * periods)[:periods], samples)
+        frames_i = np.where(sign > 0, 7, -8)
+        frames_q = np.where(sign > 0, 7, -8)
     write_hex(arguments.folder / "samples.hex",
               [((int(i) & 15) << 4) | (int(q) & 15) for i, q in zip(frames_i, frames_q)], 2)
 
