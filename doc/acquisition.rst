@@ -155,9 +155,10 @@ saturation at 2^32 - 1 for later terms. Cells are presented to the peak
 list at the last capture of the last term.
 
 The drain reads the cell's word one clock before the pilot half of the
-cell reaches the correlation stage and writes the new sums back four
+cell reaches the correlation stage and writes the new sums back three
 clocks later. The energy is read again at the term stage and written
-two clocks after it. The two reads, and the two writes, always fall on
+three clocks after it, once the sum and its saturation have each been
+registered. The two reads, and the two writes, always fall on
 clocks of opposite parity, so the one-read one-write memory serves both.
 The word of a cell is not used again until the next capture of its pair,
 whose drain starts only after this drain has finished.
@@ -425,7 +426,7 @@ Case            L      R   M   Checks
 ==============  =====  ==  ==  ========================================================
 dual            64     3   2   core: capture words, correlations, cells, terms per cell
 pilot           100    2   3   core, pilot only, scale 2
-extreme         100    2   2   core, pilot only, full-scale input
+extreme         100    2   2   core, pilot only, full-scale input of both signs
 budget          16     4   2   core, R at the budget limit, no skip
 overrun         16     5   2   core, R over the budget, at least one skip
 wrap            100    2   3   core, pilot only, start addresses from 2L - 62, so

@@ -257,15 +257,13 @@ module dgn_acq_drain #(
     ) : scaled_second_reg;
   end
 
-  // squares, with the coherent sums kept beside them for their write
+  // squares
   reg                          square_valid_reg;
   reg                          square_half_reg;
   reg                          square_last_reg;
   reg         [           5:0] square_tap_reg;
   reg         [  SQUARE_W-1:0] square_first_reg;
   reg         [  SQUARE_W-1:0] square_second_reg;
-  reg         [  SCALED_W-1:0] sum_first_reg;
-  reg         [  SCALED_W-1:0] sum_second_reg;
 
   wire signed [  SCALED_W-1:0] first_signed = $signed(combined_first_reg);
   wire signed [  SCALED_W-1:0] second_signed = $signed(combined_second_reg);
@@ -289,8 +287,6 @@ module dgn_acq_drain #(
     square_tap_reg    <= combined_tap_reg;
     square_first_reg  <= first_product[SQUARE_W-1:0];
     square_second_reg <= second_product[SQUARE_W-1:0];
-    sum_first_reg     <= combined_first_reg;
-    sum_second_reg    <= combined_second_reg;
   end
 
   // term energy over the two halves of a cell
@@ -319,10 +315,10 @@ module dgn_acq_drain #(
   // that back-to-back cells never share a row, or in the coherent mode one
   // cell a word with its sums above the energy
   wire [5:0] walk_offset = ~tap_reg;
-  wire [5:0] square_offset = ~square_tap_reg;
+  wire [5:0] combined_offset = ~combined_tap_reg;
   wire [5:0] term_offset = ~term_tap_reg;
   wire [WORD_ADDR_W-1:0] walk_word = {pair_reg[PAIR_W-2:0], walk_offset};
-  wire [WORD_ADDR_W-1:0] square_word = {pair_reg[PAIR_W-2:0], square_offset};
+  wire [WORD_ADDR_W-1:0] combined_word = {pair_reg[PAIR_W-2:0], combined_offset};
   wire [WORD_ADDR_W-1:0] term_word = coherent_reg ? {pair_reg[PAIR_W-2:0], term_offset} :
       {pair_reg, term_offset[4:0]};
 
@@ -379,16 +375,40 @@ module dgn_acq_drain #(
     else old_energy_reg <= memory_data[0+:ENERGY_W];
   end
 
-  wire [ENERGY_W:0] energy_sum = {1'b0, old_energy_reg} + {1'b0, total_term_reg};
-  wire [ENERGY_W-1:0] energy = energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0];
+  // the sum is registered before its saturation, which then drives the
+  // memory and the cell output from one flop
+  reg                   write_valid_reg;
+  reg                   write_last_reg;
+  reg                   write_high_reg;
+  reg                   write_low_reg;
+  reg [            5:0] write_offset_reg;
+  reg [WORD_ADDR_W-1:0] write_word_reg;
+  reg [     ENERGY_W:0] energy_sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) write_valid_reg <= 1'b0;
+    else write_valid_reg <= total_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    write_last_reg   <= total_last_reg;
+    write_high_reg   <= total_high_reg;
+    write_low_reg    <= total_low_reg;
+    write_offset_reg <= total_offset_reg;
+    write_word_reg   <= total_word_reg;
+    energy_sum_reg   <= {1'b0, old_energy_reg} + {1'b0, total_term_reg};
+  end
+
+  wire [ENERGY_W-1:0] energy = energy_sum_reg[ENERGY_W] ? {ENERGY_W{1'b1}} :
+      energy_sum_reg[ENERGY_W-1:0];
 
   // the coherent read at the walk and the energy read at the term fall on
   // clocks of opposite parity, and so do the sum and energy writes; the ports
   // are held off in reset, before the valid flops clear
   wire coherent_read = active_reg && half_reg && coherent_reg && !block_first_reg;
   wire energy_read = term_valid_reg && !first_term_reg && energy_step;
-  wire sum_write = square_valid_reg && square_half_reg && coherent_reg;
-  wire energy_write = total_valid_reg && energy_step;
+  wire sum_write = combined_valid_reg && combined_half_reg && coherent_reg;
+  wire energy_write = write_valid_reg && energy_step;
 
   dgn_ram_1r1w #(
       .DEPTH (PAIRS * 32),
@@ -400,30 +420,31 @@ module dgn_acq_drain #(
       .rd_addr(coherent_read ? walk_word : term_word),
       .rd_data(memory_data),
       .wr_en(rst_n && (sum_write || energy_write)),
-      .wr_addr(sum_write ? square_word : total_word_reg),
-      .wr_data(sum_write ? {sum_second_reg, sum_first_reg, {ENERGY_W{1'b0}}} : {energy, energy}),
+      .wr_addr(sum_write ? combined_word : write_word_reg),
+      .wr_data(sum_write ? {combined_second_reg, combined_first_reg, {ENERGY_W{1'b0}}} :
+                           {energy, energy}),
       .wr_mask(sum_write ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
-                           {{ENERGY_W{total_high_reg}}, {ENERGY_W{total_low_reg}}})
+                           {{ENERGY_W{write_high_reg}}, {ENERGY_W{write_low_reg}}})
   );
 
   // cell energies after the group's last term
   always @(posedge clk) begin
     if (!rst_n) m_cell_valid <= 1'b0;
-    else m_cell_valid <= total_valid_reg && last_term_reg && energy_step;
+    else m_cell_valid <= write_valid_reg && last_term_reg && energy_step;
   end
 
   always @(posedge clk) begin
     m_cell_pair   <= pair_reg;
-    m_cell_offset <= total_offset_reg;
+    m_cell_offset <= write_offset_reg;
     m_cell_tag    <= tag_reg;
     m_cell_energy <= energy;
-    m_cell_last   <= total_last_reg;
+    m_cell_last   <= write_last_reg;
   end
 
   assign s_bank_ready = !busy;
   assign walking = active_reg;
 
   assign busy = active_reg || read_valid_reg || scaled_valid_reg || combined_valid_reg ||
-      square_valid_reg || term_valid_reg || add_valid_reg || total_valid_reg;
+      square_valid_reg || term_valid_reg || add_valid_reg || total_valid_reg || write_valid_reg;
 
 endmodule

@@ -262,18 +262,18 @@ module dgn_acq_core_tb;
   always @(posedge clk) begin
     if (rst_n && u_core.u_drain.sum_write) begin
       if (sums_seen >= sums_expected) fail("coherent sum written past the expected ones");
-      else if ({u_core.u_drain.sum_second_reg, u_core.u_drain.sum_first_reg} !==
+      else if ({u_core.u_drain.combined_second_reg, u_core.u_drain.combined_first_reg} !==
                coherent_words[sums_seen])
         fail($sformatf(
              "coherent sum %0d (pair %0d offset %0d): CI %0d CQ %0d, expected %0d %0d",
              sums_seen,
              u_core.u_drain.pair_reg,
-             u_core.u_drain.square_offset,
+             u_core.u_drain.combined_offset,
              $signed(
-                 u_core.u_drain.sum_first_reg
+                 u_core.u_drain.combined_first_reg
              ),
              $signed(
-                 u_core.u_drain.sum_second_reg
+                 u_core.u_drain.combined_second_reg
              ),
              $signed(
                  coherent_words[sums_seen][15:0]
