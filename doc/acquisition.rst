@@ -454,8 +454,8 @@ Part                            Cells   Budget
 dgn_acq_capture                  1,147
 dgn_acq_replay                   2,599
 dgn_acq_taps                     9,775  13,000
-dgn_acq_drain                    2,676
-dgn_acq_core (all four)         16,003
+dgn_acq_drain                    2,659
+dgn_acq_core (all four)         15,990
 dgn_acq_sched                    4,466
 dgn_acq_jobs                       616
 dgn_acq_peaks                    1,720
