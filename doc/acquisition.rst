@@ -55,11 +55,11 @@ during the replay's set-up.
 
 The wipe uses the eight-state table of the tracking channel in the
 interface specification, giving Iw and Qw from -9 to 9. In the pilot-only
-mode both are negated when the secondary chip is 1. The chip is bit 0 of
-s_replay_sec for the reads before the read address first wraps, bit 1
-after the first wrap and bit 2 after the second. The second wrap is
-reached when the start address is 2L - 62 or more. The wiped pair enters
-a 64-deep line, so tap j holds the pair of step n - j.
+mode both are negated when the secondary chip is 1, using the first chip
+before the read address wraps, the second after the first wrap and the
+third after the second. A replay wraps twice when its start address is
+2L - 62 or more. The wiped pair enters a 64-deep line, so tap j holds the
+pair of step n - j.
 
 After 63 steps the code generators start from chip 0 and advance one chip
 every two steps, using the global taps, code length and short cycle. For
@@ -93,19 +93,26 @@ counters add every value and hold W instead of the data sums.
 
 The 256 counters are arranged as 13 rows of 20 (five taps a row, the last
 row holding four). One row spills per clock in rotation, so a counter
-spills every 13 clocks and never holds more than 13 x 9 = 117. A spill
-reads the row's sums, adds the 20 partials and writes the row back in the
-next clock, and the spilling counters restart from the current value. The
-first spill of each row in a replay writes without reading. After the last
-code sample every row spills once more (13 clocks). The two tap-sum banks
-alternate between replays, so one replay's sums drain while the next
+spills every 13 clocks. The counters never restart. They wrap modulo 256,
+and a base memory (dgn_ram_1r1w, 13 words of 160 bits, built from macros)
+keeps each row's counter values at its last spill. A spill reads the row's
+sums and base, adds the change of each counter since the last spill
+(taken modulo 256 as a signed value, at most 13 x 9 = 117 in magnitude)
+and writes the sums and the new base in the next clock. The first spill of
+each row in a replay writes the change without reading the sums. After the
+last code sample every row spills once more (13 clocks). The two tap-sum
+banks alternate between replays, so one replay's sums drain while the next
 accumulates.
 
-The partial counters have no reset. A spill pass without writes runs for
-13 clocks after reset and leaves them at zero, and every later flush does
-the same. Every other bit of a counter is stored complemented, which lets
-synthesis use the inverting full adders and flops of the library without
-inverters.
+The partial counters have no reset and may start from any value. A spill
+pass runs for 13 clocks after reset and writes only the base memory, which
+is then consistent with the counters. Between replays the counters add
+nothing, so the first spill of a replay sees only that replay's values.
+Every other bit of a counter is stored complemented, which lets synthesis
+use the inverting full adders and flops of the library without inverters.
+The memory ports of the tap sums and the drain are held off while reset is
+asserted, because the flops that drive them clear only at the first clock
+edge.
 
 Drain and accumulator
 ---------------------
@@ -123,26 +130,38 @@ a group writes the energy, later terms add it with saturation at 2^32 - 1.
 After the last term the cell's energy, pair slot, offset and tag are
 presented on the cell output for the peak list.
 
-A pilot-only job with K above 1 forms each term from K consecutive
-captures summed coherently. Its cells take one word each, cell k of pair
-slot g at word 64 g + k, which the limit of nine replays a period keeps
-within the memory:
+Coherent reacquisition
+~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ==============================================
-Bits     Contents
-=======  ==============================================
-[31:0]   energy
-[47:32]  CI, signed
-[63:48]  CQ, signed
-=======  ==============================================
+When s_replay_coherent is set (pilot reacquisition with K > 1), each term
+is the coherent sum of K captures and the accumulator holds one cell per
+word, with this layout at word 64 g + k:
 
-In every capture the cell's PI and PQ, shifted and clamped as above, are
-added into CI and CQ, each addition saturating to -32,767 to 32,767. The
-first capture of a K block (s_replay_block_first) writes them instead of
-adding. At the last capture of a K block (s_replay_block_last) the term
-energy CI^2 + CQ^2 is written into the energy by the group's first term
-and added with saturation at 2^32 - 1 by later terms. For K = 1 both
-flags are set on every request and the cells use the layout above.
+=========  ==============================================
+Bits       Contents
+=========  ==============================================
+[31:0]     energy
+[47:32]    CI, signed
+[63:48]    CQ, signed
+=========  ==============================================
+
+R is at most 9 in this mode, so the cells fit the 608 words. For every
+capture the scaled and clamped PI and PQ of a cell are written into CI and
+CQ at the first capture of a K block (s_replay_block_first) and added with
+saturation to -32,767 to 32,767 at the others. At the last capture of the
+block (s_replay_block_last) the term energy CI^2 + CQ^2 of the new sums is
+written into the energy field for the first term and added with
+saturation at 2^32 - 1 for later terms. Cells are presented to the peak
+list at the last capture of the last term.
+
+The drain reads the cell's word one clock before the pilot half of the
+cell reaches the correlation stage and writes the new sums back three
+clocks later. The energy is read again at the term stage and written
+three clocks after it, once the sum and its saturation have each been
+registered. The two reads, and the two writes, always fall on
+clocks of opposite parity, so the one-read one-write memory serves both.
+The word of a cell is not used again until the next capture of its pair,
+whose drain starts only after this drain has finished.
 
 Replay requests and the period budget
 -------------------------------------
@@ -166,51 +185,79 @@ Scheduler
 dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
 the first block to the last, and packs R pairs into a group across bin
 boundaries. Pair slot s of a group accumulates in pair slot s of the
-accumulator memory. Each group is replayed on K M consecutive captures,
-M terms of K captures, and the next group starts with the period after
-its last capture, so a job of G groups uses G K M captures when nothing
-is skipped. The first group uses the period after the one in which the
-job starts.
+accumulator memory. A term is K consecutive captures, and a group is
+replayed on the K M captures of its M terms, every pair of the group once
+a capture. The next group starts with the period after the group's last
+capture, so a job of G groups uses G K M captures when nothing is skipped.
+The first group uses the period after that of the first frame seen once
+the job has started and its set-up (about 20 clocks) is done.
 
-The schedule counter holds the periods from the job's first period up to
-and including the period of the current capture, so it counts every
-capture of a K block. The value latched when the last request of a group
-is taken is the capture count of the peak record.
+Every request carries four flags beside its pair slot:
+
+===========  ===========================================================
+Flag         Set on
+===========  ===========================================================
+first term   every capture of the group's first term
+last term    every capture of the group's last term
+block first  the first capture of a K block, which writes CI and CQ
+block last   the last capture of a K block, which forms the term energy
+===========  ===========================================================
+
+For K = 1 both block flags are set on every request. s_replay_coherent is
+set for the whole of a job with K > 1 and selects the layout with one cell
+per accumulator word.
+
+The schedule counter counts every capture from the job's first period up
+to and including the current one. The value latched when the last request
+of the group's last capture is taken is the capture count of the peak
+record.
 
 A request is offered once its period has begun on the frame bus, so the
-core holds it while that period is captured. The next request is formed
+core holds it while that period is captured. Only the low eight bits of
+the two periods are compared, which is enough because a request never
+runs more than a few periods from the frames. The next request is formed
 while the core works on the one before. Its arithmetic is serial (one
-shift-and-add multiplier with a 33-bit adder, and a shift-subtract
-reduction), and takes about 75 clocks, plus 71 clocks when the bin differs
-from the previous request's. At L = 16 and R = 4 this keeps up with the
-core, as the short case below shows.
+shift-and-add multiplier with a 33-bit adder, and a restoring division)
+and takes about 158 clocks a request, bin values included. The bin values
+start from F, which the multiplier forms as b step with its sum preset to
+the first bin. The period budget gives each replay 2L + 127 clocks, so
+the scheduler keeps up for L of 16 or more, with four clocks to spare at
+L = 16 and R = 4 (the short case below). Shorter codes can lose replays to
+skips.
 
 Job checks
 ~~~~~~~~~~
 
 A job is checked when JOB_PUSH is written, against the staging registers
-and the code registers as they are at that write. It is refused when any
-of these holds, with L the CODE_LENGTH at the push:
+and the code registers at that moment, and a refused job never reaches the
+scheduler. The job is refused when any of these holds, with L the
+CODE_LENGTH at the push:
 
-- R is 0 or above 19
-- R (2L + 127) > 40 L
-- M, the bin count or the block count is 0
-- the mode is 2 or 3
-- K is 0, above 100, or above 1 in mode 0
-- K is above 1 and R above 9
+- R is 0 or above 19,
+- R (2L + 127) > 40 L,
+- M, the bin count or the block count is 0,
+- the mode is 2 or 3,
+- K is 0 or above 100,
+- K is above 1 in mode 0, or above 1 with R above 9.
 
-A refused job is not queued and writes no record. Its push completes
-without an error and takes a job number, job_refused_event pulses and
-JOB_STATUS bit 10 and the JOB_REFUSED interrupt bit are set, all in time
-for the next read on the configuration bus. A push while 15 jobs wait
-returns an error, takes no job number and is not checked.
+The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
+the check compares L with a table of 19 lengths instead of forming the
+product.
 
-The code registers (CODE_LENGTH, SHORT_CYCLE, the taps and the secondary
-codes) must not be written while a job is queued or runs. If they are,
-every later replay uses the values present at its set-up and the job is
-not checked again. A replay that no longer fits its period is skipped
-and flagged like any skip. The record of such a job is specified only in
-its format, and the job still ends.
+A refused push still completes without an error and takes a job number,
+because job numbers count every push since reset, modulo 16. The job is
+not queued, job_refused_event pulses, and JOB_STATUS bit 10 is set. Both
+are visible to the next read. A push to a full queue (15 waiting) is
+answered with an error, takes no job number and is not checked.
+
+A queued job starts when the scheduler is idle. The host must not write
+the code registers (CODE_LENGTH, SHORT_CYCLE, the taps and the secondary
+codes) while a job is queued or runs. If it does, every later replay uses
+the values present at its set-up and the job is not checked again. A
+replay that no longer fits its period is then skipped and flagged as any
+skip. A slot that is skipped in every period restarts its group each
+time, so such a job may never end. JOB_CANCEL ends it, and the record of
+a job that does end is specified only in its format.
 
 Request arithmetic
 ~~~~~~~~~~~~~~~~~~
@@ -226,7 +273,8 @@ rate                ((F x 53,740) >>> 8), low 32 bits, signed
 C                   (rate x 2L) modulo 2^32
 D                   ((rate x 2L x 37,347,542) >>> 31), low 32 bits, signed
 phase               (t C) modulo 2^32
-start               floor(64 k + 1/2 - t D / 2^32), k the block number
+start               floor(64 k + 1/2 - t D / 2^32), with t D the exact product and
+                    k the block number
 address             start modulo 2L
 wraps w             floor(start / 2L)
 NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
@@ -235,29 +283,39 @@ NH index n          (NH + t - w) modulo Lp, Lp the pilot secondary length
 D is the code Doppler in 2^-32 half chips per period, so the start of
 every bin moves by D each period and keeps its fraction through t D. The
 start is rounded to the nearest half chip. At two samples per chip a
-fraction below one half chip can't move a chip edge of the replayed code,
-so the fraction decides only the rounding. The start is signed and not
-wrapped, so it can go below zero or past 2L as D drifts it, and w follows
-it in both directions.
+fraction below one half chip cannot move a chip edge of the replayed code,
+so the fraction only decides the rounding. The start is kept unwrapped and
+signed. It goes below zero or past 2L when D drifts it there, and w
+follows it in both directions.
 
-The pilot-only mode takes three secondary chips: chip n of the pilot
-secondary code for the reads before the first wrap of the capture
-address, chip (n - 1) modulo Lp after the first wrap and chip (n - 2)
-modulo Lp after the second. The pairs read after a wrap come from the
-code period before the one that starts at the address, which is why the
-index steps back by one at each wrap.
-The start is reduced modulo 2L Lp by a shift-subtract pass over its 35
-bits, which gives both the address and w modulo Lp without a divider.
+The start is formed as 64 k - h - c in 35 bits, where h is the integer
+part of t D / 2^32 and c is 1 when its fraction is above one half. A
+restoring division by 2L runs over its bits, one a clock, and leaves the
+address as the remainder. Each quotient bit enters a second register that
+doubles and reduces modulo Lp, so it ends with w modulo Lp, which is all
+that the NH index needs. The sign bit weighs -2^34 and enters as a
+remainder of 2L - 1 and a quotient of Lp - 1, both congruent to -1, so a
+negative start needs no correction.
+
+In the pilot-only mode a replay of 2L + 63 reads from address s crosses
+the capture wrap once, or twice when s is 2L - 62 or more. The reads before
+the first wrap use chip n of the pilot secondary code, those after it chip
+(n - 1) modulo Lp and those after the second wrap chip (n - 2) modulo Lp.
+The pairs read after a wrap come from the code period before the one that
+starts at the address, which is why the index steps back there. The three
+chips go to the core as s_replay_sec bits 0, 1 and 2, and are formed one a
+clock from n.
 
 Skips
 ~~~~~
 
 When the core skips a request, search_skip_event pulses, JOB_STATUS bit 9
-is set and the group restarts from the first capture of its first term
+is set and the group restarts from the first capture of its first term,
 with the period after the skipped request's. Every cell of the group
-therefore still gets exactly M terms of K captures. When the skip falls in the last term, the slots before it
-have already delivered their cells, so in the restarted last term their
-cells are marked ignored and the peak list takes each cell once.
+therefore still gets exactly M terms of K captures each. Cells leave the
+core only in the group's last capture, so only a skip there can find slots
+that have already delivered their cells. Those slots are marked ignored in
+the restarted last capture, and the peak list takes each cell once.
 
 The core tag carries two flags beside the bin and block:
 
@@ -266,20 +324,23 @@ Bits     Meaning
 =======  ==========================================================
 [9:0]    block number k
 [17:10]  bin number within the job
-[18]     ignore, a slot of a restarted last term that already ended
-[19]     group end, the last pair of the group's last term
+[18]     ignore, a slot of a restarted last capture that already ended
+[19]     group end, the last pair of the group's last capture
 =======  ==========================================================
 
 Peak list
 ---------
 
-dgn_acq_peaks takes every cell presented after a last term. A cell whose
-offset 64 k + j (j the offset within the block) reaches 2L is a
-duplicate, and it and every ignored cell are left out. Every other cell
-adds its energy to the noise-floor sum and counts once, and enters the
-four-entry peak list when its energy is above JOB_THRESHOLD. The list is
-kept in decreasing energy, and a cell enters behind entries of equal
-energy, so the earlier cell wins a tie.
+dgn_acq_peaks takes every cell presented after the last capture of a
+group. A cell whose offset 64 k + j (j the offset within the block)
+reaches 2L is a duplicate, and it and every ignored cell are left out.
+Every other cell adds its energy to the noise-floor sum and counts once,
+and enters the four-entry peak list when its energy is above
+JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
+behind entries of equal energy, so the earlier cell wins a tie. The
+entries stay in four fixed slots, and a 2-bit slot number per rank gives
+their order. A new cell is written into the slot of the last rank, which
+is empty or holds the lowest entry, and only the slot numbers move.
 
 At the last cell of a group the list is checked. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
@@ -298,32 +359,39 @@ specification with these contents:
 Word    Contents
 ======  ===============================================================
 1       [3:0] job number (pushes since reset, modulo 16), [4] detected
-2       first period of the last group taken into the list
+2       first period of the last group taken into the list, the period
+        of its first capture after any restart
 3       noise floor
-4       captures used, the schedule count of that group
+4       captures used, the schedule count at that group's last capture
 5-12    four peaks, [31:16] bin and [15:0] offset, then the energy
 ======  ===============================================================
 
 Job queue and registers
 -----------------------
 
-dgn_acq_jobs answers the 0x200 window of the configuration bus within
-three clocks. The staging registers and up to 15 queued jobs are kept in a
+dgn_acq_jobs answers the 0x200 window of the configuration bus within four
+clocks, and a push that passes its checks within 13. The staging registers and up to 15 queued jobs are kept in a
 32-row register file (dgn_ram_1r1w, rows 0 to 15 the queue, row 16 the
 staging registers), which is built from macros. Reserved bits are not
-stored and read as zero.
+stored and read as zero. Every control of the register file comes from a
+flop, and the write data passes only a field select, so the bus decode
+never reaches the macro pins. A register write places its value in every
+field of the row and the mask picks its own field. A push reads row 16
+once and copies it one register a clock through the same path, with the
+job number written beside the last register.
 
 ==================  ===================================================================
 Access              Outcome
 ==================  ===================================================================
 staging write       the row 16 field is written under its mask
-JOB_PUSH            row 16 is checked and, unless refused, copied behind the queue
-                    with the job number; an error when 15 jobs wait
+JOB_PUSH            row 16 is checked, and copied behind the queue with the job number
+                    when it passes; an error when 15 jobs wait
 JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and the
                     running job stops as on detection, without a record or
                     search_done_event
 CAPTURE_THRESHOLD   a flop, reset 4, used by the capture from the next pair
-JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] and [10]
+JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] a skip and
+                    [10] a refusal since reset or the last JOB_CANCEL
 other offsets       error, as are reads of JOB_PUSH and JOB_CANCEL and writes of
                     JOB_STATUS
 ==================  ===================================================================
@@ -331,14 +399,14 @@ other offsets       error, as are reads of JOB_PUSH and JOB_CANCEL and writes of
 A job leaves the queue when the scheduler is idle. Because a later job
 starts only after the core is idle, and the first term of every group
 writes its cells and every first spill writes its tap sums, nothing of a
-cancelled or stopped job is read by a later one. A cancel that meets the
-record of a finishing job lets the record complete.
+cancelled or stopped job is read by a later one. A cancel
+that meets the record of a finishing job lets the record complete.
 
 Sequencer jobs
 ~~~~~~~~~~~~~~
 
-Sequencer jobs and auto handoff are not built. The channel and auto handoff fields are stored and read back but
-have no effect. The intended port is a second job source into
+Sequencer jobs and auto handoff are not built. The channel and auto
+handoff fields are stored and read back but have no effect. The intended port is a second job source into
 dgn_acq_jobs (valid, ready, the job fields, the channel and its
 generation), taken ahead of the host queue, and a result port (valid,
 channel, generation, the four peaks) that the sequencer drops when the
@@ -382,37 +450,38 @@ job_refused_event       out    1      a pushed job was refused
 
 dgn_acq_core adds to the frame bus and code settings these ports:
 
-======================  =====  =====  ==================================================
-Port                    Dir    Width  Description
-======================  =====  =====  ==================================================
-capture_threshold       in     5      requantization threshold
-capture_valid           out    1      a capture is complete
-capture_period          out    32     its period
-s_replay_valid, _ready  in/out 1      replay request
-s_replay_period         in     32     capture to replay
-s_replay_pair           in     5      pair slot within the group (0 to 18)
-s_replay_first_term     in     1      first term of the group
-s_replay_last_term      in     1      last term of the group
-s_replay_pilot_only     in     1      pilot-only mode with secondary wipe
-s_replay_scale          in     4      correlation shift
-s_replay_tag            in     20     flags [19:18], bin [17:10] and block [9:0]
-s_replay_address        in     15     start address
-s_replay_rate           in     32     carrier rate
-s_replay_phase          in     32     carrier phase at address zero
-s_replay_sec            in     3      secondary chips before the first wrap [0],
-                                      after the first [1] and after the second [2]
-s_replay_block_first    in     1      first capture of a K block, CI and CQ written
-s_replay_block_last     in     1      last capture of a K block, energy formed
-s_replay_data_states    in     26     data LFSRs, A in [12:0]
-s_replay_pilot_states   in     26     pilot LFSRs, A in [12:0]
-skip_event              out    1      a request was skipped
-idle                    out    1      nothing in flight
-m_cell_valid            out    1      one cell after the last term
-m_cell_pair, _offset    out    5, 6   pair slot and offset within the block
-m_cell_tag              out    20     the request's tag
-m_cell_energy           out    32     accumulated energy
-m_cell_last             out    1      last cell of the replay
-======================  =====  =====  ==================================================
+======================  ======  =====  ==================================================
+Port                    Dir     Width  Description
+======================  ======  =====  ==================================================
+capture_threshold       in      5      requantization threshold
+capture_valid           out     1      a capture is complete
+capture_period          out     32     its period
+s_replay_valid, _ready  in/out  1      replay request
+s_replay_period         in      32     capture to replay
+s_replay_pair           in      5      pair slot within the group (0 to 18)
+s_replay_first_term     in      1      first term of the group
+s_replay_last_term      in      1      last term of the group
+s_replay_pilot_only     in      1      pilot-only mode with secondary wipe
+s_replay_scale          in      4      correlation shift
+s_replay_tag            in      20     flags [19:18], bin [17:10] and block [9:0]
+s_replay_address        in      15     start address
+s_replay_rate           in      32     carrier rate
+s_replay_phase          in      32     carrier phase at address zero
+s_replay_sec            in      3      secondary chips before the first wrap (bit 0),
+                                       after the first (bit 1), after the second (bit 2)
+s_replay_block_first    in      1      first capture of a K block, 1 when K is 1
+s_replay_block_last     in      1      last capture of a K block, 1 when K is 1
+s_replay_coherent       in      1      K > 1, one cell per accumulator word
+s_replay_data_states    in      26     data LFSRs, A in [12:0]
+s_replay_pilot_states   in      26     pilot LFSRs, A in [12:0]
+skip_event              out     1      a request was skipped
+idle                    out     1      nothing in flight
+m_cell_valid            out     1      one cell after the last term
+m_cell_pair, _offset    out     5, 6   pair slot and offset within the block
+m_cell_tag              out     20     the request's tag
+m_cell_energy           out     32     accumulated energy
+m_cell_last             out     1      last cell of the replay
+======================  ======  =====  ==================================================
 
 JOB_CONTROL mode 0 is the dual search and mode 1 the pilot-only search
 with the secondary code wiped.
@@ -421,7 +490,9 @@ Verification and area
 ---------------------
 
 The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
-the core with frames and replay requests. dgn_acq_engine_tb drives the
+the core with frames and replay requests, starting the core from a random
+state, and checks the capture words on every replay read, the first
+replay's 256 correlations, every coherent sum written and every cell. dgn_acq_engine_tb drives the
 engine through the configuration bus, with random back-pressure on the
 record port, and compares the record with engine_model.py, a NumPy
 implementation of this document. Both check every access's answer within
@@ -433,9 +504,13 @@ Case            L      R   M   Checks
 ==============  =====  ==  ==  ========================================================
 dual            64     3   2   core: capture words, correlations, cells, terms per cell
 pilot           100    2   3   core, pilot only, scale 2
-extreme         100    2   2   core, pilot only, full-scale input
+extreme         100    2   2   core, pilot only, full-scale input of both signs
 budget          16     4   2   core, R at the budget limit, no skip
 overrun         16     5   2   core, R over the budget, at least one skip
+wrap            100    2   3   core, pilot only, start addresses from 2L - 62, so
+                               that every replay wraps twice
+coherent        1,100  2   3   core, K = 3 coherent terms on a strong pilot, CI
+                               saturating both ways and the energy saturating
 job-window      1,207  19  10  3 groups across bin boundaries, 19 replays (1,216
                                cells) in each of the 30 periods, 30 captures, record
 job-pilot       64     3   2   a refused job first, then a pilot-only job with t = 37,
@@ -454,11 +529,11 @@ Synthesis of each module alone for ASAP7 at the slow corner with a
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_capture                  1,161
-dgn_acq_replay                   2,595
-dgn_acq_taps                    11,460  13,000
-dgn_acq_drain                    2,081
-dgn_acq_core (all four)         17,025
+dgn_acq_capture                  1,147
+dgn_acq_replay                   2,599
+dgn_acq_taps                     9,775  13,000
+dgn_acq_drain                    2,659
+dgn_acq_core (all four)         15,990
 dgn_acq_sched                    4,466
 dgn_acq_jobs                       616
 dgn_acq_peaks                    1,720

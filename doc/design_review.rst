@@ -197,3 +197,102 @@ units were changed.
        only by the agent that changes it.
      - lane unit testbench (a dump read between a channel's read and its
        write-back, no duplicate, no overrun)
+
+Review of the changed units
+---------------------------
+
+The changed microarchitecture of the sequencer, loop processor, lane,
+sample front, host port and engine was written into the design documents
+and reviewed against rates and budgets before the units were rebuilt. The
+sequencer kept its parallel form in the end, so the findings against its
+planned serial processor (R2, R3, R8) were checked against the sequencer
+as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The units' own estimates add up to about 48,300 cells with the
+       engine at its measured 23,662, over the limit of 45,000 before the
+       code generators and the top level are counted.
+     - high
+     - The engine's tap sums, drain and scheduler were reduced and every
+       other unit was changed. The limit is still missed, with the
+       sequencer and the engine holding most of the excess.
+     - make synth (the README gives the figure)
+   * - R2
+     - In the planned serial sequencer a STATUS read or an ARM that
+       arrives just after a 100-clock NH sync dump has started is answered
+       after more than 48 clocks.
+     - high
+     - The sequencer as built serves the configuration bus beside its dump
+       and result processing, so the rule holds. The 48-clock bound is
+       asserted in the sequencer checker.
+     - busy_sequencer_access (sixteen channels in pull-in and NH sync on
+       one epoch, reads, handoffs and stops swept over 2,000 clocks)
+   * - R3
+     - In the planned serial sequencer an ARM of a channel whose loop job
+       is in flight waits for the job while the loop processor waits for
+       the sequencer to take the job's result.
+     - high
+     - Not present in the sequencer as built, where results are taken
+       by their own unit. The case was added for the design as built.
+     - arm_during_jobs (listed as a known failure for another reason, see
+       the README)
+   * - R4
+     - A RATE, SECONDARY or STOP for lane slot 0 can land between the
+       row's read and its write-back in the frame of the channel's epoch,
+       so the rate takes effect a period late without a LATE event or the
+       secondary index stays a period behind.
+     - high
+     - LANE_FIX
+     - LANE_TEST
+   * - R5
+     - A HIST_WINDOW write that meets a histogram read-modify-write in
+       flight lets a count of the old window into the new one.
+     - high
+     - A restart cancels the update in flight unless that update ends the
+       window, and clears the live bank's valid bits in the same clock.
+     - the sample front checker's shadow copy of the counts, in every
+       simulation; histogram_repeat restarts the window with the sample
+       port paused, because the model cannot place a restart against
+       flowing samples
+   * - R6
+     - A code length written while a job runs can make one slot skip in
+       every period, which restarts the group forever. A second skip at an
+       earlier slot in a restarted last capture would release cells that
+       were already delivered.
+     - medium
+     - The specification says that such a job may not end and that
+       JOB_CANCEL ends it. The scheduler keeps the highest slot already
+       delivered and marks every slot up to it ignored.
+     - engine unit testbench (job-restart); the scheduler proof of exactly
+       M terms a cell through skips
+   * - R7
+     - The job checks have no upper bound on L, and a code longer than
+       10,240 chips would overrun a capture bank.
+     - medium
+     - No fault: CODE_LENGTH accepts 16 to 10,230 chips only, and a write
+       outside that range is refused.
+     - search_long_code_refused
+   * - R8
+     - The planned sequencer memories (hypotheses and staging) take twice
+       the macros their rows need.
+     - medium
+     - The sequencer as built has 18 macros, listed in its section of
+       doc/design.rst.
+     - make synth macro list
+   * - R9
+     - The documents left open the withdrawal of an offered replay request
+       on a stop, the shortest code length for sixteen channels, the
+       arbitration of the sums memory's read port and the order of the two
+       aiding rows of AIDING_COMMIT.
+     - low
+     - DOC_FIX
+     - none (documentation)

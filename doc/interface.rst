@@ -132,15 +132,15 @@ Register map
 
 Addresses are byte offsets. All registers are 32 bits wide.
 
-======================  ======  ====  =====================================
-Window                  Offset  Size  Contents
-======================  ======  ====  =====================================
-Global                  0x000   0x100 identification, code, counters, FIFO,
-                                      interrupt
-Front end               0x100   0x100 blanking and histogram
-Search                  0x200   0x100 acquisition job staging and status
-Channel c               0x800   0x80  channel c = 0 to 15, at 0x800 + 0x80 c
-======================  ======  ====  =====================================
+======================  ======  =====  =====================================
+Window                  Offset  Size   Contents
+======================  ======  =====  =====================================
+Global                  0x000   0x100  identification, code, counters, FIFO,
+                                       interrupt
+Front end               0x100   0x100  blanking and histogram
+Search                  0x200   0x100  acquisition job staging and status
+Channel c               0x800   0x80   channel c = 0 to 15, at 0x800 + 0x80 c
+======================  ======  =====  =====================================
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -344,7 +344,7 @@ Bit   Name             Set when
 10    TIC_OVERRUN      a TIC arrives before the previous one is read out
 11    MISSED_ARM       a handoff's arm time had passed when it was carried out
 12    SEARCH_SKIP      the engine skipped a replay that could not finish in time
-13    JOB_REFUSED      a search job was refused at its start
+13    JOB_REFUSED      a search job was refused at its push
 ====  ===============  ===========================================================
 
 Code generation
@@ -896,7 +896,7 @@ blocks (first block, count) of the code period captured at two samples per
 chip. Each (bin, block) pair is replayed R times per period at most. Each
 group of R pairs is replayed on M consecutive captures, so every cell gets
 exactly M noncoherent terms. K > 1 periods are summed coherently per term
-in pilot reacquisition. A job is refused at its start when R (2L + 63 + 64)
+in pilot reacquisition. A job is refused at its push when R (2L + 63 + 64)
 exceeds 40 L. A job's NH phase and first block hold at its reference
 period. When the job starts later, both are advanced by the periods that
 have passed, the code start by the bin's code Doppler and the NH phase by
@@ -905,12 +905,13 @@ the capture boundary, so an offset that drifts across the boundary keeps
 the right secondary chip. The peak list and the noise floor leave out the
 offsets past the code end.
 
-A job's number is the count of accepted pushes before its own, modulo
-16, so the first job after a core reset is number 0. A job starts on the
-capture that follows its start, and is refused at its start (JOB_REFUSED,
-no record) when R is 0, above 19 or above the period budget, when M, the
-bin count or the block count is 0, when K is above 1 in a dual-component
-search, or when its mode is 2 or 3. A cell enters the peak list only when
+A job's number is the count of pushes before its own that were not
+answered with an error, refused ones included, modulo 16, so the first
+job after a core reset is number 0. A job starts on the capture that
+follows its start. It is checked at its push and refused (JOB_REFUSED, no
+record) by the rules of the acquisition document's job checks, among them
+R of 0, above 19 or above the period budget, K above 1 in a
+dual-component search and a mode of 2 or 3. A cell enters the peak list only when
 its energy is strictly above JOB_THRESHOLD, and among equal energies the
 earlier cell stays. The job is detected when its peak list is not empty.
 Samples read after the capture wrap belong to the previous code period and

@@ -36,8 +36,10 @@ module dgn_acq_core #(
     input  wire [      ADDRESS_W-1:0] s_replay_address,
     input  wire [    `DGN_RATE_W-1:0] s_replay_rate,
     input  wire [   `DGN_PHASE_W-1:0] s_replay_phase,
-    input  wire                       s_replay_sec_first,
-    input  wire                       s_replay_sec_second,
+    input  wire [                2:0] s_replay_sec,
+    input  wire                       s_replay_block_first,
+    input  wire                       s_replay_block_last,
+    input  wire                       s_replay_coherent,
     input  wire [  2*`DGN_LFSR_W-1:0] s_replay_data_states,
     input  wire [  2*`DGN_LFSR_W-1:0] s_replay_pilot_states,
     output reg                        skip_event,
@@ -194,8 +196,7 @@ module dgn_acq_core #(
       .s_start_data_states (s_replay_data_states),
       .s_start_pilot_states(s_replay_pilot_states),
       .s_start_wipe        (s_replay_pilot_only),
-      .s_start_sec_first   (s_replay_sec_first),
-      .s_start_sec_second  (s_replay_sec_second),
+      .s_start_sec         (s_replay_sec),
       .read_enable         (read_enable),
       .read_bank           (read_bank),
       .read_address        (read_address),
@@ -209,7 +210,7 @@ module dgn_acq_core #(
   );
 
   // replay tags wait in a two-entry queue until their bank drains
-  localparam ENTRY_W = PAIR_W + 3 + 4 + TAG_W;
+  localparam ENTRY_W = PAIR_W + 6 + 4 + TAG_W;
 
   reg [ENTRY_W-1:0] entry_reg       [0:1];
   reg               entry_write_reg;
@@ -226,6 +227,9 @@ module dgn_acq_core #(
         s_replay_pair,
         s_replay_first_term,
         s_replay_last_term,
+        s_replay_block_first,
+        s_replay_block_last,
+        s_replay_coherent,
         s_replay_pilot_only,
         s_replay_scale,
         s_replay_tag
@@ -306,8 +310,11 @@ module dgn_acq_core #(
       .s_bank_ready (drain_ready),
       .s_bank       (pending_bank_reg),
       .s_pair       (entry[ENTRY_W-1-:PAIR_W]),
-      .s_first_term (entry[TAG_W+4+2]),
-      .s_last_term  (entry[TAG_W+4+1]),
+      .s_first_term (entry[TAG_W+4+5]),
+      .s_last_term  (entry[TAG_W+4+4]),
+      .s_block_first(entry[TAG_W+4+3]),
+      .s_block_last (entry[TAG_W+4+2]),
+      .s_coherent   (entry[TAG_W+4+1]),
       .s_pilot_only (entry[TAG_W+4]),
       .s_scale      (entry[TAG_W+:4]),
       .s_tag        (entry[TAG_W-1:0]),

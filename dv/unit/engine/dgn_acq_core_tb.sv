@@ -5,20 +5,22 @@ module dgn_acq_core_tb;
   localparam int FRAME_CLOCKS = `DGN_FRAME_CLOCKS;
   localparam int TAPS = 64;
   localparam int REQUEST_WORDS = 14;
-  localparam int MAX_SAMPLES = 1 << 14;
+  localparam int MAX_SAMPLES = 1 << 16;
   localparam int MAX_REQUESTS = 64;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_CELLS = 19 * TAPS;
+  localparam int MAX_SUMS = 32 * TAPS;
 
   logic clk;
   logic rst_n;
 
-  logic [31:0] config_words[0:13];
+  logic [31:0] config_words[0:15];
   logic [7:0] sample_words[0:MAX_SAMPLES-1];
   logic [31:0] request_words[0:MAX_REQUESTS*REQUEST_WORDS-1];
   logic [31:0] capture_words[0:MAX_WORDS-1];
   logic [31:0] sum_words[0:4*TAPS-1];
   logic [31:0] cell_words[0:MAX_CELLS-1];
+  logic [31:0] coherent_words[0:MAX_SUMS-1];
 
   int code_length;
   int periods;
@@ -28,6 +30,8 @@ module dgn_acq_core_tb;
   int words_per_period;
   int terms;
   int pilot_only;
+  int block;
+  int sums_expected;
 
   // frame bus
   logic frame_valid;
@@ -81,8 +85,10 @@ module dgn_acq_core_tb;
       .s_replay_address     (request[7][14:0]),
       .s_replay_rate        (request[8]),
       .s_replay_phase       (request[9]),
-      .s_replay_sec_first   (request[10][0]),
-      .s_replay_sec_second  (request[11][0]),
+      .s_replay_sec         (request[10][2:0]),
+      .s_replay_block_first (request[11][0]),
+      .s_replay_block_last  (request[11][1]),
+      .s_replay_coherent    (request[11][2]),
       .s_replay_data_states (request[12][25:0]),
       .s_replay_pilot_states(request[13][25:0]),
       .skip_event           (skip_event),
@@ -150,7 +156,7 @@ module dgn_acq_core_tb;
       replay_period <= request[0];
       started++;
     end
-    read_check   <= u_core.read_enable;
+    read_check   <= rst_n && u_core.read_enable;
     read_address <= u_core.read_address;
     if (read_check) begin
       if (read_address >= words_per_period)
@@ -174,27 +180,27 @@ module dgn_acq_core_tb;
   int sums_checked;
 
   always @(posedge clk) begin
-    if (drain_reads < 2 * TAPS && u_core.u_drain.read_valid_reg) begin
+    if (rst_n && drain_reads < 2 * TAPS && u_core.u_drain.read_valid_reg) begin
       automatic int tap = u_core.u_drain.read_tap_reg;
       if (u_core.u_drain.read_half_reg) begin
         sums_checked += 2;
-        if (u_core.u_drain.pilot_i !== 20'(signed'(sum_words[4*tap+2])))
+        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+2])))
           fail($sformatf(
                "tap %0d pilot I %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.pilot_i
+                   u_core.u_drain.first_value
                ),
                $signed(
                    sum_words[4*tap+2]
                )
                ));
-        if (u_core.u_drain.pilot_q !== 20'(signed'(sum_words[4*tap+3])))
+        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+3])))
           fail($sformatf(
                "tap %0d pilot Q %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.pilot_q
+                   u_core.u_drain.second_value
                ),
                $signed(
                    sum_words[4*tap+3]
@@ -202,23 +208,23 @@ module dgn_acq_core_tb;
                ));
       end else if (!pilot_only) begin
         sums_checked += 2;
-        if (u_core.u_drain.data_i !== 20'(signed'(sum_words[4*tap+0])))
+        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+0])))
           fail($sformatf(
                "tap %0d data I %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.data_i
+                   u_core.u_drain.first_value
                ),
                $signed(
                    sum_words[4*tap+0]
                )
                ));
-        if (u_core.u_drain.data_q !== 20'(signed'(sum_words[4*tap+1])))
+        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+1])))
           fail($sformatf(
                "tap %0d data Q %0d, expected %0d",
                tap,
                $signed(
-                   u_core.u_drain.data_q
+                   u_core.u_drain.second_value
                ),
                $signed(
                    sum_words[4*tap+1]
@@ -226,7 +232,7 @@ module dgn_acq_core_tb;
                ));
       end
     end
-    if (u_core.u_drain.read_valid_reg) drain_reads++;
+    if (rst_n && u_core.u_drain.read_valid_reg) drain_reads++;
   end
 
   // accumulator writes per cell, and the cells after the last term
@@ -234,9 +240,9 @@ module dgn_acq_core_tb;
   int cells_seen;
 
   always @(posedge clk) begin
-    if (u_core.u_drain.add_valid_reg)
+    if (rst_n && u_core.u_drain.add_valid_reg)
       writes[u_core.u_drain.pair_reg*TAPS+u_core.u_drain.add_offset_reg]++;
-    if (cell_valid) begin
+    if (rst_n && cell_valid) begin
       if (cells_seen < cells_expected && cell_energy !== cell_words[cells_seen])
         fail($sformatf(
              "cell %0d (pair %0d offset %0d): energy %0d, expected %0d",
@@ -250,9 +256,39 @@ module dgn_acq_core_tb;
     end
   end
 
+  // coherent sums as the drain writes them, in replay and tap order
+  int sums_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && u_core.u_drain.sum_write) begin
+      if (sums_seen >= sums_expected) fail("coherent sum written past the expected ones");
+      else if ({u_core.u_drain.combined_second_reg, u_core.u_drain.combined_first_reg} !==
+               coherent_words[sums_seen])
+        fail($sformatf(
+             "coherent sum %0d (pair %0d offset %0d): CI %0d CQ %0d, expected %0d %0d",
+             sums_seen,
+             u_core.u_drain.pair_reg,
+             u_core.u_drain.combined_offset,
+             $signed(
+                 u_core.u_drain.combined_first_reg
+             ),
+             $signed(
+                 u_core.u_drain.combined_second_reg
+             ),
+             $signed(
+                 coherent_words[sums_seen][15:0]
+             ),
+             $signed(
+                 coherent_words[sums_seen][31:16]
+             )
+             ));
+      sums_seen++;
+    end
+  end
+
   int skips;
 
-  always @(posedge clk) if (skip_event) skips++;
+  always @(posedge clk) if (rst_n && skip_event) skips++;
 
   string folder;
 
@@ -267,6 +303,7 @@ module dgn_acq_core_tb;
     $readmemh({folder, "/words.hex"}, capture_words);
     $readmemh({folder, "/sums.hex"}, sum_words);
     $readmemh({folder, "/cells.hex"}, cell_words);
+    $readmemh({folder, "/coherent.hex"}, coherent_words);
     code_length      = config_words[0];
     periods          = config_words[7];
     requests         = config_words[8];
@@ -275,6 +312,8 @@ module dgn_acq_core_tb;
     words_per_period = config_words[11];
     terms            = config_words[12];
     pilot_only       = config_words[13];
+    block            = config_words[14];
+    sums_expected    = config_words[15];
 
     errors           = 0;
     checks           = 0;
@@ -282,6 +321,7 @@ module dgn_acq_core_tb;
     drain_reads      = 0;
     sums_checked     = 0;
     cells_seen       = 0;
+    sums_seen        = 0;
     skips            = 0;
     for (int index = 0; index < MAX_CELLS; index++) writes[index] = 0;
     frame_valid    = 1'b0;
@@ -312,14 +352,17 @@ module dgn_acq_core_tb;
         fail($sformatf("%0d correlations checked", sums_checked));
       if (cells_seen != cells_expected)
         fail($sformatf("%0d cells, expected %0d", cells_seen, cells_expected));
+      if (sums_seen != sums_expected)
+        fail($sformatf("%0d coherent sums, expected %0d", sums_seen, sums_expected));
       for (int index = 0; index < cells_expected; index++)
-      if (writes[index] != terms)
-        fail($sformatf("cell %0d got %0d terms, expected %0d", index, writes[index], terms));
+      if (writes[index] != terms * block)
+        fail($sformatf(
+             "cell %0d got %0d captures, expected %0d", index, writes[index], terms * block));
     end
     if (checks == 0) fail("no capture word checked");
 
-    $display("engine: %0d capture words, %0d correlations, %0d cells, %0d skips", checks,
-             sums_checked, cells_seen, skips);
+    $display("engine: %0d capture words, %0d correlations, %0d coherent sums, %0d cells, %0d skips",
+             checks, sums_checked, sums_seen, cells_seen, skips);
     if (errors == 0) $display("engine: 1 passed, 0 failed");
     else $display("engine: 0 passed, 1 failed (%0d errors)", errors);
     $finish;
