@@ -436,6 +436,7 @@ module dgn_loop_proc #(
 
   // multiplier
   reg mul_issue;
+  reg mul_wait;
   reg [OP_W-1:0] mul_tag;
   reg signed [MUL_W-1:0] mul_a;
   reg signed [MUL_W-1:0] mul_b;
@@ -450,7 +451,7 @@ module dgn_loop_proc #(
   ) u_multiplier (
       .clk          (clk),
       .rst_n        (rst_n),
-      .issue        (mul_issue),
+      .issue        (mul_issue && !mul_pending),
       .issue_tag    (mul_tag),
       .a            (mul_a),
       .b            (mul_b),
@@ -539,7 +540,7 @@ module dgn_loop_proc #(
   wire root_fits = !root_difference[DEN_W];
 
   // final estimate from the scaled logarithm ratio
-  wire signed [CN0_W:0] estimate_sum = $signed(product[PRODUCT_W-1:PRODUCT_W-CN0_W]) + cn0_offset;
+  wire signed [CN0_W:0] estimate_sum = $signed(acc_reg[PRODUCT_W-1:PRODUCT_W-CN0_W]) + cn0_offset;
   wire [CN0_W-1:0] estimate_clamped = estimate_sum[CN0_W] ? {CN0_W{1'b0}} : estimate_sum[CN0_W-1:0];
 
   // decisions
@@ -801,6 +802,7 @@ module dgn_loop_proc #(
     select              = `DGN_SUM_PPI;
     difference_index    = step_reg[1:0];
     mul_issue           = 1'b0;
+    mul_wait            = 1'b0;
     mul_tag             = OP_ADD;
     mul_a               = short_value;
     mul_b               = short_value;
@@ -1275,12 +1277,13 @@ module dgn_loop_proc #(
       READ_S4_LOW: if (ram_grant) state_next = READ_S4_HIGH;
       READ_S4_HIGH: if (ram_grant) state_next = PHASE_FACTORS;
       PHASE_FACTORS: begin
-        select = step_reg[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
+        select = step_reg[1] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
         mul_tag = OP_LOAD;
-        mul_b    = step_reg[0] ? {{(MUL_W - FACTOR_W) {1'b0}}, factor_quadrature} :
+        mul_b    = step_reg[1] ? {{(MUL_W - FACTOR_W) {1'b0}}, factor_quadrature} :
             {{(MUL_W - FACTOR_W) {1'b0}}, factor_in_phase};
-        mul_issue = step_reg < 6'd2;
-        if (step_reg == 6'd3) den_next = acc_reg[DEN_W-1:0];
+        mul_issue = step_reg == 6'd0 || step_reg == 6'd2;
+        mul_wait = step_reg == 6'd1 || step_reg == 6'd3;
+        if (step_reg == 6'd2) den_next = acc_reg[DEN_W-1:0];
         if (step_reg == 6'd4) begin
           coef_next  = acc_reg[RATE_W-1:0];
           state_next = PHASE_PRODUCTS;
@@ -1482,7 +1485,7 @@ module dgn_loop_proc #(
       end
       SCALE: begin
         mul_issue = step_reg == 6'd0;
-        mul_tag   = OP_HOLD;
+        mul_tag   = OP_LOAD;
         mul_a     = acc_reg[MUL_W-1:0];
         mul_b     = LOG_SCALE;
         if (step_reg > 6'd0 && drained) state_next = ESTIMATE_STORE;
@@ -1535,7 +1538,13 @@ module dgn_loop_proc #(
       default: state_next = IDLE;
     endcase
 
-    step_next = (state_next == state_reg) ? step_reg + 1'b1 : {STEP_W{1'b0}};
+    // the serial multiplier takes one product at a time, so a step that issues or waits holds
+    if ((mul_issue && mul_pending) || (mul_wait && !drained)) begin
+      state_next = state_reg;
+      step_next  = step_reg;
+    end else begin
+      step_next = (state_next == state_reg) ? step_reg + 1'b1 : {STEP_W{1'b0}};
+    end
   end
 
   always @(posedge clk) begin

@@ -15,47 +15,86 @@ module dgn_multiplier #(
 );
 
   localparam PRODUCT_W = 2 * OPERAND_W;
+  localparam LOW_W = OPERAND_W + 1;
+  localparam HIGH_W = OPERAND_W + 3;
+  localparam DIGITS = LOW_W / 2;
+  localparam COUNT_W = 4;
+  localparam [COUNT_W-1:0] LAST_DIGIT = DIGITS - 1;
 
   reg signed [OPERAND_W-1:0] a_reg;
-  reg signed [OPERAND_W-1:0] b_reg;
-  reg                        operand_valid_reg;
-  reg        [    TAG_W-1:0] operand_tag_reg;
-  reg signed [PRODUCT_W-1:0] product_reg;
-  reg                        product_valid_reg;
-  reg        [    TAG_W-1:0] product_tag_reg;
+  reg signed [HIGH_W-1:0] high_reg;
+  reg signed [HIGH_W-1:0] high_next;
+  reg [LOW_W-1:0] low_reg;
+  reg [LOW_W-1:0] low_next;
+  reg previous_reg;
+  reg previous_next;
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+  reg busy_reg;
+  reg busy_next;
+  reg product_valid_reg;
+  reg product_valid_next;
+  reg [TAG_W-1:0] tag_reg;
+  reg [TAG_W-1:0] tag_next;
 
-  // operand stage
-  always @(posedge clk) begin
-    if (issue) begin
-      a_reg <= a;
-      b_reg <= b;
+  // radix-4 booth digit of the multiplier bits in low_reg, negated by inversion and carry
+  wire [2:0] digit = {low_reg[1:0], previous_reg};
+  wire negative = digit[2] && !(&digit[1:0]);
+  wire doubled = (digit == 3'b011) || (digit == 3'b100);
+  wire zero = (&digit) || (~|digit);
+  wire signed [HIGH_W-1:0] single = {{(HIGH_W - OPERAND_W) {a_reg[OPERAND_W-1]}}, a_reg};
+  wire signed [HIGH_W-1:0] magnitude = zero ? {HIGH_W{1'b0}} : doubled ? single <<< 1 : single;
+  wire signed [HIGH_W-1:0] sum = high_reg + (magnitude ^ {HIGH_W{negative}}) +
+      {{(HIGH_W - 1) {1'b0}}, negative};
+
+  // idle clocks load the operands, so nothing is held but a and the tag
+  always @(*) begin
+    high_next          = {HIGH_W{1'b0}};
+    low_next           = {b[OPERAND_W-1], b};
+    previous_next      = 1'b0;
+    count_next         = {COUNT_W{1'b0}};
+    busy_next          = issue;
+    product_valid_next = 1'b0;
+    tag_next           = issue_tag;
+
+    if (busy_reg) begin
+      high_next          = sum >>> 2;
+      low_next           = {sum[1:0], low_reg[LOW_W-1:2]};
+      previous_next      = low_reg[1];
+      count_next         = count_reg + 1'b1;
+      busy_next          = count_reg != LAST_DIGIT;
+      tag_next           = tag_reg;
+      product_valid_next = count_reg == LAST_DIGIT;
     end
   end
 
-  // product stage
   always @(posedge clk) begin
-    if (operand_valid_reg) begin
-      product_reg <= a_reg * b_reg;
-    end
+    if (!busy_reg) a_reg <= a;
+    high_reg     <= high_next;
+    low_reg      <= low_next;
+    previous_reg <= previous_next;
+    count_reg    <= count_next;
+    tag_reg      <= tag_next;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      operand_valid_reg <= 1'b0;
-      operand_tag_reg   <= {TAG_W{1'b0}};
+      busy_reg          <= 1'b0;
       product_valid_reg <= 1'b0;
-      product_tag_reg   <= {TAG_W{1'b0}};
     end else begin
-      operand_valid_reg <= issue;
-      operand_tag_reg   <= issue_tag;
-      product_valid_reg <= operand_valid_reg;
-      product_tag_reg   <= operand_tag_reg;
+      busy_reg          <= busy_next;
+      product_valid_reg <= product_valid_next;
     end
   end
 
-  assign pending       = operand_valid_reg;
+  // the product fits in its low bits, the top of high_reg repeats its sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HIGH_W+LOW_W-1:0] whole = {high_reg, low_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pending       = busy_reg;
   assign product_valid = product_valid_reg;
-  assign product_tag   = product_tag_reg;
-  assign product       = product_reg;
+  assign product_tag   = tag_reg;
+  assign product       = whole[PRODUCT_W-1:0];
 
 endmodule
