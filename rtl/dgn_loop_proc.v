@@ -135,9 +135,7 @@ module dgn_loop_proc #(
   localparam DEST_W = 4;
   localparam [DEST_W-1:0] DEST_CARRIER_AIDING = 4'd0;
   localparam [DEST_W-1:0] DEST_CODE_AIDING = 4'd1;
-  localparam [DEST_W-1:0] DEST_W1C = 4'd2;
-  localparam [DEST_W-1:0] DEST_W2C = 4'd3;
-  localparam [DEST_W-1:0] DEST_W1D = 4'd4;
+  localparam [DEST_W-1:0] DEST_NONE = 4'd2;
   localparam [DEST_W-1:0] DEST_COEF = 4'd5;
   localparam [DEST_W-1:0] DEST_GP = 4'd6;
   localparam [DEST_W-1:0] DEST_GN = 4'd7;
@@ -163,9 +161,7 @@ module dgn_loop_proc #(
   localparam [OP_W-1:0] OP_QUADRUPLE = 4'd12;
 
   localparam SOURCE_W = 5;
-  localparam [SOURCE_W-1:0] SOURCE_W1C = 5'd0;
-  localparam [SOURCE_W-1:0] SOURCE_W2C = 5'd1;
-  localparam [SOURCE_W-1:0] SOURCE_W1D = 5'd2;
+  localparam [SOURCE_W-1:0] SOURCE_READ = 5'd0;
   localparam [SOURCE_W-1:0] SOURCE_CARRIER_AIDING = 5'd3;
   localparam [SOURCE_W-1:0] SOURCE_CODE_AIDING = 5'd4;
   localparam [SOURCE_W-1:0] SOURCE_NOMINAL = 5'd5;
@@ -257,9 +253,9 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] INIT_STORE_W1C = 7'd65;
   localparam [STATE_W-1:0] INIT_REVERSE_CODE = 7'd66;
   localparam [STATE_W-1:0] INIT_STORE_W1D = 7'd67;
-  localparam [STATE_W-1:0] WRITE_W1C = 7'd68;
+  localparam [STATE_W-1:0] READ_W2C_NEW = 7'd68;
   localparam [STATE_W-1:0] WRITE_W2C = 7'd69;
-  localparam [STATE_W-1:0] WRITE_W1D = 7'd70;
+  localparam [STATE_W-1:0] READ_W1C_NEW = 7'd70;
   localparam [STATE_W-1:0] SEND_RATE = 7'd71;
   localparam [STATE_W-1:0] READ_LOCK_CONFIG = 7'd72;
   localparam [STATE_W-1:0] READ_CN0_CONFIG = 7'd73;
@@ -297,6 +293,7 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] WRITE_S4_HIGH = 7'd105;
   localparam [STATE_W-1:0] SEND_RESULT = 7'd106;
   localparam [STATE_W-1:0] DONE = 7'd107;
+  localparam [STATE_W-1:0] READ_W1D_NEW = 7'd108;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -327,12 +324,6 @@ module dgn_loop_proc #(
   reg [RATE_W-1:0] carrier_aiding_next;
   reg [RATE_W-1:0] code_aiding_reg;
   reg [RATE_W-1:0] code_aiding_next;
-  reg [RATE_W-1:0] w1c_reg;
-  reg [RATE_W-1:0] w1c_next;
-  reg [RATE_W-1:0] w2c_reg;
-  reg [RATE_W-1:0] w2c_next;
-  reg [RATE_W-1:0] w1d_reg;
-  reg [RATE_W-1:0] w1d_next;
   reg [RATE_W-1:0] coef_reg;
   reg [RATE_W-1:0] coef_next;
   reg [RATE_W-1:0] carrier_rate_reg;
@@ -559,9 +550,7 @@ module dgn_loop_proc #(
 
   always @(*) begin
     case (acc_source)
-      SOURCE_W1C: acc_operand = {{HEAD_W{w1c_reg[RATE_W-1]}}, w1c_reg};
-      SOURCE_W2C: acc_operand = {{HEAD_W{w2c_reg[RATE_W-1]}}, w2c_reg};
-      SOURCE_W1D: acc_operand = {{HEAD_W{w1d_reg[RATE_W-1]}}, w1d_reg};
+      SOURCE_READ: acc_operand = {{HEAD_W{read_data[RATE_W-1]}}, read_data};
       SOURCE_CARRIER_AIDING:
       acc_operand = {{HEAD_W{carrier_aiding_reg[RATE_W-1]}}, carrier_aiding_reg};
       SOURCE_CODE_AIDING: acc_operand = {{HEAD_W{code_aiding_reg[RATE_W-1]}}, code_aiding_reg};
@@ -663,7 +652,7 @@ module dgn_loop_proc #(
     ram_request = 1'b1;
     ram_write   = 1'b0;
     ram_row     = W1C_ROW;
-    ram_wdata   = w1c_reg;
+    ram_wdata   = acc_sat;
     ram_dest    = DEST_COEF;
     case (state_reg)
       READ_CARRIER_AIDING: begin
@@ -674,14 +663,14 @@ module dgn_loop_proc #(
         ram_row  = ACTIVE_CODE_ROW;
         ram_dest = DEST_CODE_AIDING;
       end
-      READ_W1C: ram_dest = DEST_W1C;
-      READ_W2C: begin
+      READ_W1C, READ_W1C_NEW: ram_dest = DEST_NONE;
+      READ_W2C, READ_W2C_NEW: begin
         ram_row  = W2C_ROW;
-        ram_dest = DEST_W2C;
+        ram_dest = DEST_NONE;
       end
-      READ_W1D: begin
+      READ_W1D, READ_W1D_NEW: begin
         ram_row  = W1D_ROW;
-        ram_dest = DEST_W1D;
+        ram_dest = DEST_NONE;
       end
       READ_LOCK: begin
         ram_row  = LOCK_ROW;
@@ -722,16 +711,19 @@ module dgn_loop_proc #(
         ram_row  = S4_HIGH_ROW;
         ram_dest = DEST_S4_HIGH;
       end
-      WRITE_W1C: ram_write = 1'b1;
+      STORE_W1C, INIT_STORE_W1C: ram_write = 1'b1;
+      STORE_W2C: begin
+        ram_write = 1'b1;
+        ram_row   = W2C_ROW;
+      end
       WRITE_W2C: begin
         ram_write = 1'b1;
         ram_row   = W2C_ROW;
-        ram_wdata = w2c_reg;
+        ram_wdata = {RATE_W{1'b0}};
       end
-      WRITE_W1D: begin
+      STORE_W1D, INIT_STORE_W1D: begin
         ram_write = 1'b1;
         ram_row   = W1D_ROW;
-        ram_wdata = w1d_reg;
       end
       WRITE_GP: begin
         ram_write = 1'b1;
@@ -781,9 +773,6 @@ module dgn_loop_proc #(
     change_next         = change_reg;
     carrier_aiding_next = carrier_aiding_reg;
     code_aiding_next    = code_aiding_reg;
-    w1c_next            = w1c_reg;
-    w2c_next            = w2c_reg;
-    w1d_next            = w1d_reg;
     coef_next           = coef_reg;
     carrier_rate_next   = carrier_rate_reg;
     code_rate_next      = code_rate_reg;
@@ -818,9 +807,7 @@ module dgn_loop_proc #(
       case (read_dest_reg)
         DEST_CARRIER_AIDING: carrier_aiding_next = read_data;
         DEST_CODE_AIDING: code_aiding_next = read_data;
-        DEST_W1C: w1c_next = read_data;
-        DEST_W2C: w2c_next = read_data;
-        DEST_W1D: w1d_next = read_data;
+        DEST_NONE: ;
         DEST_GP: begin
           h_next       = read_data[RATE_W-1];
           moment2_next = read_data[MOMENT2_W-1:0];
@@ -887,10 +874,7 @@ module dgn_loop_proc #(
 
       // loads
       READ_CARRIER_AIDING: if (ram_grant) state_next = READ_CODE_AIDING;
-      READ_CODE_AIDING: if (ram_grant) state_next = is_init ? INIT_LOAD_CARRIER : READ_W1C;
-      READ_W1C: if (ram_grant) state_next = READ_W2C;
-      READ_W2C: if (ram_grant) state_next = READ_W1D;
-      READ_W1D: if (ram_grant) state_next = READ_LOCK;
+      READ_CODE_AIDING: if (ram_grant) state_next = is_init ? INIT_LOAD_CARRIER : READ_LOCK;
       READ_LOCK: begin
         if (ram_grant) begin
           if (is_resume) state_next = CLEAR_STATE;
@@ -1056,43 +1040,40 @@ module dgn_loop_proc #(
       end
 
       // carrier filter
-      READ_C2:     if (ram_grant) state_next = MULTIPLY_T2;
-      MULTIPLY_T2: if (step_reg > 6'd4 && drained) state_next = ADD_W2C;
+      READ_C2:      if (ram_grant) state_next = MULTIPLY_T2;
+      MULTIPLY_T2:  if (step_reg > 6'd4 && drained) state_next = READ_W2C;
+      READ_W2C:     if (ram_grant) state_next = ADD_W2C;
       ADD_W2C: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W2C;
+        acc_source = SOURCE_READ;
         state_next = STORE_W2C;
       end
-      STORE_W2C: begin
-        w2c_next   = acc_sat;
-        state_next = READ_C1;
-      end
-      READ_C1:     if (ram_grant) state_next = MULTIPLY_T1;
-      MULTIPLY_T1: if (step_reg > 6'd4 && drained) state_next = ADD_W1C;
+      STORE_W2C:    if (ram_grant) state_next = READ_C1;
+      READ_C1:      if (ram_grant) state_next = MULTIPLY_T1;
+      MULTIPLY_T1:  if (step_reg > 6'd4 && drained) state_next = READ_W1C;
+      READ_W1C:     if (ram_grant) state_next = ADD_W1C;
       ADD_W1C: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W1C;
-        state_next = carrier_order3 ? ADD_W1C_W2C : STORE_W1C;
+        acc_source = SOURCE_READ;
+        state_next = carrier_order3 ? READ_W2C_NEW : STORE_W1C;
       end
+      READ_W2C_NEW: if (ram_grant) state_next = ADD_W1C_W2C;
       ADD_W1C_W2C: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W2C;
+        acc_source = SOURCE_READ;
         state_next = STORE_W1C;
       end
-      STORE_W1C: begin
-        w1c_next   = acc_sat;
-        state_next = is_fll ? FLL_RATE : READ_C0;
-      end
+      STORE_W1C:    if (ram_grant) state_next = is_fll ? FLL_RATE : READ_C0;
       FLL_RATE: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_W1C;
+        acc_op     = OP_SATURATE;
         state_next = ADD_CARRIER_AIDING;
       end
-      READ_C0:     if (ram_grant) state_next = MULTIPLY_T0;
-      MULTIPLY_T0: if (step_reg > 6'd4 && drained) state_next = ADD_OUT_C;
+      READ_C0:      if (ram_grant) state_next = MULTIPLY_T0;
+      MULTIPLY_T0:  if (step_reg > 6'd4 && drained) state_next = READ_W1C_NEW;
+      READ_W1C_NEW: if (ram_grant) state_next = ADD_OUT_C;
       ADD_OUT_C: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W1C;
+        acc_source = SOURCE_READ;
         state_next = CLAMP_OUT_C;
       end
       CLAMP_OUT_C: begin
@@ -1185,22 +1166,21 @@ module dgn_loop_proc #(
       CODE_WAIT: if (!cordic_busy) state_next = code_order2 ? READ_K1 : READ_K0;
 
       // code filter
-      READ_K1:     if (ram_grant) state_next = MULTIPLY_U1;
-      MULTIPLY_U1: if (step_reg > 6'd4 && drained) state_next = ADD_W1D;
+      READ_K1:      if (ram_grant) state_next = MULTIPLY_U1;
+      MULTIPLY_U1:  if (step_reg > 6'd4 && drained) state_next = READ_W1D;
+      READ_W1D:     if (ram_grant) state_next = ADD_W1D;
       ADD_W1D: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W1D;
+        acc_source = SOURCE_READ;
         state_next = STORE_W1D;
       end
-      STORE_W1D: begin
-        w1d_next   = acc_sat;
-        state_next = READ_K0;
-      end
-      READ_K0:     if (ram_grant) state_next = MULTIPLY_U0;
-      MULTIPLY_U0: if (step_reg > 6'd4 && drained) state_next = ADD_OUT_D;
+      STORE_W1D:    if (ram_grant) state_next = READ_K0;
+      READ_K0:      if (ram_grant) state_next = MULTIPLY_U0;
+      MULTIPLY_U0:  if (step_reg > 6'd4 && drained) state_next = READ_W1D_NEW;
+      READ_W1D_NEW: if (ram_grant) state_next = ADD_OUT_D;
       ADD_OUT_D: begin
         acc_op     = OP_ADD;
-        acc_source = SOURCE_W1D;
+        acc_source = SOURCE_READ;
         state_next = STORE_OUT_D;
       end
       STORE_OUT_D: begin
@@ -1227,7 +1207,7 @@ module dgn_loop_proc #(
       end
       STORE_CODE_RATE: begin
         code_rate_next = acc_clamp;
-        state_next     = WRITE_W1C;
+        state_next     = SEND_RATE;
       end
 
       // start values
@@ -1243,8 +1223,6 @@ module dgn_loop_proc #(
         state_next        = INIT_STORE_W1C;
       end
       INIT_STORE_W1C: begin
-        w1c_next     = acc_sat;
-        w2c_next     = {RATE_W{1'b0}};
         h_next       = 1'b0;
         moment2_next = {MOMENT2_W{1'b0}};
         moment4_next = {MOMENT4_W{1'b0}};
@@ -1252,22 +1230,17 @@ module dgn_loop_proc #(
         run_next     = {RUN_W{1'b0}};
         count_next   = {COUNT_W{1'b0}};
         cn0_next     = {CN0_W{1'b0}};
-        state_next   = carrier_aided ? MULTIPLY_AID : ADD_CODE_AIDING;
+        if (ram_grant) state_next = carrier_aided ? MULTIPLY_AID : ADD_CODE_AIDING;
       end
       INIT_REVERSE_CODE: begin
         acc_op     = OP_REVERSE;
         acc_source = SOURCE_INIT_CODE;
         state_next = INIT_STORE_W1D;
       end
-      INIT_STORE_W1D: begin
-        w1d_next   = acc_sat;
-        state_next = WRITE_W1C;
-      end
+      INIT_STORE_W1D: if (ram_grant) state_next = WRITE_W2C;
+      WRITE_W2C:      if (ram_grant) state_next = WRITE_GP;
 
-      // loop state write-back and the rate write
-      WRITE_W1C: if (ram_grant) state_next = WRITE_W2C;
-      WRITE_W2C: if (ram_grant) state_next = WRITE_W1D;
-      WRITE_W1D: if (ram_grant) state_next = is_init ? WRITE_GP : SEND_RATE;
+      // rate write
       SEND_RATE: if (m_rate_ready) state_next = is_track ? READ_LOCK_CONFIG : SEND_RESULT;
 
       // phase lock test
@@ -1550,9 +1523,6 @@ module dgn_loop_proc #(
   always @(posedge clk) begin
     carrier_aiding_reg <= carrier_aiding_next;
     code_aiding_reg    <= code_aiding_next;
-    w1c_reg            <= w1c_next;
-    w2c_reg            <= w2c_next;
-    w1d_reg            <= w1d_next;
     coef_reg           <= coef_next;
     carrier_rate_reg   <= carrier_rate_next;
     code_rate_reg      <= code_rate_next;
