@@ -128,6 +128,7 @@ module dgn_loop_proc #(
   localparam [ROW_W-1:0] S2_ROW = 5'd6;
   localparam [ROW_W-1:0] S4_LOW_ROW = 5'd7;
   localparam [ROW_W-1:0] S4_HIGH_ROW = 5'd8;
+  localparam [ROW_W-1:0] GENERATION_ROW = 5'd13;
   localparam [ROW_W-1:0] ACTIVE_CARRIER_ROW = 5'd14;
   localparam [ROW_W-1:0] ACTIVE_CODE_ROW = 5'd15;
 
@@ -294,12 +295,14 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] SEND_RESULT = 7'd106;
   localparam [STATE_W-1:0] DONE = 7'd107;
   localparam [STATE_W-1:0] READ_W1D_NEW = 7'd108;
+  localparam [STATE_W-1:0] READ_GENERATION = 7'd109;
+  localparam [STATE_W-1:0] CHECK_GENERATION = 7'd110;
+  localparam [STATE_W-1:0] WRITE_GENERATION = 7'd111;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [STEP_W-1:0] step_reg;
   reg [STEP_W-1:0] step_next;
-  reg [GEN_W-1:0] generation_reg[0:CHANNELS-1];
   reg [CHANNELS-1:0] started_reg;
   reg read_pending_reg;
   reg read_pending_next;
@@ -368,7 +371,6 @@ module dgn_loop_proc #(
   wire code_order2 = flags[`DGN_JOB_CODE_ORDER2];
   wire code_only = is_track && flags[`DGN_JOB_TRACK_MODE] == `DGN_TRACK_CODE_ONLY;
   wire dual_carrier = is_track && flags[`DGN_JOB_TRACK_MODE] == `DGN_TRACK_DUAL_CUSUM;
-  wire current = generation_reg[s_job_channel] == s_job_generation;
 
   wire [SUM_W-1:0] sum_ppi = s_job_sums[`DGN_SUM_PPI*SUM_W+:SUM_W];
   wire [SUM_W-1:0] sum_ppq = s_job_sums[`DGN_SUM_PPQ*SUM_W+:SUM_W];
@@ -621,11 +623,12 @@ module dgn_loop_proc #(
   wire [`DGN_DATA_W-1:0] ram_rdata;
   // loop state rows are never filled, so they read as zero until the channel's first INIT
   wire [`DGN_DATA_W-1:0] read_data = read_zero_reg ? {`DGN_DATA_W{1'b0}} : ram_rdata;
+  wire                   current = read_data[GEN_W-1:0] == s_job_generation;
 
   dgn_loop_regs #(
       .CHANNELS          (CHANNELS),
       .ROW_W             (ROW_W),
-      .FILL_FIRST_ROW    (ACTIVE_CARRIER_ROW),
+      .FILL_FIRST_ROW    (GENERATION_ROW),
       .ACTIVE_CARRIER_ROW(ACTIVE_CARRIER_ROW),
       .ACTIVE_CODE_ROW   (ACTIVE_CODE_ROW)
   ) u_regs (
@@ -662,6 +665,15 @@ module dgn_loop_proc #(
       READ_CODE_AIDING: begin
         ram_row  = ACTIVE_CODE_ROW;
         ram_dest = DEST_CODE_AIDING;
+      end
+      READ_GENERATION: begin
+        ram_row  = GENERATION_ROW;
+        ram_dest = DEST_NONE;
+      end
+      WRITE_GENERATION: begin
+        ram_write = 1'b1;
+        ram_row   = GENERATION_ROW;
+        ram_wdata = {{(RATE_W - GEN_W) {1'b0}}, s_job_generation};
       end
       READ_W1C, READ_W1C_NEW: ram_dest = DEST_NONE;
       READ_W2C, READ_W2C_NEW: begin
@@ -763,7 +775,7 @@ module dgn_loop_proc #(
   always @(*) begin
     state_next          = state_reg;
     read_pending_next   = ram_grant && !ram_write;
-    read_zero_next      = (ram_row < ACTIVE_CARRIER_ROW) && !started_reg[s_job_channel];
+    read_zero_next      = (ram_row < GENERATION_ROW) && !started_reg[s_job_channel];
     read_dest_next      = ram_dest;
     shift_next          = shift_reg;
     spread_next         = spread_reg;
@@ -862,15 +874,17 @@ module dgn_loop_proc #(
         toggled_next = 1'b0;
         change_next  = 1'b0;
         if (s_job_valid) begin
-          if (is_init || ((is_track || is_fll || is_costas) && current)) begin
-            state_next = READ_CARRIER_AIDING;
-          end else if (is_resume) begin
-            state_next = READ_LOCK;
-          end else begin
-            state_next = DONE;
-          end
+          if (is_init) state_next = READ_CARRIER_AIDING;
+          else if (is_resume) state_next = READ_LOCK;
+          else if (is_stop) state_next = WRITE_GENERATION;
+          else state_next = READ_GENERATION;
         end
       end
+      READ_GENERATION:  if (ram_grant) state_next = CHECK_GENERATION;
+      CHECK_GENERATION: begin
+        state_next = (current && (is_track || is_fll || is_costas)) ? READ_CARRIER_AIDING : DONE;
+      end
+      WRITE_GENERATION: if (ram_grant) state_next = DONE;
 
       // loads
       READ_CARRIER_AIDING: if (ram_grant) state_next = READ_CODE_AIDING;
@@ -1506,7 +1520,7 @@ module dgn_loop_proc #(
       WRITE_LOCK: if (ram_grant) state_next = WRITE_S2;
       WRITE_S2: if (ram_grant) state_next = WRITE_S4_LOW;
       WRITE_S4_LOW: if (ram_grant) state_next = WRITE_S4_HIGH;
-      WRITE_S4_HIGH: if (ram_grant) state_next = is_track ? SEND_RESULT : DONE;
+      WRITE_S4_HIGH: if (ram_grant) state_next = is_track ? SEND_RESULT : WRITE_GENERATION;
       SEND_RESULT: if (m_result_ready) state_next = DONE;
       default: state_next = IDLE;
     endcase
@@ -1566,22 +1580,13 @@ module dgn_loop_proc #(
     end
   end
 
-  // generations, and whether a channel's loop state rows hold anything yet
+  // whether a channel's loop state rows hold anything yet
   wire job_start = state_reg == IDLE && s_job_valid;
-  integer channel;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        generation_reg[channel] <= {GEN_W{1'b0}};
-      end
       started_reg <= {CHANNELS{1'b0}};
-    end else if (job_start) begin
-      if (is_init || is_stop || is_resume) begin
-        generation_reg[s_job_channel] <= s_job_generation;
-      end
-      if (is_init) begin
-        started_reg[s_job_channel] <= 1'b1;
-      end
+    end else if (job_start && is_init) begin
+      started_reg[s_job_channel] <= 1'b1;
     end
   end
 
