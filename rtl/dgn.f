@@ -23,6 +23,10 @@ rtl/dgn_cordic.v
 rtl/dgn_loop_log_table.v
 rtl/dgn_loop_select.v
 rtl/dgn_loop_regs.v
+rtl/dgn_loop_accumulator.v
+rtl/dgn_loop_rows.v
+rtl/dgn_loop_cusum.v
+rtl/dgn_loop_status.v
 rtl/dgn_loop_proc.v
 rtl/dgn_acq_capture.v
 rtl/dgn_acq_replay.v

@@ -1,4 +1,5 @@
 `include "dgn_defs.vh"
+`include "dgn_loop_defs.vh"
 
 module dgn_loop_proc #(
     parameter CHANNELS = `DGN_CHANNELS
@@ -69,235 +70,149 @@ module dgn_loop_proc #(
   localparam MOMENT4_HIGH_W = MOMENT4_W - RATE_W;
   localparam COUNT_W = 8;
   localparam RUN_W = 6;
-  localparam POWER_HIGH_W = 8;
   localparam LOG_W = 13;
-  localparam FACTOR_W = 13;
-  localparam WRAP_W = 24;
   localparam [RATE_W-1:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
-  localparam [RATE_W-1:0] SAT_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
-  localparam [RATE_W-1:0] SAT_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
   localparam [ACC_W-1:0] HALF_CYCLE = 64'd8388608;
-  localparam [FACTOR_W-1:0] LOCK_UNITY = 13'd4096;
-  localparam signed [MUL_W-1:0] LOG_SCALE = 17'sd49321;
-  localparam signed [MUL_W-1:0] UNITY = 17'sd1;
-  localparam [CN0_W-1:0] CN0_MAX = 16'hFFFF;
 
-  // LOCK_CONFIG and CN0_CONFIG fields
-  localparam TEST_W = 12;
-  localparam HITS_LSB = 12;
-  localparam MISSES_LSB = 18;
-  localparam MINIMUM_LSB = 24;
-  localparam MINIMUM_W = 8;
-  localparam CN0_SHIFT_LSB = 8;
-  localparam CN0_SHIFT_W = 4;
-  localparam CN0_OFFSET_LSB = 16;
-
-  // rows of a channel's memory block: loop state, then aiding and host registers
+  // rows of a channel's memory block read by the proc itself
   localparam ROW_W = 5;
-  localparam OFFSET_W = 7;
-  localparam [OFFSET_W-1:0] CARRIER_COEF0_OFFSET = `DGN_CH_CARRIER_COEF0;
-  localparam [OFFSET_W-1:0] CARRIER_COEF1_OFFSET = `DGN_CH_CARRIER_COEF1;
-  localparam [OFFSET_W-1:0] CARRIER_COEF2_OFFSET = `DGN_CH_CARRIER_COEF2;
-  localparam [OFFSET_W-1:0] CODE_COEF0_OFFSET = `DGN_CH_CODE_COEF0;
-  localparam [OFFSET_W-1:0] CODE_COEF1_OFFSET = `DGN_CH_CODE_COEF1;
-  localparam [OFFSET_W-1:0] CUSUM_DRIFT_OFFSET = `DGN_CH_CUSUM_DRIFT;
-  localparam [OFFSET_W-1:0] CUSUM_THRESHOLD_OFFSET = `DGN_CH_CUSUM_THRESHOLD;
-  localparam [OFFSET_W-1:0] LOCK_CONFIG_OFFSET = `DGN_CH_LOCK_CONFIG;
-  localparam [OFFSET_W-1:0] FLL_COEF_OFFSET = `DGN_CH_FLL_COEF;
-  localparam [OFFSET_W-1:0] PULLIN_COEF0_OFFSET = `DGN_CH_PULLIN_COEF0;
-  localparam [OFFSET_W-1:0] PULLIN_COEF1_OFFSET = `DGN_CH_PULLIN_COEF1;
-  localparam [OFFSET_W-1:0] CN0_CONFIG_OFFSET = `DGN_CH_CN0_CONFIG;
-  localparam [ROW_W-1:0] CARRIER_COEF0_ROW = CARRIER_COEF0_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CARRIER_COEF1_ROW = CARRIER_COEF1_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CARRIER_COEF2_ROW = CARRIER_COEF2_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CODE_COEF0_ROW = CODE_COEF0_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CODE_COEF1_ROW = CODE_COEF1_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CUSUM_DRIFT_ROW = CUSUM_DRIFT_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CUSUM_THRESHOLD_ROW = CUSUM_THRESHOLD_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] LOCK_CONFIG_ROW = LOCK_CONFIG_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] FLL_COEF_ROW = FLL_COEF_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] PULLIN_COEF0_ROW = PULLIN_COEF0_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] PULLIN_COEF1_ROW = PULLIN_COEF1_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] CN0_CONFIG_ROW = CN0_CONFIG_OFFSET[ROW_W+1:2];
-  localparam [ROW_W-1:0] W1C_ROW = 5'd0;
-  localparam [ROW_W-1:0] W2C_ROW = 5'd1;
-  localparam [ROW_W-1:0] W1D_ROW = 5'd2;
-  localparam [ROW_W-1:0] GP_ROW = 5'd3;
-  localparam [ROW_W-1:0] GN_ROW = 5'd4;
-  localparam [ROW_W-1:0] LOCK_ROW = 5'd5;
-  localparam [ROW_W-1:0] S2_ROW = 5'd6;
-  localparam [ROW_W-1:0] S4_LOW_ROW = 5'd7;
-  localparam [ROW_W-1:0] S4_HIGH_ROW = 5'd8;
   localparam [ROW_W-1:0] GENERATION_ROW = 5'd13;
   localparam [ROW_W-1:0] ACTIVE_CARRIER_ROW = 5'd14;
   localparam [ROW_W-1:0] ACTIVE_CODE_ROW = 5'd15;
 
   // read destinations
-  localparam DEST_W = 4;
-  localparam [DEST_W-1:0] DEST_CARRIER_AIDING = 4'd0;
-  localparam [DEST_W-1:0] DEST_CODE_AIDING = 4'd1;
-  localparam [DEST_W-1:0] DEST_NONE = 4'd2;
-  localparam [DEST_W-1:0] DEST_COEF = 4'd5;
-  localparam [DEST_W-1:0] DEST_GP = 4'd6;
-  localparam [DEST_W-1:0] DEST_GN = 4'd7;
-  localparam [DEST_W-1:0] DEST_LOCK = 4'd8;
-  localparam [DEST_W-1:0] DEST_S2 = 4'd9;
-  localparam [DEST_W-1:0] DEST_S4_LOW = 4'd10;
-  localparam [DEST_W-1:0] DEST_S4_HIGH = 4'd11;
+  localparam DEST_W = `DGN_LOOP_DEST_W;
+  localparam [DEST_W-1:0] DEST_CARRIER_AIDING = `DGN_LOOP_DEST_CARRIER_AIDING;
+  localparam [DEST_W-1:0] DEST_CODE_AIDING = `DGN_LOOP_DEST_CODE_AIDING;
+  localparam [DEST_W-1:0] DEST_NONE = `DGN_LOOP_DEST_NONE;
+  localparam [DEST_W-1:0] DEST_GP = `DGN_LOOP_DEST_GP;
+  localparam [DEST_W-1:0] DEST_GN = `DGN_LOOP_DEST_GN;
+  localparam [DEST_W-1:0] DEST_LOCK = `DGN_LOOP_DEST_LOCK;
+  localparam [DEST_W-1:0] DEST_S2 = `DGN_LOOP_DEST_S2;
+  localparam [DEST_W-1:0] DEST_S4_LOW = `DGN_LOOP_DEST_S4_LOW;
+  localparam [DEST_W-1:0] DEST_S4_HIGH = `DGN_LOOP_DEST_S4_HIGH;
 
   // accumulator operations, also carried by the multiplier as product tags
-  localparam OP_W = 4;
-  localparam [OP_W-1:0] OP_HOLD = 4'd0;
-  localparam [OP_W-1:0] OP_LOAD = 4'd1;
-  localparam [OP_W-1:0] OP_ADD = 4'd2;
-  localparam [OP_W-1:0] OP_SUBTRACT = 4'd3;
-  localparam [OP_W-1:0] OP_REVERSE = 4'd4;
-  localparam [OP_W-1:0] OP_SHIFT_ADD = 4'd5;
-  localparam [OP_W-1:0] OP_LEFT_ADD = 4'd6;
-  localparam [OP_W-1:0] OP_SATURATE = 4'd7;
-  localparam [OP_W-1:0] OP_WRAP = 4'd8;
-  localparam [OP_W-1:0] OP_LIMIT = 4'd9;
-  localparam [OP_W-1:0] OP_HALVE = 4'd10;
-  localparam [OP_W-1:0] OP_DOUBLE = 4'd11;
-  localparam [OP_W-1:0] OP_QUADRUPLE = 4'd12;
+  localparam OP_W = `DGN_LOOP_OP_W;
+  localparam [OP_W-1:0] OP_HOLD = `DGN_LOOP_OP_HOLD;
+  localparam [OP_W-1:0] OP_LOAD = `DGN_LOOP_OP_LOAD;
+  localparam [OP_W-1:0] OP_ADD = `DGN_LOOP_OP_ADD;
+  localparam [OP_W-1:0] OP_SUBTRACT = `DGN_LOOP_OP_SUBTRACT;
+  localparam [OP_W-1:0] OP_REVERSE = `DGN_LOOP_OP_REVERSE;
+  localparam [OP_W-1:0] OP_SHIFT_ADD = `DGN_LOOP_OP_SHIFT_ADD;
+  localparam [OP_W-1:0] OP_SATURATE = `DGN_LOOP_OP_SATURATE;
 
-  localparam SOURCE_W = 5;
-  localparam [SOURCE_W-1:0] SOURCE_READ = 5'd0;
-  localparam [SOURCE_W-1:0] SOURCE_CARRIER_AIDING = 5'd3;
-  localparam [SOURCE_W-1:0] SOURCE_CODE_AIDING = 5'd4;
-  localparam [SOURCE_W-1:0] SOURCE_NOMINAL = 5'd5;
-  localparam [SOURCE_W-1:0] SOURCE_CODE_RATE = 5'd6;
-  localparam [SOURCE_W-1:0] SOURCE_INIT_CARRIER = 5'd7;
-  localparam [SOURCE_W-1:0] SOURCE_INIT_CODE = 5'd8;
-  localparam [SOURCE_W-1:0] SOURCE_ZERO = 5'd9;
-  localparam [SOURCE_W-1:0] SOURCE_Z = 5'd10;
-  localparam [SOURCE_W-1:0] SOURCE_ANGLE = 5'd11;
-  localparam [SOURCE_W-1:0] SOURCE_HALF_CYCLE = 5'd12;
-  localparam [SOURCE_W-1:0] SOURCE_COEF = 5'd13;
-  localparam [SOURCE_W-1:0] SOURCE_CARRIER_RATE = 5'd14;
-  localparam [SOURCE_W-1:0] SOURCE_MOMENT2 = 5'd15;
-  localparam [SOURCE_W-1:0] SOURCE_MOMENT4 = 5'd16;
-  localparam [SOURCE_W-1:0] SOURCE_HOLD = 5'd17;
-  localparam [SOURCE_W-1:0] SOURCE_LOG = 5'd18;
+  localparam SOURCE_W = `DGN_LOOP_SOURCE_W;
+  localparam [SOURCE_W-1:0] SOURCE_READ = `DGN_LOOP_SOURCE_READ;
+  localparam [SOURCE_W-1:0] SOURCE_CARRIER_AIDING = `DGN_LOOP_SOURCE_CARRIER_AIDING;
+  localparam [SOURCE_W-1:0] SOURCE_CODE_AIDING = `DGN_LOOP_SOURCE_CODE_AIDING;
+  localparam [SOURCE_W-1:0] SOURCE_NOMINAL = `DGN_LOOP_SOURCE_NOMINAL;
+  localparam [SOURCE_W-1:0] SOURCE_CODE_RATE = `DGN_LOOP_SOURCE_CODE_RATE;
+  localparam [SOURCE_W-1:0] SOURCE_INIT_CARRIER = `DGN_LOOP_SOURCE_INIT_CARRIER;
+  localparam [SOURCE_W-1:0] SOURCE_INIT_CODE = `DGN_LOOP_SOURCE_INIT_CODE;
+  localparam [SOURCE_W-1:0] SOURCE_ZERO = `DGN_LOOP_SOURCE_ZERO;
+  localparam [SOURCE_W-1:0] SOURCE_Z = `DGN_LOOP_SOURCE_Z;
+  localparam [SOURCE_W-1:0] SOURCE_ANGLE = `DGN_LOOP_SOURCE_ANGLE;
+  localparam [SOURCE_W-1:0] SOURCE_HALF_CYCLE = `DGN_LOOP_SOURCE_HALF_CYCLE;
+  localparam [SOURCE_W-1:0] SOURCE_COEF = `DGN_LOOP_SOURCE_COEF;
+  localparam [SOURCE_W-1:0] SOURCE_CARRIER_RATE = `DGN_LOOP_SOURCE_CARRIER_RATE;
+  localparam [SOURCE_W-1:0] SOURCE_MOMENT2 = `DGN_LOOP_SOURCE_MOMENT2;
+  localparam [SOURCE_W-1:0] SOURCE_MOMENT4 = `DGN_LOOP_SOURCE_MOMENT4;
+  localparam [SOURCE_W-1:0] SOURCE_HOLD = `DGN_LOOP_SOURCE_HOLD;
+  localparam [SOURCE_W-1:0] SOURCE_LOG = `DGN_LOOP_SOURCE_LOG;
 
   // values on the select port
   localparam [SELECT_W-1:0] SELECT_FIRST_HALF = 5'd12;
   localparam [SELECT_W-1:0] SELECT_SECOND_HALF = 5'd16;
 
   // job states
-  localparam STATE_W = 7;
-  localparam [STATE_W-1:0] IDLE = 7'd0;
-  localparam [STATE_W-1:0] READ_CARRIER_AIDING = 7'd1;
-  localparam [STATE_W-1:0] READ_CODE_AIDING = 7'd2;
-  localparam [STATE_W-1:0] READ_W1C = 7'd3;
-  localparam [STATE_W-1:0] READ_W2C = 7'd4;
-  localparam [STATE_W-1:0] READ_W1D = 7'd5;
-  localparam [STATE_W-1:0] READ_LOCK = 7'd6;
-  localparam [STATE_W-1:0] READ_GP = 7'd7;
-  localparam [STATE_W-1:0] READ_GN = 7'd8;
-  localparam [STATE_W-1:0] FLL_SPREAD = 7'd9;
-  localparam [STATE_W-1:0] FLL_NORMALIZE = 7'd10;
-  localparam [STATE_W-1:0] FLL_DOT = 7'd11;
-  localparam [STATE_W-1:0] STORE_DOT = 7'd12;
-  localparam [STATE_W-1:0] FLL_CROSS = 7'd13;
-  localparam [STATE_W-1:0] CARRIER_START = 7'd14;
-  localparam [STATE_W-1:0] CARRIER_WAIT = 7'd15;
-  localparam [STATE_W-1:0] FOLD_START = 7'd16;
-  localparam [STATE_W-1:0] FOLD_WAIT = 7'd17;
-  localparam [STATE_W-1:0] READ_DRIFT = 7'd18;
-  localparam [STATE_W-1:0] CUSUM_DIFFERENCE = 7'd19;
-  localparam [STATE_W-1:0] CUSUM_POSITIVE = 7'd20;
-  localparam [STATE_W-1:0] CUSUM_NEGATIVE = 7'd21;
-  localparam [STATE_W-1:0] READ_THRESHOLD = 7'd22;
-  localparam [STATE_W-1:0] CUSUM_TEST = 7'd23;
-  localparam [STATE_W-1:0] CUSUM_TOGGLE = 7'd24;
-  localparam [STATE_W-1:0] CUSUM_ERROR = 7'd25;
-  localparam [STATE_W-1:0] READ_C2 = 7'd26;
-  localparam [STATE_W-1:0] MULTIPLY_T2 = 7'd27;
-  localparam [STATE_W-1:0] ADD_W2C = 7'd28;
-  localparam [STATE_W-1:0] STORE_W2C = 7'd29;
-  localparam [STATE_W-1:0] READ_C1 = 7'd30;
-  localparam [STATE_W-1:0] MULTIPLY_T1 = 7'd31;
-  localparam [STATE_W-1:0] ADD_W1C = 7'd32;
-  localparam [STATE_W-1:0] ADD_W1C_W2C = 7'd33;
-  localparam [STATE_W-1:0] STORE_W1C = 7'd34;
-  localparam [STATE_W-1:0] FLL_RATE = 7'd35;
-  localparam [STATE_W-1:0] READ_C0 = 7'd36;
-  localparam [STATE_W-1:0] MULTIPLY_T0 = 7'd37;
-  localparam [STATE_W-1:0] ADD_OUT_C = 7'd38;
-  localparam [STATE_W-1:0] CLAMP_OUT_C = 7'd39;
-  localparam [STATE_W-1:0] ADD_CARRIER_AIDING = 7'd40;
-  localparam [STATE_W-1:0] LOAD_CARRIER_AIDING = 7'd41;
-  localparam [STATE_W-1:0] STORE_CARRIER_RATE = 7'd42;
-  localparam [STATE_W-1:0] SPREAD = 7'd43;
-  localparam [STATE_W-1:0] NORMALIZE = 7'd44;
-  localparam [STATE_W-1:0] DENOMINATOR = 7'd45;
-  localparam [STATE_W-1:0] STORE_DENOMINATOR = 7'd46;
-  localparam [STATE_W-1:0] NUMERATOR = 7'd47;
-  localparam [STATE_W-1:0] CODE_START = 7'd48;
-  localparam [STATE_W-1:0] CODE_WAIT = 7'd49;
-  localparam [STATE_W-1:0] READ_K1 = 7'd50;
-  localparam [STATE_W-1:0] MULTIPLY_U1 = 7'd51;
-  localparam [STATE_W-1:0] ADD_W1D = 7'd52;
-  localparam [STATE_W-1:0] STORE_W1D = 7'd53;
-  localparam [STATE_W-1:0] READ_K0 = 7'd54;
-  localparam [STATE_W-1:0] MULTIPLY_U0 = 7'd55;
-  localparam [STATE_W-1:0] ADD_OUT_D = 7'd56;
-  localparam [STATE_W-1:0] STORE_OUT_D = 7'd57;
-  localparam [STATE_W-1:0] MULTIPLY_AID = 7'd58;
-  localparam [STATE_W-1:0] ADD_CODE_AIDING = 7'd59;
-  localparam [STATE_W-1:0] ADD_NOMINAL = 7'd60;
-  localparam [STATE_W-1:0] ADD_OUT_D_RATE = 7'd61;
-  localparam [STATE_W-1:0] STORE_CODE_RATE = 7'd62;
-  localparam [STATE_W-1:0] INIT_LOAD_CARRIER = 7'd63;
-  localparam [STATE_W-1:0] INIT_SUBTRACT_AIDING = 7'd64;
-  localparam [STATE_W-1:0] INIT_STORE_W1C = 7'd65;
-  localparam [STATE_W-1:0] INIT_REVERSE_CODE = 7'd66;
-  localparam [STATE_W-1:0] INIT_STORE_W1D = 7'd67;
-  localparam [STATE_W-1:0] READ_W2C_NEW = 7'd68;
-  localparam [STATE_W-1:0] WRITE_W2C = 7'd69;
-  localparam [STATE_W-1:0] READ_W1C_NEW = 7'd70;
-  localparam [STATE_W-1:0] SEND_RATE = 7'd71;
-  localparam [STATE_W-1:0] READ_LOCK_CONFIG = 7'd72;
-  localparam [STATE_W-1:0] READ_CN0_CONFIG = 7'd73;
-  localparam [STATE_W-1:0] READ_S2 = 7'd74;
-  localparam [STATE_W-1:0] READ_S4_LOW = 7'd75;
-  localparam [STATE_W-1:0] READ_S4_HIGH = 7'd76;
-  localparam [STATE_W-1:0] PHASE_FACTORS = 7'd77;
-  localparam [STATE_W-1:0] PHASE_PRODUCTS = 7'd78;
-  localparam [STATE_W-1:0] PHASE_TEST = 7'd79;
-  localparam [STATE_W-1:0] MOMENT_SHIFT = 7'd80;
-  localparam [STATE_W-1:0] MOMENT_POWER = 7'd81;
-  localparam [STATE_W-1:0] MOMENT_S2 = 7'd82;
-  localparam [STATE_W-1:0] MOMENT_S4 = 7'd83;
-  localparam [STATE_W-1:0] MOMENT_COUNT = 7'd84;
-  localparam [STATE_W-1:0] ESTIMATE_D = 7'd85;
-  localparam [STATE_W-1:0] ESTIMATE_SIGN = 7'd86;
-  localparam [STATE_W-1:0] ROOT = 7'd87;
-  localparam [STATE_W-1:0] ROOT_LOAD = 7'd88;
-  localparam [STATE_W-1:0] LOG_ROOT = 7'd89;
-  localparam [STATE_W-1:0] ERROR_LOAD = 7'd90;
-  localparam [STATE_W-1:0] ERROR_SUBTRACT = 7'd91;
-  localparam [STATE_W-1:0] ERROR_TEST = 7'd92;
-  localparam [STATE_W-1:0] LOG_ERROR = 7'd93;
-  localparam [STATE_W-1:0] LOG_DIFFERENCE = 7'd94;
-  localparam [STATE_W-1:0] SCALE = 7'd95;
-  localparam [STATE_W-1:0] ESTIMATE_STORE = 7'd96;
-  localparam [STATE_W-1:0] MOMENT_RESTART = 7'd97;
-  localparam [STATE_W-1:0] LOCK_UPDATE = 7'd98;
-  localparam [STATE_W-1:0] CLEAR_STATE = 7'd99;
-  localparam [STATE_W-1:0] WRITE_GP = 7'd100;
-  localparam [STATE_W-1:0] WRITE_GN = 7'd101;
-  localparam [STATE_W-1:0] WRITE_LOCK = 7'd102;
-  localparam [STATE_W-1:0] WRITE_S2 = 7'd103;
-  localparam [STATE_W-1:0] WRITE_S4_LOW = 7'd104;
-  localparam [STATE_W-1:0] WRITE_S4_HIGH = 7'd105;
-  localparam [STATE_W-1:0] SEND_RESULT = 7'd106;
-  localparam [STATE_W-1:0] DONE = 7'd107;
-  localparam [STATE_W-1:0] READ_W1D_NEW = 7'd108;
-  localparam [STATE_W-1:0] READ_GENERATION = 7'd109;
-  localparam [STATE_W-1:0] CHECK_GENERATION = 7'd110;
-  localparam [STATE_W-1:0] WRITE_GENERATION = 7'd111;
+  localparam STATE_W = `DGN_LOOP_STATE_W;
+  localparam [STATE_W-1:0] IDLE = `DGN_LOOP_IDLE;
+  localparam [STATE_W-1:0] READ_CARRIER_AIDING = `DGN_LOOP_READ_CARRIER_AIDING;
+  localparam [STATE_W-1:0] READ_CODE_AIDING = `DGN_LOOP_READ_CODE_AIDING;
+  localparam [STATE_W-1:0] READ_W1C = `DGN_LOOP_READ_W1C;
+  localparam [STATE_W-1:0] READ_W2C = `DGN_LOOP_READ_W2C;
+  localparam [STATE_W-1:0] READ_W1D = `DGN_LOOP_READ_W1D;
+  localparam [STATE_W-1:0] READ_LOCK = `DGN_LOOP_READ_LOCK;
+  localparam [STATE_W-1:0] READ_GP = `DGN_LOOP_READ_GP;
+  localparam [STATE_W-1:0] READ_GN = `DGN_LOOP_READ_GN;
+  localparam [STATE_W-1:0] FLL_SPREAD = `DGN_LOOP_FLL_SPREAD;
+  localparam [STATE_W-1:0] FLL_NORMALIZE = `DGN_LOOP_FLL_NORMALIZE;
+  localparam [STATE_W-1:0] FLL_DOT = `DGN_LOOP_FLL_DOT;
+  localparam [STATE_W-1:0] STORE_DOT = `DGN_LOOP_STORE_DOT;
+  localparam [STATE_W-1:0] FLL_CROSS = `DGN_LOOP_FLL_CROSS;
+  localparam [STATE_W-1:0] CARRIER_START = `DGN_LOOP_CARRIER_START;
+  localparam [STATE_W-1:0] CARRIER_WAIT = `DGN_LOOP_CARRIER_WAIT;
+  localparam [STATE_W-1:0] FOLD_START = `DGN_LOOP_FOLD_START;
+  localparam [STATE_W-1:0] FOLD_WAIT = `DGN_LOOP_FOLD_WAIT;
+  localparam [STATE_W-1:0] READ_DRIFT = `DGN_LOOP_READ_DRIFT;
+  localparam [STATE_W-1:0] CUSUM_ERROR = `DGN_LOOP_CUSUM_ERROR;
+  localparam [STATE_W-1:0] READ_C2 = `DGN_LOOP_READ_C2;
+  localparam [STATE_W-1:0] MULTIPLY_T2 = `DGN_LOOP_MULTIPLY_T2;
+  localparam [STATE_W-1:0] ADD_W2C = `DGN_LOOP_ADD_W2C;
+  localparam [STATE_W-1:0] STORE_W2C = `DGN_LOOP_STORE_W2C;
+  localparam [STATE_W-1:0] READ_C1 = `DGN_LOOP_READ_C1;
+  localparam [STATE_W-1:0] MULTIPLY_T1 = `DGN_LOOP_MULTIPLY_T1;
+  localparam [STATE_W-1:0] ADD_W1C = `DGN_LOOP_ADD_W1C;
+  localparam [STATE_W-1:0] ADD_W1C_W2C = `DGN_LOOP_ADD_W1C_W2C;
+  localparam [STATE_W-1:0] STORE_W1C = `DGN_LOOP_STORE_W1C;
+  localparam [STATE_W-1:0] FLL_RATE = `DGN_LOOP_FLL_RATE;
+  localparam [STATE_W-1:0] READ_C0 = `DGN_LOOP_READ_C0;
+  localparam [STATE_W-1:0] MULTIPLY_T0 = `DGN_LOOP_MULTIPLY_T0;
+  localparam [STATE_W-1:0] ADD_OUT_C = `DGN_LOOP_ADD_OUT_C;
+  localparam [STATE_W-1:0] CLAMP_OUT_C = `DGN_LOOP_CLAMP_OUT_C;
+  localparam [STATE_W-1:0] ADD_CARRIER_AIDING = `DGN_LOOP_ADD_CARRIER_AIDING;
+  localparam [STATE_W-1:0] LOAD_CARRIER_AIDING = `DGN_LOOP_LOAD_CARRIER_AIDING;
+  localparam [STATE_W-1:0] STORE_CARRIER_RATE = `DGN_LOOP_STORE_CARRIER_RATE;
+  localparam [STATE_W-1:0] SPREAD = `DGN_LOOP_SPREAD;
+  localparam [STATE_W-1:0] NORMALIZE = `DGN_LOOP_NORMALIZE;
+  localparam [STATE_W-1:0] DENOMINATOR = `DGN_LOOP_DENOMINATOR;
+  localparam [STATE_W-1:0] STORE_DENOMINATOR = `DGN_LOOP_STORE_DENOMINATOR;
+  localparam [STATE_W-1:0] NUMERATOR = `DGN_LOOP_NUMERATOR;
+  localparam [STATE_W-1:0] CODE_START = `DGN_LOOP_CODE_START;
+  localparam [STATE_W-1:0] CODE_WAIT = `DGN_LOOP_CODE_WAIT;
+  localparam [STATE_W-1:0] READ_K1 = `DGN_LOOP_READ_K1;
+  localparam [STATE_W-1:0] MULTIPLY_U1 = `DGN_LOOP_MULTIPLY_U1;
+  localparam [STATE_W-1:0] ADD_W1D = `DGN_LOOP_ADD_W1D;
+  localparam [STATE_W-1:0] STORE_W1D = `DGN_LOOP_STORE_W1D;
+  localparam [STATE_W-1:0] READ_K0 = `DGN_LOOP_READ_K0;
+  localparam [STATE_W-1:0] MULTIPLY_U0 = `DGN_LOOP_MULTIPLY_U0;
+  localparam [STATE_W-1:0] ADD_OUT_D = `DGN_LOOP_ADD_OUT_D;
+  localparam [STATE_W-1:0] STORE_OUT_D = `DGN_LOOP_STORE_OUT_D;
+  localparam [STATE_W-1:0] MULTIPLY_AID = `DGN_LOOP_MULTIPLY_AID;
+  localparam [STATE_W-1:0] ADD_CODE_AIDING = `DGN_LOOP_ADD_CODE_AIDING;
+  localparam [STATE_W-1:0] ADD_NOMINAL = `DGN_LOOP_ADD_NOMINAL;
+  localparam [STATE_W-1:0] ADD_OUT_D_RATE = `DGN_LOOP_ADD_OUT_D_RATE;
+  localparam [STATE_W-1:0] STORE_CODE_RATE = `DGN_LOOP_STORE_CODE_RATE;
+  localparam [STATE_W-1:0] INIT_LOAD_CARRIER = `DGN_LOOP_INIT_LOAD_CARRIER;
+  localparam [STATE_W-1:0] INIT_SUBTRACT_AIDING = `DGN_LOOP_INIT_SUBTRACT_AIDING;
+  localparam [STATE_W-1:0] INIT_STORE_W1C = `DGN_LOOP_INIT_STORE_W1C;
+  localparam [STATE_W-1:0] INIT_REVERSE_CODE = `DGN_LOOP_INIT_REVERSE_CODE;
+  localparam [STATE_W-1:0] INIT_STORE_W1D = `DGN_LOOP_INIT_STORE_W1D;
+  localparam [STATE_W-1:0] READ_W2C_NEW = `DGN_LOOP_READ_W2C_NEW;
+  localparam [STATE_W-1:0] WRITE_W2C = `DGN_LOOP_WRITE_W2C;
+  localparam [STATE_W-1:0] READ_W1C_NEW = `DGN_LOOP_READ_W1C_NEW;
+  localparam [STATE_W-1:0] SEND_RATE = `DGN_LOOP_SEND_RATE;
+  localparam [STATE_W-1:0] READ_LOCK_CONFIG = `DGN_LOOP_READ_LOCK_CONFIG;
+  localparam [STATE_W-1:0] READ_CN0_CONFIG = `DGN_LOOP_READ_CN0_CONFIG;
+  localparam [STATE_W-1:0] READ_S2 = `DGN_LOOP_READ_S2;
+  localparam [STATE_W-1:0] READ_S4_LOW = `DGN_LOOP_READ_S4_LOW;
+  localparam [STATE_W-1:0] READ_S4_HIGH = `DGN_LOOP_READ_S4_HIGH;
+  localparam [STATE_W-1:0] PHASE_FACTORS = `DGN_LOOP_PHASE_FACTORS;
+  localparam [STATE_W-1:0] LOCK_UPDATE = `DGN_LOOP_LOCK_UPDATE;
+  localparam [STATE_W-1:0] CLEAR_STATE = `DGN_LOOP_CLEAR_STATE;
+  localparam [STATE_W-1:0] WRITE_GP = `DGN_LOOP_WRITE_GP;
+  localparam [STATE_W-1:0] WRITE_GN = `DGN_LOOP_WRITE_GN;
+  localparam [STATE_W-1:0] WRITE_LOCK = `DGN_LOOP_WRITE_LOCK;
+  localparam [STATE_W-1:0] WRITE_S2 = `DGN_LOOP_WRITE_S2;
+  localparam [STATE_W-1:0] WRITE_S4_LOW = `DGN_LOOP_WRITE_S4_LOW;
+  localparam [STATE_W-1:0] WRITE_S4_HIGH = `DGN_LOOP_WRITE_S4_HIGH;
+  localparam [STATE_W-1:0] SEND_RESULT = `DGN_LOOP_SEND_RESULT;
+  localparam [STATE_W-1:0] DONE = `DGN_LOOP_DONE;
+  localparam [STATE_W-1:0] READ_W1D_NEW = `DGN_LOOP_READ_W1D_NEW;
+  localparam [STATE_W-1:0] READ_GENERATION = `DGN_LOOP_READ_GENERATION;
+  localparam [STATE_W-1:0] CHECK_GENERATION = `DGN_LOOP_CHECK_GENERATION;
+  localparam [STATE_W-1:0] WRITE_GENERATION = `DGN_LOOP_WRITE_GENERATION;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -337,8 +252,7 @@ module dgn_loop_proc #(
   reg [DEN_W-1:0] den_next;
   reg signed [MUL_W-1:0] hold_reg;
   reg signed [MUL_W-1:0] hold_next;
-  reg signed [ACC_W-1:0] acc_reg;
-  reg signed [ACC_W-1:0] acc_next;
+  wire signed [ACC_W-1:0] acc;
   reg [ANGLE_W-1:0] angle_reg;
   reg [ANGLE_W-1:0] angle_next;
 
@@ -376,17 +290,6 @@ module dgn_loop_proc #(
   wire [SUM_W-1:0] sum_ppq = s_job_sums[`DGN_SUM_PPQ*SUM_W+:SUM_W];
   wire [SUM_W-1:0] sum_dpi = s_job_sums[`DGN_SUM_DPI*SUM_W+:SUM_W];
   wire [SUM_W-1:0] sum_dpq = s_job_sums[`DGN_SUM_DPQ*SUM_W+:SUM_W];
-
-  // after the rate write the aiding registers hold the lock and C/N0 settings
-  wire [TEST_W-1:0] lock_test = carrier_aiding_reg[TEST_W-1:0];
-  wire [RUN_W-1:0] lock_hits = carrier_aiding_reg[HITS_LSB+:RUN_W];
-  wire [RUN_W-1:0] lock_misses = carrier_aiding_reg[MISSES_LSB+:RUN_W];
-  wire [MINIMUM_W-1:0] lock_minimum = carrier_aiding_reg[MINIMUM_LSB+:MINIMUM_W];
-  wire [COUNT_W-1:0] cn0_jobs = code_aiding_reg[COUNT_W-1:0];
-  wire [CN0_SHIFT_W-1:0] cn0_shift = code_aiding_reg[CN0_SHIFT_LSB+:CN0_SHIFT_W];
-  wire signed [CN0_W-1:0] cn0_offset = code_aiding_reg[CN0_OFFSET_LSB+:CN0_W];
-  wire [FACTOR_W-1:0] factor_in_phase = LOCK_UNITY - {1'b0, lock_test};
-  wire [FACTOR_W-1:0] factor_quadrature = LOCK_UNITY + {1'b0, lock_test};
 
   // normalization shifts from the spread of the values seen
   reg [SHIFT_W-1:0] code_shift;
@@ -498,52 +401,176 @@ module dgn_loop_proc #(
   wire signed [MUL_W-1:0] multiplier_high = {multiplier[RATE_W-1], multiplier[RATE_W-1:HALF_W]};
   wire drained = !mul_pending && !mul_issue;
 
-  // digits of the lock test factors, the moments and the power
-  wire signed [MUL_W-1:0] in_phase_high = {{(MUL_W - 13) {den_reg[28]}}, den_reg[28:16]};
-  wire signed [MUL_W-1:0] in_phase_low = {1'b0, den_reg[HALF_W-1:0]};
-  wire signed [MUL_W-1:0] quadrature_high = {{(MUL_W - 13) {coef_reg[28]}}, coef_reg[28:16]};
-  wire signed [MUL_W-1:0] quadrature_low = {1'b0, coef_reg[HALF_W-1:0]};
-  wire signed [MUL_W-1:0] power_high = {
-    {(MUL_W - POWER_HIGH_W) {1'b0}}, den_reg[HALF_W+:POWER_HIGH_W]
-  };
-  wire signed [MUL_W-1:0] power_low = {1'b0, den_reg[HALF_W-1:0]};
-  wire signed [MUL_W-1:0] moment4_digit3 = {{(MUL_W - 6) {1'b0}}, moment4_reg[3*HALF_W+:6]};
-  wire signed [MUL_W-1:0] moment4_digit2 = {1'b0, moment4_reg[2*HALF_W+:HALF_W]};
-  wire signed [MUL_W-1:0] moment4_digit1 = {1'b0, moment4_reg[HALF_W+:HALF_W]};
-  wire signed [MUL_W-1:0] moment4_digit0 = {1'b0, moment4_reg[HALF_W-1:0]};
-  wire signed [MUL_W-1:0] moment2_high = {2'b00, moment2_reg[MOMENT2_W-1:HALF_W]};
-  wire signed [MUL_W-1:0] moment2_high_double = {1'b0, moment2_reg[MOMENT2_W-1:HALF_W], 1'b0};
-  wire signed [MUL_W-1:0] moment2_low = {1'b0, moment2_reg[HALF_W-1:0]};
-  wire signed [MUL_W-1:0] jobs_value = {{(MUL_W - COUNT_W) {1'b0}}, cn0_jobs};
+  // memory port
+  wire ram_request;
+  wire ram_write;
+  wire [ROW_W-1:0] ram_row;
+  wire [RATE_W-1:0] ram_wdata;
+  wire [DEST_W-1:0] ram_dest;
+  wire ram_grant;
+  wire [`DGN_DATA_W-1:0] ram_rdata;
+  // rows below the generation row are never filled, so they read as zero until the first INIT
+  wire [`DGN_DATA_W-1:0] read_data = read_zero_reg ? {`DGN_DATA_W{1'b0}} : ram_rdata;
+  wire current = read_data[GEN_W-1:0] == s_job_generation;
 
-  // logarithm of a value shifted up until its top bit is set
-  wire [7:0] log_fraction;
+  // cusum on the data minus pilot phase
+  wire cusum_step = (state_reg >= READ_DRIFT) && (state_reg <= CUSUM_ERROR);
+  wire [STATE_W-1:0] cusum_state_next;
+  wire [OP_W-1:0] cusum_acc_op;
+  wire [SOURCE_W-1:0] cusum_acc_source;
+  wire carrier_rate_load;
+  wire [RATE_W-1:0] carrier_rate_value;
+  wire cusum_moment2_load;
+  wire [MOMENT2_W-1:0] cusum_moment2_value;
+  wire cusum_moment4_load;
+  wire [MOMENT4_W-1:0] cusum_moment4_value;
+  wire crossed_load;
+  wire crossed_value;
+  wire h_load;
+  wire h_value;
+  wire toggled_load;
+  wire toggled_value;
+  wire angle_load;
+  wire [ANGLE_W-1:0] angle_value;
 
-  dgn_loop_log_table u_log_table (
-      .mantissa(acc_reg[30:25]),
-      .fraction(log_fraction)
+  dgn_loop_cusum #(
+      .ACC_W    (ACC_W),
+      .RATE_W   (RATE_W),
+      .MOMENT2_W(MOMENT2_W),
+      .MOMENT4_W(MOMENT4_W),
+      .ANGLE_W  (ANGLE_W),
+      .STEP_W   (STEP_W)
+  ) u_cusum (
+      .state_reg         (state_reg),
+      .step_reg          (step_reg),
+      .ram_grant         (ram_grant),
+      .acc               (acc),
+      .carrier_rate_reg  (carrier_rate_reg),
+      .toggled_reg       (toggled_reg),
+      .crossed_reg       (crossed_reg),
+      .h_reg             (h_reg),
+      .state_next        (cusum_state_next),
+      .acc_op            (cusum_acc_op),
+      .acc_source        (cusum_acc_source),
+      .carrier_rate_load (carrier_rate_load),
+      .carrier_rate_value(carrier_rate_value),
+      .moment2_load      (cusum_moment2_load),
+      .moment2_value     (cusum_moment2_value),
+      .moment4_load      (cusum_moment4_load),
+      .moment4_value     (cusum_moment4_value),
+      .crossed_load      (crossed_load),
+      .crossed_value     (crossed_value),
+      .h_load            (h_load),
+      .h_value           (h_value),
+      .toggled_load      (toggled_load),
+      .toggled_value     (toggled_value),
+      .angle_load        (angle_load),
+      .angle_value       (angle_value)
   );
 
-  wire [LOG_W-1:0] log_value = {~step_reg[4:0], log_fraction};
+  // lock test, moments and the C/N0 estimate
+  wire status_step = (state_reg >= PHASE_FACTORS) && (state_reg <= LOCK_UPDATE);
+  wire [STATE_W-1:0] status_state_next;
+  wire [OP_W-1:0] status_acc_op;
+  wire [SOURCE_W-1:0] status_acc_source;
+  wire [SELECT_W-1:0] status_select;
+  wire status_mul_issue;
+  wire status_mul_wait;
+  wire [OP_W-1:0] status_mul_tag;
+  wire signed [MUL_W-1:0] status_mul_a;
+  wire signed [MUL_W-1:0] status_mul_b;
+  wire [LOG_W-1:0] log_value;
+  wire den_load;
+  wire [DEN_W-1:0] den_value;
+  wire coef_load;
+  wire [RATE_W-1:0] coef_value;
+  wire hold_load;
+  wire signed [MUL_W-1:0] hold_value;
+  wire moment2_load;
+  wire [MOMENT2_W-1:0] moment2_value;
+  wire moment4_load;
+  wire [MOMENT4_W-1:0] moment4_value;
+  wire count_load;
+  wire [COUNT_W-1:0] count_value;
+  wire cn0_load;
+  wire [CN0_W-1:0] cn0_value;
+  wire run_load;
+  wire [RUN_W-1:0] run_value;
+  wire locked_load;
+  wire locked_value;
+  wire change_load;
+  wire change_value;
+  wire phase_hit_load;
+  wire phase_hit_value;
+  wire shift_load;
+  wire [SHIFT_W-1:0] shift_value;
 
-  // square root step
-  wire [DEN_W-1:0] root_remainder = {den_reg[DEN_W-3:0], acc_reg[ACC_W-1:ACC_W-2]};
-  wire [DEN_W:0] root_difference = {1'b0, root_remainder} -
-      {{(DEN_W - RATE_W - 1) {1'b0}}, coef_reg, 2'b01};
-  wire root_fits = !root_difference[DEN_W];
-
-  // final estimate from the scaled logarithm ratio
-  wire signed [CN0_W:0] estimate_sum = $signed(acc_reg[PRODUCT_W-1:PRODUCT_W-CN0_W]) + cn0_offset;
-  wire [CN0_W-1:0] estimate_clamped = estimate_sum[CN0_W] ? {CN0_W{1'b0}} : estimate_sum[CN0_W-1:0];
-
-  // decisions
-  wire dd_small = (~|carrier_rate_reg[RATE_W-1:21]) ||
-      ((&carrier_rate_reg[RATE_W-1:21]) && (|carrier_rate_reg[20:0]));
-  wire error_positive = !acc_reg[ACC_W-1] && (|acc_reg[RATE_W-1:0]);
-  wire [COUNT_W:0] count_up = {1'b0, count_reg} + 1'b1;
-  wire lock_hit = phase_hit_reg && (cn0_reg[CN0_W-1:4] >= {4'd0, lock_minimum});
-  wire [RUN_W-1:0] run_up = (&run_reg) ? run_reg : run_reg + 1'b1;
-  wire [RUN_W-1:0] run_needed = locked_reg ? lock_misses : lock_hits;
+  dgn_loop_status #(
+      .ACC_W    (ACC_W),
+      .RATE_W   (RATE_W),
+      .DEN_W    (DEN_W),
+      .MUL_W    (MUL_W),
+      .MOMENT2_W(MOMENT2_W),
+      .MOMENT4_W(MOMENT4_W),
+      .COUNT_W  (COUNT_W),
+      .RUN_W    (RUN_W),
+      .SHIFT_W  (SHIFT_W),
+      .STEP_W   (STEP_W),
+      .SELECT_W (SELECT_W),
+      .LOG_W    (LOG_W)
+  ) u_status (
+      .state_reg      (state_reg),
+      .step_reg       (step_reg),
+      .drained        (drained),
+      .acc            (acc),
+      .den_reg        (den_reg),
+      .coef_reg       (coef_reg),
+      .moment2_reg    (moment2_reg),
+      .moment4_reg    (moment4_reg),
+      .count_reg      (count_reg),
+      .cn0_reg        (cn0_reg),
+      .run_reg        (run_reg),
+      .locked_reg     (locked_reg),
+      .phase_hit_reg  (phase_hit_reg),
+      .lock_config    (carrier_aiding_reg),
+      .cn0_config     (code_aiding_reg),
+      .short_value    (short_value),
+      .power_value    (power_value),
+      .state_next     (status_state_next),
+      .acc_op         (status_acc_op),
+      .acc_source     (status_acc_source),
+      .select         (status_select),
+      .mul_issue      (status_mul_issue),
+      .mul_wait       (status_mul_wait),
+      .mul_tag        (status_mul_tag),
+      .mul_a          (status_mul_a),
+      .mul_b          (status_mul_b),
+      .log_value      (log_value),
+      .den_load       (den_load),
+      .den_value      (den_value),
+      .coef_load      (coef_load),
+      .coef_value     (coef_value),
+      .hold_load      (hold_load),
+      .hold_value     (hold_value),
+      .moment2_load   (moment2_load),
+      .moment2_value  (moment2_value),
+      .moment4_load   (moment4_load),
+      .moment4_value  (moment4_value),
+      .count_load     (count_load),
+      .count_value    (count_value),
+      .cn0_load       (cn0_load),
+      .cn0_value      (cn0_value),
+      .run_load       (run_load),
+      .run_value      (run_value),
+      .locked_load    (locked_load),
+      .locked_value   (locked_value),
+      .change_load    (change_load),
+      .change_value   (change_value),
+      .phase_hit_load (phase_hit_load),
+      .phase_hit_value(phase_hit_value),
+      .shift_load     (shift_load),
+      .shift_value    (shift_value)
+  );
 
   // accumulator
   reg [OP_W-1:0] acc_op;
@@ -577,53 +604,23 @@ module dgn_loop_proc #(
     end
   end
 
-  wire [OP_W-1:0] op = product_valid ? product_tag : acc_op;
-  wire acc_over = !acc_reg[ACC_W-1] && (|acc_reg[ACC_W-2:RATE_W-1]);
-  wire acc_under = acc_reg[ACC_W-1] && !(&acc_reg[ACC_W-2:RATE_W-1]);
-  wire [RATE_W-1:0] acc_sat = acc_over ? SAT_MAX : acc_under ? SAT_MIN : acc_reg[RATE_W-1:0];
-  wire [RATE_W-1:0] acc_clamp = acc_reg[ACC_W-1] ? {RATE_W{1'b0}} :
-      (|acc_reg[ACC_W-2:RATE_W]) ? {RATE_W{1'b1}} : acc_reg[RATE_W-1:0];
-  wire [RATE_W-1:0] acc_limit = acc_reg[ACC_W-1] ? {RATE_W{1'b0}} : acc_over ? SAT_MAX :
-      acc_reg[RATE_W-1:0];
-  wire signed [ACC_W-1:0] acc_sat_wide = {{HEAD_W{acc_sat[RATE_W-1]}}, acc_sat};
-  wire signed [ACC_W-1:0] acc_limit_wide = {{HEAD_W{1'b0}}, acc_limit};
-  wire signed [ACC_W-1:0] acc_wrapped = {
-    {(ACC_W - WRAP_W) {acc_reg[WRAP_W-1]}}, acc_reg[WRAP_W-1:0]
-  };
-  // shifts in signed wires of their own, since an unsigned arm in a mux would make them logical
-  wire signed [ACC_W-1:0] acc_shifted = acc_reg >>> HALF_W;
-  wire signed [ACC_W-1:0] acc_halved = acc_reg >>> 1;
-  wire [ACC_W-1:0] adder_a = (op == OP_SHIFT_ADD) ? acc_shifted :
-      (op == OP_LEFT_ADD) ? acc_reg << HALF_W : (op == OP_REVERSE) ? ~acc_reg :
-      (op == OP_LOAD) ? {ACC_W{1'b0}} : acc_reg;
-  wire [ACC_W-1:0] adder_b = (op == OP_SUBTRACT) ? ~acc_operand : acc_operand;
-  wire carry_in = (op == OP_SUBTRACT) || (op == OP_REVERSE);
-  wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
+  wire [  OP_W-1:0] op = product_valid ? product_tag : acc_op;
+  wire [RATE_W-1:0] acc_sat;
+  wire [RATE_W-1:0] acc_clamp;
 
-  always @(*) begin
-    case (op)
-      OP_HOLD:      acc_next = acc_reg;
-      OP_SATURATE:  acc_next = acc_sat_wide;
-      OP_WRAP:      acc_next = acc_wrapped;
-      OP_LIMIT:     acc_next = acc_limit_wide;
-      OP_HALVE:     acc_next = acc_halved;
-      OP_DOUBLE:    acc_next = acc_reg <<< 1;
-      OP_QUADRUPLE: acc_next = acc_reg <<< 2;
-      default:      acc_next = adder_sum;
-    endcase
-  end
+  dgn_loop_accumulator #(
+      .ACC_W (ACC_W),
+      .RATE_W(RATE_W)
+  ) u_accumulator (
+      .clk      (clk),
+      .op       (op),
+      .operand  (acc_operand),
+      .acc      (acc),
+      .saturated(acc_sat),
+      .clamped  (acc_clamp)
+  );
 
-  // memory port
-  reg                    ram_request;
-  reg                    ram_write;
-  reg  [      ROW_W-1:0] ram_row;
-  reg  [     RATE_W-1:0] ram_wdata;
-  reg  [     DEST_W-1:0] ram_dest;
-  wire                   ram_grant;
-  wire [`DGN_DATA_W-1:0] ram_rdata;
-  // loop state rows are never filled, so they read as zero until the channel's first INIT
-  wire [`DGN_DATA_W-1:0] read_data = read_zero_reg ? {`DGN_DATA_W{1'b0}} : ram_rdata;
-  wire                   current = read_data[GEN_W-1:0] == s_job_generation;
+  // state memory and host registers
 
   dgn_loop_regs #(
       .CHANNELS          (CHANNELS),
@@ -651,125 +648,36 @@ module dgn_loop_proc #(
       .ram_rdata       (ram_rdata)
   );
 
-  always @(*) begin
-    ram_request = 1'b1;
-    ram_write   = 1'b0;
-    ram_row     = W1C_ROW;
-    ram_wdata   = acc_sat;
-    ram_dest    = DEST_COEF;
-    case (state_reg)
-      READ_CARRIER_AIDING: begin
-        ram_row  = ACTIVE_CARRIER_ROW;
-        ram_dest = DEST_CARRIER_AIDING;
-      end
-      READ_CODE_AIDING: begin
-        ram_row  = ACTIVE_CODE_ROW;
-        ram_dest = DEST_CODE_AIDING;
-      end
-      READ_GENERATION: begin
-        ram_row  = GENERATION_ROW;
-        ram_dest = DEST_NONE;
-      end
-      WRITE_GENERATION: begin
-        ram_write = 1'b1;
-        ram_row   = GENERATION_ROW;
-        ram_wdata = {{(RATE_W - GEN_W) {1'b0}}, s_job_generation};
-      end
-      READ_W1C, READ_W1C_NEW: ram_dest = DEST_NONE;
-      READ_W2C, READ_W2C_NEW: begin
-        ram_row  = W2C_ROW;
-        ram_dest = DEST_NONE;
-      end
-      READ_W1D, READ_W1D_NEW: begin
-        ram_row  = W1D_ROW;
-        ram_dest = DEST_NONE;
-      end
-      READ_LOCK: begin
-        ram_row  = LOCK_ROW;
-        ram_dest = DEST_LOCK;
-      end
-      READ_GP: begin
-        ram_row  = GP_ROW;
-        ram_dest = DEST_GP;
-      end
-      READ_GN: begin
-        ram_row  = GN_ROW;
-        ram_dest = DEST_GN;
-      end
-      READ_DRIFT: ram_row = CUSUM_DRIFT_ROW;
-      READ_THRESHOLD: ram_row = CUSUM_THRESHOLD_ROW;
-      READ_C2: ram_row = CARRIER_COEF2_ROW;
-      READ_C1: ram_row = is_fll ? FLL_COEF_ROW : is_costas ? PULLIN_COEF1_ROW : CARRIER_COEF1_ROW;
-      READ_C0: ram_row = is_costas ? PULLIN_COEF0_ROW : CARRIER_COEF0_ROW;
-      READ_K1: ram_row = CODE_COEF1_ROW;
-      READ_K0: ram_row = CODE_COEF0_ROW;
-      READ_LOCK_CONFIG: begin
-        ram_row  = LOCK_CONFIG_ROW;
-        ram_dest = DEST_CARRIER_AIDING;
-      end
-      READ_CN0_CONFIG: begin
-        ram_row  = CN0_CONFIG_ROW;
-        ram_dest = DEST_CODE_AIDING;
-      end
-      READ_S2: begin
-        ram_row  = S2_ROW;
-        ram_dest = DEST_S2;
-      end
-      READ_S4_LOW: begin
-        ram_row  = S4_LOW_ROW;
-        ram_dest = DEST_S4_LOW;
-      end
-      READ_S4_HIGH: begin
-        ram_row  = S4_HIGH_ROW;
-        ram_dest = DEST_S4_HIGH;
-      end
-      STORE_W1C, INIT_STORE_W1C: ram_write = 1'b1;
-      STORE_W2C: begin
-        ram_write = 1'b1;
-        ram_row   = W2C_ROW;
-      end
-      WRITE_W2C: begin
-        ram_write = 1'b1;
-        ram_row   = W2C_ROW;
-        ram_wdata = {RATE_W{1'b0}};
-      end
-      STORE_W1D, INIT_STORE_W1D: begin
-        ram_write = 1'b1;
-        ram_row   = W1D_ROW;
-      end
-      WRITE_GP: begin
-        ram_write = 1'b1;
-        ram_row   = GP_ROW;
-        ram_wdata = {h_reg, moment2_reg};
-      end
-      WRITE_GN: begin
-        ram_write = 1'b1;
-        ram_row   = GN_ROW;
-        ram_wdata = {1'b0, moment4_reg[MOMENT2_W-1:0]};
-      end
-      WRITE_LOCK: begin
-        ram_write = 1'b1;
-        ram_row   = LOCK_ROW;
-        ram_wdata = {1'b0, locked_reg, run_reg, count_reg, cn0_reg};
-      end
-      WRITE_S2: begin
-        ram_write = 1'b1;
-        ram_row   = S2_ROW;
-        ram_wdata = {1'b0, moment2_reg};
-      end
-      WRITE_S4_LOW: begin
-        ram_write = 1'b1;
-        ram_row   = S4_LOW_ROW;
-        ram_wdata = moment4_reg[RATE_W-1:0];
-      end
-      WRITE_S4_HIGH: begin
-        ram_write = 1'b1;
-        ram_row   = S4_HIGH_ROW;
-        ram_wdata = {{(RATE_W - MOMENT4_HIGH_W) {1'b0}}, moment4_reg[MOMENT4_W-1:RATE_W]};
-      end
-      default: ram_request = 1'b0;
-    endcase
-  end
+  dgn_loop_rows #(
+      .RATE_W            (RATE_W),
+      .ROW_W             (ROW_W),
+      .GEN_W             (GEN_W),
+      .MOMENT2_W         (MOMENT2_W),
+      .MOMENT4_W         (MOMENT4_W),
+      .COUNT_W           (COUNT_W),
+      .RUN_W             (RUN_W),
+      .GENERATION_ROW    (GENERATION_ROW),
+      .ACTIVE_CARRIER_ROW(ACTIVE_CARRIER_ROW),
+      .ACTIVE_CODE_ROW   (ACTIVE_CODE_ROW)
+  ) u_rows (
+      .state_reg  (state_reg),
+      .is_fll     (is_fll),
+      .is_costas  (is_costas),
+      .saturated  (acc_sat),
+      .generation (s_job_generation),
+      .h_reg      (h_reg),
+      .moment2_reg(moment2_reg),
+      .moment4_reg(moment4_reg),
+      .locked_reg (locked_reg),
+      .run_reg    (run_reg),
+      .count_reg  (count_reg),
+      .cn0_reg    (cn0_reg),
+      .ram_request(ram_request),
+      .ram_write  (ram_write),
+      .ram_row    (ram_row),
+      .ram_wdata  (ram_wdata),
+      .ram_dest   (ram_dest)
+  );
 
   // job sequence
   always @(*) begin
@@ -929,7 +837,7 @@ module dgn_loop_proc #(
         end
       end
       STORE_DOT: begin
-        den_next   = acc_reg[DEN_W-1:0];
+        den_next   = acc[DEN_W-1:0];
         state_next = FLL_CROSS;
       end
 
@@ -939,7 +847,7 @@ module dgn_loop_proc #(
         cordic_fold  = is_costas;
         if (is_fll) begin
           cordic_x = den_reg[CORDIC_X_W-1:0];
-          cordic_y = acc_reg[CORDIC_Y_W-1:0];
+          cordic_y = acc[CORDIC_Y_W-1:0];
         end
         state_next = CARRIER_WAIT;
       end
@@ -956,103 +864,7 @@ module dgn_loop_proc #(
         cordic_y     = {{(CORDIC_Y_W - SUM_W) {sum_dpq[SUM_W-1]}}, sum_dpq};
         state_next   = FOLD_WAIT;
       end
-      FOLD_WAIT:  if (!cordic_busy) state_next = READ_DRIFT;
-      READ_DRIFT: if (ram_grant) state_next = CUSUM_DIFFERENCE;
-
-      // cusum on the data minus pilot phase
-      CUSUM_DIFFERENCE: begin
-        case (step_reg)
-          6'd0: begin
-            acc_op     = OP_LOAD;
-            acc_source = SOURCE_Z;
-          end
-          6'd1: begin
-            acc_op     = OP_ADD;
-            acc_source = SOURCE_HALF_CYCLE;
-          end
-          6'd2: begin
-            acc_op     = OP_SUBTRACT;
-            acc_source = SOURCE_ANGLE;
-          end
-          6'd3: acc_op = OP_WRAP;
-          default: begin
-            carrier_rate_next = acc_reg[RATE_W-1:0];
-            state_next        = toggled_reg ? CUSUM_ERROR : CUSUM_POSITIVE;
-          end
-        endcase
-      end
-      CUSUM_POSITIVE, CUSUM_NEGATIVE: begin
-        case (step_reg)
-          6'd0: begin
-            acc_op     = OP_LOAD;
-            acc_source = (state_reg == CUSUM_POSITIVE) ? SOURCE_MOMENT2 : SOURCE_MOMENT4;
-          end
-          6'd1: begin
-            acc_op     = (state_reg == CUSUM_POSITIVE) ? OP_ADD : OP_SUBTRACT;
-            acc_source = SOURCE_CARRIER_RATE;
-          end
-          6'd2: begin
-            acc_op     = OP_SUBTRACT;
-            acc_source = SOURCE_COEF;
-          end
-          6'd3: acc_op = OP_LIMIT;
-          default: begin
-            if (state_reg == CUSUM_POSITIVE) begin
-              moment2_next = acc_reg[MOMENT2_W-1:0];
-              state_next   = CUSUM_NEGATIVE;
-            end else begin
-              moment4_next = {{(MOMENT4_W - MOMENT2_W) {1'b0}}, acc_reg[MOMENT2_W-1:0]};
-              state_next   = READ_THRESHOLD;
-            end
-          end
-        endcase
-      end
-      READ_THRESHOLD: if (ram_grant) state_next = CUSUM_TEST;
-      CUSUM_TEST: begin
-        case (step_reg)
-          6'd0: begin
-            acc_op     = OP_LOAD;
-            acc_source = SOURCE_MOMENT2;
-          end
-          6'd1, 6'd3: begin
-            acc_op     = OP_SUBTRACT;
-            acc_source = SOURCE_COEF;
-          end
-          6'd2: begin
-            crossed_next = !acc_reg[ACC_W-1];
-            acc_op       = OP_LOAD;
-            acc_source   = SOURCE_MOMENT4;
-          end
-          default: state_next = (crossed_reg || !acc_reg[ACC_W-1]) ? CUSUM_TOGGLE : CUSUM_ERROR;
-        endcase
-      end
-      CUSUM_TOGGLE: begin
-        h_next       = !h_reg;
-        moment2_next = {MOMENT2_W{1'b0}};
-        moment4_next = {MOMENT4_W{1'b0}};
-        toggled_next = 1'b1;
-        state_next   = CUSUM_DIFFERENCE;
-      end
-      // mean of the two errors across the wrap: ep + (dd >>> 1)
-      CUSUM_ERROR: begin
-        case (step_reg)
-          6'd0: begin
-            acc_op     = OP_LOAD;
-            acc_source = SOURCE_CARRIER_RATE;
-            if (!dd_small) state_next = WRITE_GP;
-          end
-          6'd1: acc_op = OP_HALVE;
-          6'd2: begin
-            acc_op     = OP_ADD;
-            acc_source = SOURCE_ANGLE;
-          end
-          default: begin
-            angle_next = acc_reg[ANGLE_W-1:0];
-            state_next = WRITE_GP;
-          end
-        endcase
-      end
-
+      FOLD_WAIT:    if (!cordic_busy) state_next = READ_DRIFT;
       // carrier filter
       READ_C2:      if (ram_grant) state_next = MULTIPLY_T2;
       MULTIPLY_T2:  if (step_reg > 6'd4 && drained) state_next = READ_W2C;
@@ -1133,7 +945,7 @@ module dgn_loop_proc #(
         end
       end
       STORE_DENOMINATOR: begin
-        den_next   = acc_reg[DEN_W-1:0];
+        den_next   = acc[DEN_W-1:0];
         state_next = NUMERATOR;
       end
       NUMERATOR: begin
@@ -1168,7 +980,7 @@ module dgn_loop_proc #(
       CODE_START: begin
         cordic_linear = 1'b1;
         cordic_x      = den_reg[CORDIC_X_W-1:0];
-        cordic_y      = acc_reg[CORDIC_Y_W-1:0];
+        cordic_y      = acc[CORDIC_Y_W-1:0];
         if (den_reg == {DEN_W{1'b0}}) begin
           cordic_clear = 1'b1;
           state_next   = code_order2 ? READ_K1 : READ_K0;
@@ -1231,7 +1043,7 @@ module dgn_loop_proc #(
         state_next = INIT_SUBTRACT_AIDING;
       end
       INIT_SUBTRACT_AIDING: begin
-        carrier_rate_next = acc_reg[RATE_W-1:0];
+        carrier_rate_next = acc[RATE_W-1:0];
         acc_op            = OP_SUBTRACT;
         acc_source        = SOURCE_CARRIER_AIDING;
         state_next        = INIT_STORE_W1C;
@@ -1259,248 +1071,10 @@ module dgn_loop_proc #(
 
       // phase lock test
       READ_LOCK_CONFIG: if (ram_grant) state_next = READ_CN0_CONFIG;
-      READ_CN0_CONFIG: if (ram_grant) state_next = READ_S2;
-      READ_S2: if (ram_grant) state_next = READ_S4_LOW;
-      READ_S4_LOW: if (ram_grant) state_next = READ_S4_HIGH;
-      READ_S4_HIGH: if (ram_grant) state_next = PHASE_FACTORS;
-      PHASE_FACTORS: begin
-        select = step_reg[1] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
-        mul_tag = OP_LOAD;
-        mul_b    = step_reg[1] ? {{(MUL_W - FACTOR_W) {1'b0}}, factor_quadrature} :
-            {{(MUL_W - FACTOR_W) {1'b0}}, factor_in_phase};
-        mul_issue = step_reg == 6'd0 || step_reg == 6'd2;
-        mul_wait = step_reg == 6'd1 || step_reg == 6'd3;
-        if (step_reg == 6'd2) den_next = acc_reg[DEN_W-1:0];
-        if (step_reg == 6'd4) begin
-          coef_next  = acc_reg[RATE_W-1:0];
-          state_next = PHASE_PRODUCTS;
-        end
-      end
-      PHASE_PRODUCTS: begin
-        select = step_reg[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
-        case (step_reg)
-          6'd0: begin
-            mul_tag = OP_LOAD;
-            mul_b   = in_phase_high;
-          end
-          6'd1: begin
-            mul_tag = OP_SUBTRACT;
-            mul_b   = quadrature_high;
-          end
-          6'd2: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_b   = in_phase_low;
-          end
-          default: begin
-            mul_tag = OP_SUBTRACT;
-            mul_b   = quadrature_low;
-          end
-        endcase
-        mul_issue = step_reg < 6'd4;
-        if (step_reg > 6'd3 && drained) state_next = PHASE_TEST;
-      end
-      PHASE_TEST: begin
-        phase_hit_next = !acc_reg[ACC_W-1];
-        state_next     = (cn0_jobs != {COUNT_W{1'b0}}) ? MOMENT_SHIFT : MOMENT_RESTART;
-      end
-
-      // moments of the prompt power
-      MOMENT_SHIFT: begin
-        shift_next = {1'b0, cn0_shift};
-        state_next = MOMENT_POWER;
-      end
-      MOMENT_POWER: begin
-        select    = step_reg[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
-        mul_a     = power_value;
-        mul_b     = power_value;
-        mul_tag   = step_reg[0] ? OP_ADD : OP_LOAD;
-        mul_issue = step_reg < 6'd2;
-        if (step_reg > 6'd1 && drained) state_next = MOMENT_S2;
-      end
-      MOMENT_S2: begin
-        if (step_reg == 6'd0) begin
-          den_next   = acc_reg[DEN_W-1:0];
-          acc_op     = OP_ADD;
-          acc_source = SOURCE_MOMENT2;
-        end else begin
-          moment2_next = acc_reg[MOMENT2_W-1:0];
-          state_next   = MOMENT_S4;
-        end
-      end
-      MOMENT_S4: begin
-        mul_issue = step_reg < 6'd8;
-        case (step_reg)
-          6'd0: begin
-            mul_tag = OP_LOAD;
-            mul_a   = moment4_digit3;
-            mul_b   = UNITY;
-          end
-          6'd1: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_a   = moment4_digit2;
-            mul_b   = UNITY;
-          end
-          6'd2: begin
-            mul_a = power_high;
-            mul_b = power_high;
-          end
-          6'd3: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_a   = moment4_digit1;
-            mul_b   = UNITY;
-          end
-          6'd4, 6'd5: begin
-            mul_a = power_high;
-            mul_b = power_low;
-          end
-          6'd6: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_a   = moment4_digit0;
-            mul_b   = UNITY;
-          end
-          default: begin
-            mul_a = power_low;
-            mul_b = power_low;
-          end
-        endcase
-        if (step_reg > 6'd7 && drained) state_next = MOMENT_COUNT;
-      end
-      MOMENT_COUNT: begin
-        moment4_next = acc_reg[MOMENT4_W-1:0];
-        count_next   = count_up[COUNT_W-1:0];
-        state_next   = (count_up >= {1'b0, cn0_jobs}) ? ESTIMATE_D : LOCK_UPDATE;
-      end
-
-      // estimate, from minus D = N S4 - 2 S2^2 in 16-bit digits
-      ESTIMATE_D: begin
-        mul_issue = step_reg < 6'd9;
-        mul_tag   = OP_SUBTRACT;
-        mul_a     = jobs_value;
-        case (step_reg)
-          6'd0: begin
-            mul_tag = OP_LOAD;
-            mul_b   = moment4_digit3;
-          end
-          6'd1: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_b   = moment4_digit2;
-          end
-          6'd2: begin
-            mul_a = moment2_high;
-            mul_b = moment2_high_double;
-          end
-          6'd3: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_b   = moment4_digit1;
-          end
-          6'd4, 6'd5: begin
-            mul_a = moment2_high_double;
-            mul_b = moment2_low;
-          end
-          6'd6: begin
-            mul_tag = OP_LEFT_ADD;
-            mul_b   = moment4_digit0;
-          end
-          default: begin
-            mul_a = moment2_low;
-            mul_b = moment2_low;
-          end
-        endcase
-        if (step_reg > 6'd8 && drained) state_next = ESTIMATE_SIGN;
-      end
-      ESTIMATE_SIGN: begin
-        if (!acc_reg[ACC_W-1]) begin
-          cn0_next   = {CN0_W{1'b0}};
-          state_next = MOMENT_RESTART;
-        end else begin
-          acc_op     = OP_REVERSE;
-          den_next   = {DEN_W{1'b0}};
-          coef_next  = {RATE_W{1'b0}};
-          state_next = ROOT;
-        end
-      end
-      ROOT: begin
-        acc_op    = OP_QUADRUPLE;
-        den_next  = root_fits ? root_difference[DEN_W-1:0] : root_remainder;
-        coef_next = {coef_reg[RATE_W-2:0], root_fits};
-        if (step_reg == 6'd31) state_next = ROOT_LOAD;
-      end
-      ROOT_LOAD: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_COEF;
-        state_next = LOG_ROOT;
-      end
-      LOG_ROOT: begin
-        if (acc_reg[RATE_W-1]) begin
-          hold_next  = {{(MUL_W - LOG_W) {1'b0}}, log_value};
-          state_next = ERROR_LOAD;
-        end else begin
-          acc_op = OP_DOUBLE;
-        end
-      end
-      ERROR_LOAD: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_MOMENT2;
-        state_next = ERROR_SUBTRACT;
-      end
-      ERROR_SUBTRACT: begin
-        acc_op     = OP_SUBTRACT;
-        acc_source = SOURCE_COEF;
-        state_next = ERROR_TEST;
-      end
-      ERROR_TEST: begin
-        if (error_positive) begin
-          state_next = LOG_ERROR;
-        end else begin
-          cn0_next   = CN0_MAX;
-          state_next = MOMENT_RESTART;
-        end
-      end
-      LOG_ERROR: begin
-        if (acc_reg[RATE_W-1]) begin
-          acc_op     = OP_LOAD;
-          acc_source = SOURCE_LOG;
-          state_next = LOG_DIFFERENCE;
-        end else begin
-          acc_op = OP_DOUBLE;
-        end
-      end
-      LOG_DIFFERENCE: begin
-        acc_op     = OP_REVERSE;
-        acc_source = SOURCE_HOLD;
-        state_next = SCALE;
-      end
-      SCALE: begin
-        mul_issue = step_reg == 6'd0;
-        mul_tag   = OP_LOAD;
-        mul_a     = acc_reg[MUL_W-1:0];
-        mul_b     = LOG_SCALE;
-        if (step_reg > 6'd0 && drained) state_next = ESTIMATE_STORE;
-      end
-      ESTIMATE_STORE: begin
-        cn0_next   = estimate_clamped;
-        state_next = MOMENT_RESTART;
-      end
-      MOMENT_RESTART: begin
-        moment2_next = {MOMENT2_W{1'b0}};
-        moment4_next = {MOMENT4_W{1'b0}};
-        count_next   = {COUNT_W{1'b0}};
-        state_next   = LOCK_UPDATE;
-      end
-
-      // lock with hit and miss runs, where a count of 0 turns its change off
-      LOCK_UPDATE: begin
-        if (locked_reg == lock_hit) begin
-          run_next = {RUN_W{1'b0}};
-        end else if (run_needed != {RUN_W{1'b0}} && run_up >= run_needed) begin
-          locked_next = lock_hit;
-          run_next    = {RUN_W{1'b0}};
-          change_next = 1'b1;
-        end else begin
-          run_next = run_up;
-        end
-        state_next = WRITE_LOCK;
-      end
+      READ_CN0_CONFIG:  if (ram_grant) state_next = READ_S2;
+      READ_S2:          if (ram_grant) state_next = READ_S4_LOW;
+      READ_S4_LOW:      if (ram_grant) state_next = READ_S4_HIGH;
+      READ_S4_HIGH:     if (ram_grant) state_next = PHASE_FACTORS;
       CLEAR_STATE: begin
         h_next       = 1'b0;
         moment2_next = {MOMENT2_W{1'b0}};
@@ -1510,20 +1084,59 @@ module dgn_loop_proc #(
         count_next   = {COUNT_W{1'b0}};
         state_next   = WRITE_GP;
       end
-      WRITE_GP: if (ram_grant) state_next = WRITE_GN;
+      WRITE_GP:         if (ram_grant) state_next = WRITE_GN;
       WRITE_GN: begin
         if (ram_grant) begin
           if (!is_track) state_next = WRITE_LOCK;
           else state_next = carrier_order3 ? READ_C2 : READ_C1;
         end
       end
-      WRITE_LOCK: if (ram_grant) state_next = WRITE_S2;
-      WRITE_S2: if (ram_grant) state_next = WRITE_S4_LOW;
-      WRITE_S4_LOW: if (ram_grant) state_next = WRITE_S4_HIGH;
-      WRITE_S4_HIGH: if (ram_grant) state_next = is_track ? SEND_RESULT : WRITE_GENERATION;
-      SEND_RESULT: if (m_result_ready) state_next = DONE;
-      default: state_next = IDLE;
+      WRITE_LOCK:       if (ram_grant) state_next = WRITE_S2;
+      WRITE_S2:         if (ram_grant) state_next = WRITE_S4_LOW;
+      WRITE_S4_LOW:     if (ram_grant) state_next = WRITE_S4_HIGH;
+      WRITE_S4_HIGH:    if (ram_grant) state_next = is_track ? SEND_RESULT : WRITE_GENERATION;
+      SEND_RESULT:      if (m_result_ready) state_next = DONE;
+      default:          state_next = IDLE;
     endcase
+
+    // cusum steps
+    if (cusum_step) begin
+      state_next = cusum_state_next;
+      acc_op     = cusum_acc_op;
+      acc_source = cusum_acc_source;
+    end
+    if (carrier_rate_load) carrier_rate_next = carrier_rate_value;
+    if (cusum_moment2_load) moment2_next = cusum_moment2_value;
+    if (cusum_moment4_load) moment4_next = cusum_moment4_value;
+    if (crossed_load) crossed_next = crossed_value;
+    if (h_load) h_next = h_value;
+    if (toggled_load) toggled_next = toggled_value;
+    if (angle_load) angle_next = angle_value;
+
+    // lock and C/N0 steps
+    if (status_step) begin
+      state_next = status_state_next;
+      acc_op     = status_acc_op;
+      acc_source = status_acc_source;
+      select     = status_select;
+      mul_issue  = status_mul_issue;
+      mul_wait   = status_mul_wait;
+      mul_tag    = status_mul_tag;
+      mul_a      = status_mul_a;
+      mul_b      = status_mul_b;
+    end
+    if (den_load) den_next = den_value;
+    if (coef_load) coef_next = coef_value;
+    if (hold_load) hold_next = hold_value;
+    if (moment2_load) moment2_next = moment2_value;
+    if (moment4_load) moment4_next = moment4_value;
+    if (count_load) count_next = count_value;
+    if (cn0_load) cn0_next = cn0_value;
+    if (run_load) run_next = run_value;
+    if (locked_load) locked_next = locked_value;
+    if (change_load) change_next = change_value;
+    if (phase_hit_load) phase_hit_next = phase_hit_value;
+    if (shift_load) shift_next = shift_value;
 
     // the serial multiplier takes one product at a time, so a step that issues or waits holds
     if ((mul_issue && mul_pending) || (mul_wait && !drained)) begin
@@ -1542,7 +1155,6 @@ module dgn_loop_proc #(
     code_rate_reg      <= code_rate_next;
     den_reg            <= den_next;
     hold_reg           <= hold_next;
-    acc_reg            <= acc_next;
     angle_reg          <= angle_next;
     spread_reg         <= spread_next;
     h_reg              <= h_next;

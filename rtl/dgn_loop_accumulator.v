@@ -1,0 +1,81 @@
+`include "dgn_loop_defs.vh"
+
+module dgn_loop_accumulator #(
+    parameter ACC_W  = 64,
+    parameter RATE_W = 32
+) (
+    input  wire                             clk,
+    input  wire        [`DGN_LOOP_OP_W-1:0] op,
+    input  wire signed [         ACC_W-1:0] operand,
+    output wire signed [         ACC_W-1:0] acc,
+    output wire        [        RATE_W-1:0] saturated,
+    output wire        [        RATE_W-1:0] clamped
+);
+
+  localparam OP_W = `DGN_LOOP_OP_W;
+  localparam HEAD_W = ACC_W - RATE_W;
+  localparam HALF_W = 16;
+  localparam WRAP_W = 24;
+  localparam [RATE_W-1:0] SAT_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
+  localparam [RATE_W-1:0] SAT_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
+  localparam [OP_W-1:0] OP_HOLD = `DGN_LOOP_OP_HOLD;
+  localparam [OP_W-1:0] OP_LOAD = `DGN_LOOP_OP_LOAD;
+  localparam [OP_W-1:0] OP_SUBTRACT = `DGN_LOOP_OP_SUBTRACT;
+  localparam [OP_W-1:0] OP_REVERSE = `DGN_LOOP_OP_REVERSE;
+  localparam [OP_W-1:0] OP_SHIFT_ADD = `DGN_LOOP_OP_SHIFT_ADD;
+  localparam [OP_W-1:0] OP_LEFT_ADD = `DGN_LOOP_OP_LEFT_ADD;
+  localparam [OP_W-1:0] OP_SATURATE = `DGN_LOOP_OP_SATURATE;
+  localparam [OP_W-1:0] OP_WRAP = `DGN_LOOP_OP_WRAP;
+  localparam [OP_W-1:0] OP_LIMIT = `DGN_LOOP_OP_LIMIT;
+  localparam [OP_W-1:0] OP_HALVE = `DGN_LOOP_OP_HALVE;
+  localparam [OP_W-1:0] OP_DOUBLE = `DGN_LOOP_OP_DOUBLE;
+  localparam [OP_W-1:0] OP_QUADRUPLE = `DGN_LOOP_OP_QUADRUPLE;
+
+  reg signed [ACC_W-1:0] acc_reg;
+  reg signed [ACC_W-1:0] acc_next;
+
+  // 32-bit results of the accumulator
+  wire acc_over = !acc_reg[ACC_W-1] && (|acc_reg[ACC_W-2:RATE_W-1]);
+  wire acc_under = acc_reg[ACC_W-1] && !(&acc_reg[ACC_W-2:RATE_W-1]);
+  wire [RATE_W-1:0] acc_sat = acc_over ? SAT_MAX : acc_under ? SAT_MIN : acc_reg[RATE_W-1:0];
+  wire [RATE_W-1:0] acc_clamp = acc_reg[ACC_W-1] ? {RATE_W{1'b0}} :
+      (|acc_reg[ACC_W-2:RATE_W]) ? {RATE_W{1'b1}} : acc_reg[RATE_W-1:0];
+  wire [RATE_W-1:0] acc_limit = acc_reg[ACC_W-1] ? {RATE_W{1'b0}} : acc_over ? SAT_MAX :
+      acc_reg[RATE_W-1:0];
+  wire signed [ACC_W-1:0] acc_sat_wide = {{HEAD_W{acc_sat[RATE_W-1]}}, acc_sat};
+  wire signed [ACC_W-1:0] acc_limit_wide = {{HEAD_W{1'b0}}, acc_limit};
+  wire signed [ACC_W-1:0] acc_wrapped = {
+    {(ACC_W - WRAP_W) {acc_reg[WRAP_W-1]}}, acc_reg[WRAP_W-1:0]
+  };
+  // shifts in signed wires of their own, since an unsigned arm in a mux would make them logical
+  wire signed [ACC_W-1:0] acc_shifted = acc_reg >>> HALF_W;
+  wire signed [ACC_W-1:0] acc_halved = acc_reg >>> 1;
+  wire [ACC_W-1:0] adder_a = (op == OP_SHIFT_ADD) ? acc_shifted :
+      (op == OP_LEFT_ADD) ? acc_reg << HALF_W : (op == OP_REVERSE) ? ~acc_reg :
+      (op == OP_LOAD) ? {ACC_W{1'b0}} : acc_reg;
+  wire [ACC_W-1:0] adder_b = (op == OP_SUBTRACT) ? ~operand : operand;
+  wire carry_in = (op == OP_SUBTRACT) || (op == OP_REVERSE);
+  wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
+
+  always @(*) begin
+    case (op)
+      OP_HOLD:      acc_next = acc_reg;
+      OP_SATURATE:  acc_next = acc_sat_wide;
+      OP_WRAP:      acc_next = acc_wrapped;
+      OP_LIMIT:     acc_next = acc_limit_wide;
+      OP_HALVE:     acc_next = acc_halved;
+      OP_DOUBLE:    acc_next = acc_reg <<< 1;
+      OP_QUADRUPLE: acc_next = acc_reg <<< 2;
+      default:      acc_next = adder_sum;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    acc_reg <= acc_next;
+  end
+
+  assign acc       = acc_reg;
+  assign saturated = acc_sat;
+  assign clamped   = acc_clamp;
+
+endmodule
