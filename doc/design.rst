@@ -216,41 +216,54 @@ Loop processor
 The loop processor runs one job at a time for all sixteen channels. A job
 is a fixed sequence of steps chosen by its type and flags, and every
 arithmetic step goes through one of three shared units: the accumulator's
-adder, the multiplier and the CORDIC. Nothing is computed in parallel
-logic beside them, and no per-channel value is held in flops.
+adder, the multiplier and the CORDIC. Per-channel values live in the state
+memory, not in flops.
 
 Datapath
 ~~~~~~~~
 
-==================  ==========================================================
-Part                Contents
-==================  ==========================================================
-Accumulator         64-bit register and adder with load, add, subtract,
-                    negate, shift-add and the saturating, limiting and
-                    wrapping writes of a 32-bit result
-Operand select      one 32-bit operand per clock from the state memory's
-                    read data, the job's rates, a product or the CORDIC angle
-Multiplier          17 by 17 signed, radix-4 Booth, one partial product per
-                    clock, nine clocks per product and one product in flight
-CORDIC              16 iterations, circular vectoring for atan2 and the
-                    folded atan, linear vectoring for the code discriminator
-Sum select          one coherent sum per clock, shifted and clamped for the
-                    multiplier, with the spread of the sums seen
-State memory port   one-port 512 by 32 memory shared with the host window
-==================  ==========================================================
+====================  ========================================================
+Part                  Contents
+====================  ========================================================
+Accumulator           64-bit register and adder with load, add, subtract,
+                      negate, shift-add and the saturating, limiting and
+                      wrapping writes of a 32-bit result
+                      (dgn_loop_accumulator)
+Operand select        one operand per clock from the state memory's read
+                      data, the job's rates and start values, a product, the
+                      CORDIC angle or a working register
+Multiplier            17 by 17 signed, radix-4 Booth with two digits per
+                      clock, five clocks per product and one product in
+                      flight (dgn_multiplier)
+CORDIC                16 iterations of two clocks each, circular vectoring for
+                      atan2 and the folded atan, linear vectoring for the code
+                      discriminator (dgn_cordic)
+Sum select            one coherent sum per clock, shifted and clamped for the
+                      multiplier, with the spread of the sums seen
+                      (dgn_loop_select)
+State memory port     one-port 512 by 32 memory shared with the host window
+                      (dgn_loop_regs), rows and write data per step
+                      (dgn_loop_rows)
+Step control          job sequence (dgn_loop_proc), with the CUSUM steps
+                      (dgn_loop_cusum) and the lock and C/N0 steps
+                      (dgn_loop_status) decoded in modules of their own
+====================  ========================================================
 
 A 32 by 32 product is formed from four digit products, low digits first,
-each added into the accumulator as it leaves the multiplier. The square
-root of the C/N0 estimate takes two bits per clock through the
-accumulator and a 36-bit remainder register.
+each added into the accumulator as it leaves the multiplier. A step that
+issues a product while the multiplier is busy is held until the multiplier
+takes it. The CORDIC registers the shifted x and y in one clock and
+rotates in the next, so no shifter sits in front of its adders. A clock
+ahead of the first iteration applies the half-turn pre-rotation from
+registered inputs. The square root of the C/N0 estimate takes two bits
+per clock through the accumulator and a 36-bit remainder register.
 
 State rows
 ~~~~~~~~~~
 
 The state memory holds 32 rows per channel. Rows 16 to 31 are the
 channel's loop registers of the interface specification, rows 14 and 15
-the active aiding pair. A channel's rows are zeroed on its first access
-after reset, so a channel that has never had an INIT job reads zero.
+the active aiding pair.
 
 =====  =================  ====================================================
 Row    Name               Contents
@@ -263,61 +276,72 @@ Row    Name               Contents
 5      LOCK               locked, run length, C/N0 job count, C/N0
 6      S2                 C/N0 second moment sum
 7, 8   S4                 C/N0 fourth moment sum, low and high word
-9      GENERATION         generation of the channel's current jobs
+13     GENERATION         generation of the channel's current jobs
 14     ACTIVE_CARRIER     committed carrier aiding
 15     ACTIVE_CODE        committed code aiding
 =====  =================  ====================================================
 
-A job reads the generation row first and ends at once when a TRACK, FLL
-or COSTAS job is stale. The two aiding rows are read in consecutive
-clocks ahead of any host access, so an AIDING_COMMIT is seen whole. The
-integrators are read when the filter adds them and written back as they
-are formed. Only the accumulator, the multiplier and CORDIC registers,
-the outgoing rates, lock and C/N0, and a few working registers are flops.
+Rows 13 to 31 are zeroed on the channel's first access after reset. Rows
+0 to 12 read as zero until the channel's first INIT job, which a flag per
+channel records. A TRACK, FLL or COSTAS job reads the generation row first
+and ends at once when it is stale. INIT, STOP and RESUME write the row as
+their last step. The two aiding rows are read in consecutive clocks ahead
+of any host access, so an AIDING_COMMIT is seen whole. The integrators are
+read when the filter adds them and written back as they are formed.
+
+The flops that remain are the accumulator, the multiplier and CORDIC
+registers, the outgoing rates, the aiding pair (which holds the lock and
+C/N0 settings after the rate write), the CUSUM and C/N0 working values
+(den, coef, hold, angle and the two moment registers) and the lock fields.
 
 Steps and clocks
 ~~~~~~~~~~~~~~~~
 
-Every job starts with the generation read. The table gives the steps of
-each job type in order and its largest clock count in the loop unit
-testbench, from the job's valid to its ready with no back-pressure.
-It must stay below 1,000 clocks, so sixteen jobs fit one 1,023-chip test
-period.
+The table gives the steps of each job type in order and its largest clock
+count over loop_seed1 and loop_seed2, from the job's valid to its ready
+with no back-pressure. It must stay below 1,000 clocks, so sixteen jobs
+fit one 1,023-chip test period.
 
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       aiding pair, integrators, lock row, pilot atan2, in dual mode the  850
-            data atan and the CUSUM, carrier filter (two or three long
-            products), code discriminator (spread, den, num, linear CORDIC),
-            code filter, code aiding product, rate write, lock test, moments,
-            every N jobs the C/N0 estimate (square root and two logarithms),
-            state write-back, result
-FLL         as TRACK with the half-period dot and cross products and a         450
-            second atan2 in place of the pilot atan2, first-order filter
-COSTAS      as TRACK with the folded pilot atan and the pull-in coefficients   400
-INIT        aiding pair, start integrators, aiding product, state rows zeroed  80
-RESUME      lock and C/N0 rows cleared, generation set                         20
-STOP        generation set                                                     10
+TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      677
+            the data atan and the CUSUM, carrier filter (two or three long
+            products), code discriminator (spread, den, num, linear
+            CORDIC), code filter, code aiding product, rate write, lock
+            test, moments, every N jobs the C/N0 estimate (square root and
+            two logarithms), state write-back, result
+FLL         as TRACK with the half-period dot and cross products and a        346
+            second atan2 in place of the pilot atan2, first-order filter,
+            no lock test
+COSTAS      as TRACK with the folded pilot atan and the pull-in               315
+            coefficients, no lock test
+INIT        aiding pair, start integrators, code aiding product, state        45
+            rows zeroed, generation
+RESUME      lock and C/N0 rows cleared, generation                            11
+STOP        generation                                                        3
 ==========  ================================================================  ======
 
 Area
 ~~~~
 
-The estimate per part, in standard cells after synthesis of
-dgn_loop_proc alone, is the budget the design is held to.
+Cells per part from synthesis of dgn_loop_proc alone (SDC syn/unit.sdc).
+The budget of the unit is 4,500 cells.
 
 ==================  ======
 Part                Cells
 ==================  ======
-Step control        850
-Accumulator         1,450
-Multiplier          400
-CORDIC              1,000
-Sum select          300
-State memory port   450
-Total               4,450
+Step control        3,049
+Accumulator         1,111
+Multiplier          792
+CORDIC              1,241
+Sum select          298
+State memory port   409
+Total               7,317
 ==================  ======
+
+Step control contains the operand select, the working registers and the
+decode of every step, which synthesis flattens into one block.
 
 The G table of the C/N0 logarithm is a constant table generated by
 rtl/dgn_loop_log_table.py.
