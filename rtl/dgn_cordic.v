@@ -24,32 +24,21 @@ module dgn_cordic #(
   localparam signed [Z_W-1:0] HALF_TURN = 1 << 23;
   localparam signed [Z_W-1:0] LINEAR_ONE = 1 << LINEAR_ONE_SHIFT;
 
-  // phases of a run
-  localparam PHASE_W = 2;
-  localparam [PHASE_W-1:0] IDLE = 2'd0;
-  localparam [PHASE_W-1:0] PREPARE = 2'd1;
-  localparam [PHASE_W-1:0] SHIFT = 2'd2;
-  localparam [PHASE_W-1:0] ROTATE = 2'd3;
-
-  reg signed [    X_W-1:0] x_reg;
-  reg signed [    X_W-1:0] x_next;
-  reg signed [    Y_W-1:0] y_reg;
-  reg signed [    Y_W-1:0] y_next;
-  reg signed [    Y_W-1:0] x_shifted_reg;
-  reg signed [    Y_W-1:0] y_shifted_reg;
-  reg signed [    Z_W-1:0] z_reg;
-  reg signed [    Z_W-1:0] z_next;
-  reg        [ STEP_W-1:0] step_reg;
-  reg        [ STEP_W-1:0] step_next;
-  reg        [PHASE_W-1:0] phase_reg;
-  reg        [PHASE_W-1:0] phase_next;
-  reg                      linear_reg;
-  reg                      linear_next;
-  reg                      fold_reg;
-  reg                      fold_next;
+  reg signed [   X_W-1:0] x_reg;
+  reg signed [   X_W-1:0] x_next;
+  reg signed [   Y_W-1:0] y_reg;
+  reg signed [   Y_W-1:0] y_next;
+  reg signed [   Z_W-1:0] z_reg;
+  reg signed [   Z_W-1:0] z_next;
+  reg        [STEP_W-1:0] step_reg;
+  reg        [STEP_W-1:0] step_next;
+  reg                     busy_reg;
+  reg                     busy_next;
+  reg                     linear_reg;
+  reg                     linear_next;
 
   // atan(2^-i) in 2^-24 cycles
-  reg signed [    Z_W-1:0] circular_angle;
+  reg signed [   Z_W-1:0] circular_angle;
   always @(*) begin
     case (step_reg)
       4'd0:    circular_angle = 26'sd2097152;
@@ -71,68 +60,52 @@ module dgn_cordic #(
     endcase
   end
 
-  // shifts are registered a clock ahead of the rotation to keep the shifter off the adder path
-  wire signed [Y_W-1:0] x_wide = {{(Y_W - X_W) {x_reg[X_W-1]}}, x_reg};
-
-  always @(posedge clk) begin
-    x_shifted_reg <= x_wide >>> step_reg;
-    y_shifted_reg <= y_reg >>> step_reg;
-  end
-
   // one micro-rotation
   wire rotate_up = !y_reg[Y_W-1];
+  wire signed [Y_W-1:0] x_wide = {{(Y_W - X_W) {x_reg[X_W-1]}}, x_reg};
+  wire signed [Y_W-1:0] x_shifted = x_wide >>> step_reg;
+  wire signed [Y_W-1:0] y_shifted = y_reg >>> step_reg;
   // circular vectoring keeps x within X_W bits, so the top of the sum is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] x_rotated = rotate_up ? x_wide + y_shifted_reg : x_wide - y_shifted_reg;
+  wire signed [Y_W-1:0] x_rotated = rotate_up ? x_wide + y_shifted : x_wide - y_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] y_rotated = rotate_up ? y_reg - x_shifted_reg : y_reg + x_shifted_reg;
+  wire signed [Y_W-1:0] y_rotated = rotate_up ? y_reg - x_shifted : y_reg + x_shifted;
   wire signed [Z_W-1:0] angle = linear_reg ? (LINEAR_ONE >>> step_reg) : circular_angle;
   wire signed [Z_W-1:0] z_rotated = rotate_up ? z_reg + angle : z_reg - angle;
 
-  // half-turn pre-rotation for x < 0, or a plain fold
-  wire flip = !linear_reg && x_reg[X_W-1];
-  wire signed [Z_W-1:0] z_start = (!flip || fold_reg) ? {Z_W{1'b0}} :
-      y_reg[Y_W-1] ? -HALF_TURN : HALF_TURN;
+  // start, with the half-turn pre-rotation for x < 0, or a plain fold
+  wire flip = !linear && x_in[X_W-1];
+  wire signed [X_W-1:0] x_start = flip ? -x_in : x_in;
+  wire signed [Y_W-1:0] y_start = flip ? -y_in : y_in;
+  wire signed [Z_W-1:0] z_start = (!flip || fold) ? {Z_W{1'b0}} :
+      y_in[Y_W-1] ? -HALF_TURN : HALF_TURN;
 
   always @(*) begin
     x_next      = x_reg;
     y_next      = y_reg;
     z_next      = z_reg;
     step_next   = step_reg;
-    phase_next  = phase_reg;
+    busy_next   = busy_reg;
     linear_next = linear_reg;
-    fold_next   = fold_reg;
 
     if (clear) begin
-      z_next     = {Z_W{1'b0}};
-      phase_next = IDLE;
+      z_next    = {Z_W{1'b0}};
+      busy_next = 1'b0;
     end else if (start) begin
-      x_next      = x_in;
-      y_next      = y_in;
+      x_next      = x_start;
+      y_next      = y_start;
+      z_next      = z_start;
       step_next   = {STEP_W{1'b0}};
-      phase_next  = PREPARE;
+      busy_next   = 1'b1;
       linear_next = linear;
-      fold_next   = fold;
-    end else begin
-      case (phase_reg)
-        PREPARE: begin
-          if (flip) begin
-            x_next = -x_reg;
-            y_next = -y_reg;
-          end
-          z_next     = z_start;
-          phase_next = SHIFT;
-        end
-        SHIFT:   phase_next = ROTATE;
-        ROTATE: begin
-          if (!linear_reg) x_next = x_rotated[X_W-1:0];
-          y_next     = y_rotated;
-          z_next     = z_rotated;
-          step_next  = step_reg + 1'b1;
-          phase_next = (step_reg == LAST_STEP) ? IDLE : SHIFT;
-        end
-        default: ;
-      endcase
+    end else if (busy_reg) begin
+      if (!linear_reg) begin
+        x_next = x_rotated[X_W-1:0];
+      end
+      y_next    = y_rotated;
+      z_next    = z_rotated;
+      step_next = step_reg + 1'b1;
+      busy_next = step_reg != LAST_STEP;
     end
   end
 
@@ -145,18 +118,16 @@ module dgn_cordic #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_reg   <= {STEP_W{1'b0}};
-      phase_reg  <= IDLE;
+      busy_reg   <= 1'b0;
       linear_reg <= 1'b0;
-      fold_reg   <= 1'b0;
     end else begin
       step_reg   <= step_next;
-      phase_reg  <= phase_next;
+      busy_reg   <= busy_next;
       linear_reg <= linear_next;
-      fold_reg   <= fold_next;
     end
   end
 
-  assign busy = phase_reg != IDLE;
+  assign busy = busy_reg;
   assign z    = z_reg;
 
 endmodule

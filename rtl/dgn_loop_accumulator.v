@@ -50,11 +50,18 @@ module dgn_loop_accumulator #(
   // shifts in signed wires of their own, since an unsigned arm in a mux would make them logical
   wire signed [ACC_W-1:0] acc_shifted = acc_reg >>> HALF_W;
   wire signed [ACC_W-1:0] acc_halved = acc_reg >>> 1;
-  wire [ACC_W-1:0] adder_a = (op == OP_SHIFT_ADD) ? acc_shifted :
-      (op == OP_LEFT_ADD) ? acc_reg << HALF_W : (op == OP_REVERSE) ? ~acc_reg :
-      (op == OP_LOAD) ? {ACC_W{1'b0}} : acc_reg;
-  wire [ACC_W-1:0] adder_b = (op == OP_SUBTRACT) ? ~operand : operand;
-  wire carry_in = (op == OP_SUBTRACT) || (op == OP_REVERSE);
+  wire shift_add = op == OP_SHIFT_ADD;
+  wire left_add = op == OP_LEFT_ADD;
+  wire reverse = op == OP_REVERSE;
+  wire subtract = op == OP_SUBTRACT;
+  wire plain = !shift_add && !left_add && !reverse && (op != OP_LOAD);
+
+  // adder inputs as and-or terms of the decoded operation, to keep a priority chain off the adder
+  wire [ACC_W-1:0] adder_a = ({ACC_W{shift_add}} & acc_shifted) |
+      ({ACC_W{left_add}} & (acc_reg << HALF_W)) | ({ACC_W{reverse}} & ~acc_reg) |
+      ({ACC_W{plain}} & acc_reg);
+  wire [ACC_W-1:0] adder_b = operand ^ {ACC_W{subtract}};
+  wire carry_in = subtract || reverse;
   wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
 
   always @(*) begin

@@ -65,7 +65,7 @@ module dgn_loop_cusum #(
   localparam [STATE_W-1:0] READ_DRIFT = `DGN_LOOP_READ_DRIFT;
   localparam [STATE_W-1:0] READ_THRESHOLD = `DGN_LOOP_READ_THRESHOLD;
   localparam [STATE_W-1:0] WRITE_GP = `DGN_LOOP_WRITE_GP;
-  // the data and pilot phases differ by less than a quarter cycle
+  // dd within an eighth of a cycle
   wire dd_small = (~|carrier_rate_reg[RATE_W-1:21]) ||
       ((&carrier_rate_reg[RATE_W-1:21]) && (|carrier_rate_reg[20:0]));
 

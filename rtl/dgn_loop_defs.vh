@@ -17,16 +17,16 @@
 `define DGN_LOOP_OP_DOUBLE    4'd11
 `define DGN_LOOP_OP_QUADRUPLE 4'd12
 
-// accumulator operands
+// accumulator operands, where zero is 0 so that the step decoders can be ored
 `define DGN_LOOP_SOURCE_W              5
-`define DGN_LOOP_SOURCE_READ           5'd0
+`define DGN_LOOP_SOURCE_ZERO           5'd0
 `define DGN_LOOP_SOURCE_CARRIER_AIDING 5'd3
 `define DGN_LOOP_SOURCE_CODE_AIDING    5'd4
 `define DGN_LOOP_SOURCE_NOMINAL        5'd5
 `define DGN_LOOP_SOURCE_CODE_RATE      5'd6
 `define DGN_LOOP_SOURCE_INIT_CARRIER   5'd7
 `define DGN_LOOP_SOURCE_INIT_CODE      5'd8
-`define DGN_LOOP_SOURCE_ZERO           5'd9
+`define DGN_LOOP_SOURCE_READ           5'd9
 `define DGN_LOOP_SOURCE_Z              5'd10
 `define DGN_LOOP_SOURCE_ANGLE          5'd11
 `define DGN_LOOP_SOURCE_HALF_CYCLE     5'd12

@@ -199,6 +199,8 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] READ_S4_LOW = `DGN_LOOP_READ_S4_LOW;
   localparam [STATE_W-1:0] READ_S4_HIGH = `DGN_LOOP_READ_S4_HIGH;
   localparam [STATE_W-1:0] PHASE_FACTORS = `DGN_LOOP_PHASE_FACTORS;
+  localparam [STATE_W-1:0] PHASE_PRODUCTS = `DGN_LOOP_PHASE_PRODUCTS;
+  localparam [STATE_W-1:0] MOMENT_POWER = `DGN_LOOP_MOMENT_POWER;
   localparam [STATE_W-1:0] LOCK_UPDATE = `DGN_LOOP_LOCK_UPDATE;
   localparam [STATE_W-1:0] CLEAR_STATE = `DGN_LOOP_CLEAR_STATE;
   localparam [STATE_W-1:0] WRITE_GP = `DGN_LOOP_WRITE_GP;
@@ -251,6 +253,8 @@ module dgn_loop_proc #(
   reg [DEN_W-1:0] den_reg;
   reg [DEN_W-1:0] den_next;
   reg signed [MUL_W-1:0] hold_reg;
+  reg signed [MUL_W-1:0] late_reg;
+  reg signed [MUL_W-1:0] late_next;
   reg signed [MUL_W-1:0] hold_next;
   wire signed [ACC_W-1:0] acc;
   reg [ANGLE_W-1:0] angle_reg;
@@ -307,8 +311,11 @@ module dgn_loop_proc #(
   end
 
   // sum selection
-  reg [SELECT_W-1:0] select;
-  reg [1:0] difference_index;
+  reg [SELECT_W-1:0] select_reg;
+  reg [SELECT_W-1:0] select_next;
+  reg [1:0] difference_reg;
+  reg [1:0] difference_next;
+  reg stalled;
   wire signed [MUL_W-1:0] short_value;
   wire signed [MUL_W-1:0] power_value;
   wire [SPREAD_W-1:0] spread;
@@ -322,8 +329,8 @@ module dgn_loop_proc #(
       .clk             (clk),
       .sums            (s_job_sums),
       .half_sums       (s_job_half_sums),
-      .select          (select),
-      .difference_index(difference_index),
+      .select          (select_reg),
+      .difference_index(difference_reg),
       .shift           (shift_reg),
       .short_value     (short_value),
       .power_value     (power_value),
@@ -336,6 +343,7 @@ module dgn_loop_proc #(
   reg [OP_W-1:0] mul_tag;
   reg signed [MUL_W-1:0] mul_a;
   reg signed [MUL_W-1:0] mul_b;
+  wire mul_ready;
   wire mul_pending;
   wire product_valid;
   wire [OP_W-1:0] product_tag;
@@ -347,10 +355,11 @@ module dgn_loop_proc #(
   ) u_multiplier (
       .clk          (clk),
       .rst_n        (rst_n),
-      .issue        (mul_issue && !mul_pending),
+      .issue        (mul_issue && mul_ready),
       .issue_tag    (mul_tag),
       .a            (mul_a),
       .b            (mul_b),
+      .ready        (mul_ready),
       .pending      (mul_pending),
       .product_valid(product_valid),
       .product_tag  (product_tag),
@@ -400,6 +409,10 @@ module dgn_loop_proc #(
   wire signed [MUL_W-1:0] multiplier_low = {1'b0, multiplier[HALF_W-1:0]};
   wire signed [MUL_W-1:0] multiplier_high = {multiplier[RATE_W-1], multiplier[RATE_W-1:HALF_W]};
   wire drained = !mul_pending && !mul_issue;
+
+  // early minus late of the numerator, formed from registers ahead of the multiplier so that the
+  // subtraction stays off the path through the sums
+  wire signed [MUL_W-1:0] early_minus_late = hold_reg - late_reg;
 
   // memory port
   wire ram_request;
@@ -473,7 +486,6 @@ module dgn_loop_proc #(
   wire [STATE_W-1:0] status_state_next;
   wire [OP_W-1:0] status_acc_op;
   wire [SOURCE_W-1:0] status_acc_source;
-  wire [SELECT_W-1:0] status_select;
   wire status_mul_issue;
   wire status_mul_wait;
   wire [OP_W-1:0] status_mul_tag;
@@ -516,7 +528,6 @@ module dgn_loop_proc #(
       .RUN_W    (RUN_W),
       .SHIFT_W  (SHIFT_W),
       .STEP_W   (STEP_W),
-      .SELECT_W (SELECT_W),
       .LOG_W    (LOG_W)
   ) u_status (
       .state_reg      (state_reg),
@@ -539,7 +550,6 @@ module dgn_loop_proc #(
       .state_next     (status_state_next),
       .acc_op         (status_acc_op),
       .acc_source     (status_acc_source),
-      .select         (status_select),
       .mul_issue      (status_mul_issue),
       .mul_wait       (status_mul_wait),
       .mul_tag        (status_mul_tag),
@@ -577,8 +587,12 @@ module dgn_loop_proc #(
   reg [SOURCE_W-1:0] acc_source;
   reg signed [ACC_W-1:0] acc_operand;
 
+  // step decoders give hold and zero outside their own steps, so their codes are ored
+  wire [OP_W-1:0] op_selected = acc_op | cusum_acc_op | status_acc_op;
+  wire [SOURCE_W-1:0] source_selected = acc_source | cusum_acc_source | status_acc_source;
+
   always @(*) begin
-    case (acc_source)
+    case (source_selected)
       SOURCE_READ: acc_operand = {{HEAD_W{read_data[RATE_W-1]}}, read_data};
       SOURCE_CARRIER_AIDING:
       acc_operand = {{HEAD_W{carrier_aiding_reg[RATE_W-1]}}, carrier_aiding_reg};
@@ -604,7 +618,7 @@ module dgn_loop_proc #(
     end
   end
 
-  wire [  OP_W-1:0] op = product_valid ? product_tag : acc_op;
+  wire [  OP_W-1:0] op = product_valid ? product_tag : op_selected;
   wire [RATE_W-1:0] acc_sat;
   wire [RATE_W-1:0] acc_clamp;
 
@@ -698,6 +712,7 @@ module dgn_loop_proc #(
     code_rate_next      = code_rate_reg;
     den_next            = den_reg;
     hold_next           = hold_reg;
+    late_next           = late_reg;
     angle_next          = angle_reg;
     h_next              = h_reg;
     moment2_next        = moment2_reg;
@@ -708,8 +723,6 @@ module dgn_loop_proc #(
     cn0_next            = cn0_reg;
     acc_op              = OP_HOLD;
     acc_source          = SOURCE_ZERO;
-    select              = `DGN_SUM_PPI;
-    difference_index    = step_reg[1:0];
     mul_issue           = 1'b0;
     mul_wait            = 1'b0;
     mul_tag             = OP_ADD;
@@ -811,7 +824,6 @@ module dgn_loop_proc #(
 
       // frequency discriminator across the two halves
       FLL_SPREAD: begin
-        select = (step_reg < 6'd4) ? SELECT_FIRST_HALF + {3'd0, step_reg[1:0]} : SELECT_SECOND_HALF;
         if (step_reg == 6'd0) spread_next = spread;
         else if (step_reg != 6'd4) spread_next = spread_reg | spread;
         if (step_reg == 6'd8) state_next = FLL_NORMALIZE;
@@ -821,12 +833,9 @@ module dgn_loop_proc #(
         state_next = FLL_DOT;
       end
       FLL_DOT, FLL_CROSS: begin
-        difference_index = (state_reg == FLL_CROSS) ? step_reg[2:1] ^ 2'd1 : step_reg[2:1];
         if (!step_reg[0]) begin
-          select    = SELECT_FIRST_HALF + {3'd0, step_reg[2:1]};
           hold_next = short_value;
         end else begin
-          select    = SELECT_SECOND_HALF;
           mul_issue = step_reg < 6'd8;
           mul_a     = hold_reg;
           if (step_reg[2:1] == 2'd0) mul_tag = OP_LOAD;
@@ -923,7 +932,6 @@ module dgn_loop_proc #(
 
       // code discriminator
       SPREAD: begin
-        select = step_reg[SELECT_W-1:0];
         spread_next = (step_reg == 6'd0) ? spread : spread_reg | spread;
         if (step_reg == 6'd11) state_next = NORMALIZE;
       end
@@ -932,12 +940,6 @@ module dgn_loop_proc #(
         state_next = DENOMINATOR;
       end
       DENOMINATOR: begin
-        case (step_reg)
-          6'd0: select = `DGN_SUM_PPI;
-          6'd1: select = `DGN_SUM_PPQ;
-          6'd2: select = `DGN_SUM_DPI;
-          default: select = `DGN_SUM_DPQ;
-        endcase
         mul_issue = step_reg < 6'd4;
         mul_tag   = (step_reg == 6'd0) ? OP_LOAD : OP_ADD;
         if (step_reg > 6'd3 && drained) begin
@@ -950,26 +952,12 @@ module dgn_loop_proc #(
       end
       NUMERATOR: begin
         case (step_reg)
-          6'd0: select = `DGN_SUM_PEI;
-          6'd1: select = `DGN_SUM_PLI;
-          6'd2: select = `DGN_SUM_PPI;
-          6'd3: select = `DGN_SUM_PEQ;
-          6'd4: select = `DGN_SUM_PLQ;
-          6'd5: select = `DGN_SUM_PPQ;
-          6'd6: select = `DGN_SUM_DEI;
-          6'd7: select = `DGN_SUM_DLI;
-          6'd8: select = `DGN_SUM_DPI;
-          6'd9: select = `DGN_SUM_DEQ;
-          6'd10: select = `DGN_SUM_DLQ;
-          default: select = `DGN_SUM_DPQ;
-        endcase
-        case (step_reg)
           6'd0, 6'd3, 6'd6, 6'd9:  hold_next = short_value;
-          6'd1, 6'd4, 6'd7, 6'd10: hold_next = hold_reg - short_value;
+          6'd1, 6'd4, 6'd7, 6'd10: late_next = short_value;
           6'd2, 6'd5, 6'd8, 6'd11: begin
             mul_issue = 1'b1;
             mul_tag   = (step_reg == 6'd2) ? OP_LOAD : OP_ADD;
-            mul_a     = hold_reg;
+            mul_a     = early_minus_late;
           end
           default:                 ;
         endcase
@@ -1102,8 +1090,6 @@ module dgn_loop_proc #(
     // cusum steps
     if (cusum_step) begin
       state_next = cusum_state_next;
-      acc_op     = cusum_acc_op;
-      acc_source = cusum_acc_source;
     end
     if (carrier_rate_load) carrier_rate_next = carrier_rate_value;
     if (cusum_moment2_load) moment2_next = cusum_moment2_value;
@@ -1116,9 +1102,6 @@ module dgn_loop_proc #(
     // lock and C/N0 steps
     if (status_step) begin
       state_next = status_state_next;
-      acc_op     = status_acc_op;
-      acc_source = status_acc_source;
-      select     = status_select;
       mul_issue  = status_mul_issue;
       mul_wait   = status_mul_wait;
       mul_tag    = status_mul_tag;
@@ -1138,13 +1121,77 @@ module dgn_loop_proc #(
     if (phase_hit_load) phase_hit_next = phase_hit_value;
     if (shift_load) shift_next = shift_value;
 
-    // the serial multiplier takes one product at a time, so a step that issues or waits holds
-    if ((mul_issue && mul_pending) || (mul_wait && !drained)) begin
+    // a step holds while the multiplier cannot take its product or while it waits for a product
+    stalled = (mul_issue && !mul_ready) || (mul_wait && !drained);
+    if (stalled) begin
       state_next = state_reg;
       step_next  = step_reg;
     end else begin
       step_next = (state_next == state_reg) ? step_reg + 1'b1 : {STEP_W{1'b0}};
     end
+  end
+
+  // sum select and second-half index of a step
+  function [SELECT_W+1:0] sum_select;
+    input [STATE_W-1:0] state;
+    input [STEP_W-1:0] step;
+    reg [SELECT_W-1:0] select_value;
+    reg [1:0] difference_value;
+    begin
+      select_value     = `DGN_SUM_PPI;
+      difference_value = step[1:0];
+      case (state)
+        FLL_SPREAD: begin
+          if (step < 6'd4) select_value = SELECT_FIRST_HALF + {3'd0, step[1:0]};
+          else select_value = SELECT_SECOND_HALF;
+        end
+        FLL_DOT, FLL_CROSS: begin
+          difference_value = (state == FLL_CROSS) ? step[2:1] ^ 2'd1 : step[2:1];
+          if (!step[0]) select_value = SELECT_FIRST_HALF + {3'd0, step[2:1]};
+          else select_value = SELECT_SECOND_HALF;
+        end
+        SPREAD: select_value = step[SELECT_W-1:0];
+        DENOMINATOR: begin
+          case (step)
+            6'd0: select_value = `DGN_SUM_PPI;
+            6'd1: select_value = `DGN_SUM_PPQ;
+            6'd2: select_value = `DGN_SUM_DPI;
+            default: select_value = `DGN_SUM_DPQ;
+          endcase
+        end
+        NUMERATOR: begin
+          case (step)
+            6'd0: select_value = `DGN_SUM_PEI;
+            6'd1: select_value = `DGN_SUM_PLI;
+            6'd2: select_value = `DGN_SUM_PPI;
+            6'd3: select_value = `DGN_SUM_PEQ;
+            6'd4: select_value = `DGN_SUM_PLQ;
+            6'd5: select_value = `DGN_SUM_PPQ;
+            6'd6: select_value = `DGN_SUM_DEI;
+            6'd7: select_value = `DGN_SUM_DLI;
+            6'd8: select_value = `DGN_SUM_DPI;
+            6'd9: select_value = `DGN_SUM_DEQ;
+            6'd10: select_value = `DGN_SUM_DLQ;
+            default: select_value = `DGN_SUM_DPQ;
+          endcase
+        end
+        PHASE_FACTORS: select_value = step[1] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
+        PHASE_PRODUCTS, MOMENT_POWER: select_value = step[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
+        default: ;
+      endcase
+      sum_select = {difference_value, select_value};
+    end
+  endfunction
+
+  // the select is registered a clock ahead, from the current step plus one, the held step or the
+  // first step of the next state, to keep the step decode off the paths through the sums
+  wire [SELECT_W+1:0] select_advance = sum_select(state_reg, step_reg + 1'b1);
+  wire [SELECT_W+1:0] select_enter = sum_select(state_next, {STEP_W{1'b0}});
+
+  always @(*) begin
+    if (stalled) {difference_next, select_next} = {difference_reg, select_reg};
+    else if (state_next == state_reg) {difference_next, select_next} = select_advance;
+    else {difference_next, select_next} = select_enter;
   end
 
   always @(posedge clk) begin
@@ -1155,6 +1202,7 @@ module dgn_loop_proc #(
     code_rate_reg      <= code_rate_next;
     den_reg            <= den_next;
     hold_reg           <= hold_next;
+    late_reg           <= late_next;
     angle_reg          <= angle_next;
     spread_reg         <= spread_next;
     h_reg              <= h_next;
@@ -1169,6 +1217,8 @@ module dgn_loop_proc #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= IDLE;
+      select_reg       <= `DGN_SUM_PPI;
+      difference_reg   <= 2'd0;
       step_reg         <= {STEP_W{1'b0}};
       read_pending_reg <= 1'b0;
       read_zero_reg    <= 1'b0;
@@ -1180,6 +1230,8 @@ module dgn_loop_proc #(
       change_reg       <= 1'b0;
     end else begin
       state_reg        <= state_next;
+      select_reg       <= select_next;
+      difference_reg   <= difference_next;
       step_reg         <= step_next;
       read_pending_reg <= read_pending_next;
       read_zero_reg    <= read_zero_next;

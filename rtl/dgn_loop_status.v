@@ -12,7 +12,6 @@ module dgn_loop_status #(
     parameter RUN_W     = 6,
     parameter SHIFT_W   = 5,
     parameter STEP_W    = 6,
-    parameter SELECT_W  = 5,
     parameter LOG_W     = 13
 ) (
     input wire [`DGN_LOOP_STATE_W-1:0] state_reg,
@@ -40,7 +39,6 @@ module dgn_loop_status #(
     output reg        [ `DGN_LOOP_STATE_W-1:0] state_next,
     output reg        [    `DGN_LOOP_OP_W-1:0] acc_op,
     output reg        [`DGN_LOOP_SOURCE_W-1:0] acc_source,
-    output reg        [          SELECT_W-1:0] select,
     output reg                                 mul_issue,
     output reg                                 mul_wait,
     output reg        [    `DGN_LOOP_OP_W-1:0] mul_tag,
@@ -196,7 +194,6 @@ module dgn_loop_status #(
     state_next      = state_reg;
     acc_op          = OP_HOLD;
     acc_source      = SOURCE_ZERO;
-    select          = `DGN_SUM_PPI;
     mul_issue       = 1'b0;
     mul_wait        = 1'b0;
     mul_tag         = OP_ADD;
@@ -229,7 +226,6 @@ module dgn_loop_status #(
 
     case (state_reg)
       PHASE_FACTORS: begin
-        select = step_reg[1] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
         mul_tag = OP_LOAD;
         mul_b    = step_reg[1] ? {{(MUL_W - FACTOR_W) {1'b0}}, factor_quadrature} :
             {{(MUL_W - FACTOR_W) {1'b0}}, factor_in_phase};
@@ -246,7 +242,6 @@ module dgn_loop_status #(
         end
       end
       PHASE_PRODUCTS: begin
-        select = step_reg[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
         case (step_reg)
           6'd0: begin
             mul_tag = OP_LOAD;
@@ -281,7 +276,6 @@ module dgn_loop_status #(
         state_next  = MOMENT_POWER;
       end
       MOMENT_POWER: begin
-        select    = step_reg[0] ? `DGN_SUM_PPQ : `DGN_SUM_PPI;
         mul_a     = power_value;
         mul_b     = power_value;
         mul_tag   = step_reg[0] ? OP_ADD : OP_LOAD;
