@@ -232,10 +232,9 @@ Accumulator           64-bit register and adder with load, add, subtract,
 Operand select        one operand per clock from the state memory's read
                       data, the job's rates and start values, a product, the
                       CORDIC angle or a working register
-Multiplier            17 by 17 signed, radix-4 Booth with two digits per
-                      clock, five clocks per product and one product in
-                      flight (dgn_multiplier)
-CORDIC                16 iterations of two clocks each, circular vectoring for
+Multiplier            17 by 17 signed, two pipeline stages, one product issued
+                      per clock (dgn_multiplier)
+CORDIC                16 iterations of one clock each, circular vectoring for
                       atan2 and the folded atan, linear vectoring for the code
                       discriminator (dgn_cordic)
 Sum select            one coherent sum per clock, shifted and clamped for the
@@ -251,12 +250,13 @@ Step control          job sequence (dgn_loop_proc), with the CUSUM steps
 
 A 32 by 32 product is formed from four digit products, low digits first,
 each added into the accumulator as it leaves the multiplier. A step that
-issues a product while the multiplier is busy is held until the multiplier
-takes it. The CORDIC registers the shifted x and y in one clock and
-rotates in the next, so no shifter sits in front of its adders. A clock
-ahead of the first iteration applies the half-turn pre-rotation from
-registered inputs. The square root of the C/N0 estimate takes two bits
-per clock through the accumulator and a 36-bit remainder register.
+needs a product in the accumulator is held until the multiplier has
+drained. The sum select is registered a clock ahead from the next step,
+and the early-minus-late difference of the code discriminator is formed
+from two registers at the multiplier's input, so neither the step decode
+nor a subtraction sits on a path through the sums. The square root of the
+C/N0 estimate takes two bits per clock through the accumulator and a
+36-bit remainder register.
 
 State rows
 ~~~~~~~~~~
@@ -292,7 +292,8 @@ read when the filter adds them and written back as they are formed.
 The flops that remain are the accumulator, the multiplier and CORDIC
 registers, the outgoing rates, the aiding pair (which holds the lock and
 C/N0 settings after the rate write), the CUSUM and C/N0 working values
-(den, coef, hold, angle and the two moment registers) and the lock fields.
+(den, coef, hold, late, angle and the two moment registers) and the lock
+fields.
 
 Steps and clocks
 ~~~~~~~~~~~~~~~~
@@ -305,18 +306,18 @@ fit one 1,023-chip test period.
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      677
+TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      364
             the data atan and the CUSUM, carrier filter (two or three long
             products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, rate write, lock
             test, moments, every N jobs the C/N0 estimate (square root and
             two logarithms), state write-back, result
-FLL         as TRACK with the half-period dot and cross products and a        346
+FLL         as TRACK with the half-period dot and cross products and a        172
             second atan2 in place of the pilot atan2, first-order filter,
             no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               315
+COSTAS      as TRACK with the folded pilot atan and the pull-in               146
             coefficients, no lock test
-INIT        aiding pair, start integrators, code aiding product, state        45
+INIT        aiding pair, start integrators, code aiding product, state        26
             rows zeroed, generation
 RESUME      lock and C/N0 rows cleared, generation                            11
 STOP        generation                                                        3
@@ -331,17 +332,18 @@ The budget of the unit is 4,500 cells.
 ==================  ======
 Part                Cells
 ==================  ======
-Step control        3,049
-Accumulator         1,111
-Multiplier          792
-CORDIC              1,241
-Sum select          298
-State memory port   409
-Total               7,317
+Step control        3,491
+Accumulator         1,204
+Multiplier          1,185
+CORDIC              1,209
+Sum select          280
+State memory port   396
+Total               7,765
 ==================  ======
 
-Step control contains the operand select, the working registers and the
-decode of every step, which synthesis flattens into one block.
+Step control contains the operand select, the working registers (439
+flops) and the decode of every step, which synthesis flattens into one
+block. In the whole block the unit takes 7,807 cells.
 
 The G table of the C/N0 logarithm is a constant table generated by
 rtl/dgn_loop_log_table.py.
