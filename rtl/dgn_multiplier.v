@@ -8,6 +8,7 @@ module dgn_multiplier #(
     input  wire        [      TAG_W-1:0] issue_tag,
     input  wire signed [  OPERAND_W-1:0] a,
     input  wire signed [  OPERAND_W-1:0] b,
+    output wire                          ready,
     output wire                          pending,
     output wire                          product_valid,
     output wire        [      TAG_W-1:0] product_tag,
@@ -53,6 +54,7 @@ module dgn_multiplier #(
     end
   end
 
+  assign ready         = 1'b1;
   assign pending       = operand_valid_reg;
   assign product_valid = product_valid_reg;
   assign product_tag   = product_tag_reg;
