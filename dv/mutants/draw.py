@@ -72,6 +72,8 @@ def main():
     parser.add_argument("--seed", default="2026")
     parser.add_argument("--replace", action="store_true",
                         help="add rows for a unit whose drawn lines are gone")
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="kind of the replacement rows, to keep the table half control")
     args = parser.parse_args()
 
     table = read_rows() if TABLE.exists() else []
@@ -83,7 +85,8 @@ def main():
             if (str(r[0].relative_to(ROOT)), r[2].strip()) not in taken]
     control = shuffled([r for r in pool if r[3] == "control"], args.seed)
     data = shuffled([r for r in pool if r[3] == "data"], args.seed)
-    wanted_control = (args.share + 1) // 2
+    wanted_control = {"both": (args.share + 1) // 2, "control": args.share,
+                      "data": 0}[args.kind]
     picked = control[:wanted_control] + data[:args.share - wanted_control]
     if len(picked) < args.share:
         raise SystemExit(f"{args.unit}: only {len(picked)} candidate lines")
