@@ -27,6 +27,8 @@ module dgn_lane_formal #(
     input wire [                  31:0] ctl_arm_time,
     input wire [    `DGN_SPACING_W-1:0] ctl_spacing,
     input wire                          ctl_half_dump,
+    input wire [                   1:0] ctl_secondary_mask,
+    input wire [ `DGN_PERIOD_LOW_W-1:0] ctl_period,
 
     input wire                         rate_offer,
     input wire [      `DGN_SLOT_W-1:0] rate_channel,
@@ -54,8 +56,13 @@ module dgn_lane_formal #(
       (ONES >> (ROW_W - (`DGN_ROW_TIC_END - `DGN_ROW_DUMP_END))) << `DGN_ROW_DUMP_END;
 
   // short code, no short cycle, secondary codes of two and three chips
+`ifdef LANE_PHASE
+  // two chips a code period bring the first epoch within reach of the search
+  localparam [`DGN_CHIP_W-1:0] CODE_LENGTH = 14'd2;
+`else
   localparam [`DGN_CHIP_W-1:0] CODE_LENGTH = 14'd16;
-  localparam [`DGN_CHIP_W-1:0] SHORT_CYCLE = 14'd16;
+`endif
+  localparam [`DGN_CHIP_W-1:0] SHORT_CYCLE = CODE_LENGTH;
   localparam [`DGN_LFSR_W-1:0] TAPS_A = 13'h1B00;
   localparam [`DGN_LFSR_W-1:0] TAPS_B = 13'h18ED;
 
@@ -94,6 +101,8 @@ module dgn_lane_formal #(
   reg  [                  31:0] ctl_arm_time_reg;
   reg  [    `DGN_SPACING_W-1:0] ctl_spacing_reg;
   reg                           ctl_half_dump_reg;
+  reg  [                   1:0] ctl_secondary_mask_reg;
+  reg  [ `DGN_PERIOD_LOW_W-1:0] ctl_period_reg;
   wire                          ctl_ready;
 
   always @(posedge clk) begin
@@ -123,6 +132,8 @@ module dgn_lane_formal #(
       ctl_arm_time_reg     <= ctl_arm_time;
       ctl_spacing_reg      <= ctl_spacing;
       ctl_half_dump_reg    <= ctl_half_dump;
+      ctl_secondary_mask_reg <= ctl_secondary_mask;
+      ctl_period_reg       <= ctl_period;
     end
   end
 
@@ -217,6 +228,8 @@ module dgn_lane_formal #(
       .s_ctl_arm_time    (ctl_arm_time_reg),
       .s_ctl_spacing     (ctl_spacing_reg),
       .s_ctl_half_dump   (ctl_half_dump_reg),
+      .s_ctl_secondary_mask(ctl_secondary_mask_reg),
+      .s_ctl_period      (ctl_period_reg),
       .s_rate_valid      (rate_valid_reg),
       .s_rate_ready      (rate_ready),
       .s_rate_channel    (rate_channel_reg),
@@ -431,6 +444,162 @@ past_tic_reg
   always @(posedge clk) begin
     if (rst_n && past_valid_reg)
       assert (!(past_event_held_reg && event_valid && past_tic_held_reg && tic_valid));
+  end
+`endif
+`endif
+
+`ifdef LANE_PHASE
+  // shadow of every channel's phases and rates, taken from the writes into its
+  // row, and the pending rates that the sample in flight read
+  localparam PHASE_W = `DGN_PHASE_W;
+  localparam RATE_W = `DGN_RATE_W;
+  localparam CHIP_W = `DGN_CHIP_W;
+  localparam [CHIP_W-1:0] LAST_CHIP = CODE_LENGTH - 1'b1;
+
+  wire [ROW_W-1:0] command_wr_data = u_lane.command_wr_data;
+  wire [ROW_W-1:0] pipe_wr_data = u_lane.pipe_wr_data;
+  wire [ROW_W-1:0] pipe_wr_mask = u_lane.pipe_wr_mask;
+
+  reg [PHASE_W-1:0] phase_reg   [0:CHANNELS-1];
+  reg [PHASE_W-1:0] fraction_reg[0:CHANNELS-1];
+  reg [ CHIP_W-1:0] chip_reg    [0:CHANNELS-1];
+  reg [ RATE_W-1:0] carrier_reg [0:CHANNELS-1];
+  reg [ RATE_W-1:0] code_reg    [0:CHANNELS-1];
+  reg [ RATE_W-1:0] pending_carrier_reg[0:CHANNELS-1];
+  reg [ RATE_W-1:0] pending_code_reg   [0:CHANNELS-1];
+  reg [CHANNELS-1:0] phase_known_reg;
+  reg [CHANNELS-1:0] rate_known_reg;
+  reg [CHANNELS-1:0] pending_known_reg;
+  reg [CHANNELS-1:0] committed_reg;
+
+  reg                read1_reg;
+  reg                read2_reg;
+  reg [  RATE_W-1:0] read1_carrier_reg;
+  reg [  RATE_W-1:0] read1_code_reg;
+  reg [  RATE_W-1:0] read2_carrier_reg;
+  reg [  RATE_W-1:0] read2_code_reg;
+
+  wire [INDEX_W-1:0] command_index = command_wr_channel[INDEX_W-1:0];
+
+  // the sample being written back, as the shadow predicts it
+  wire [PHASE_W-1:0] phase_before = phase_reg[write_index];
+  wire [PHASE_W-1:0] fraction_before = fraction_reg[write_index];
+  wire [ CHIP_W-1:0] chip_before = chip_reg[write_index];
+  wire [PHASE_W:0] fraction_sum = {1'b0, fraction_before} + {1'b0, code_reg[write_index]};
+  wire               carry = fraction_sum[PHASE_W];
+  wire               epoch = carry && (chip_before == LAST_CHIP);
+  wire [PHASE_W-1:0] phase_expected = phase_before + carrier_reg[write_index];
+  wire [ CHIP_W-1:0] chip_expected = !carry ? chip_before :
+      (epoch ? {CHIP_W{1'b0}} : chip_before + 1'b1);
+  wire               known = phase_known_reg[write_index] && rate_known_reg[write_index];
+
+  wire [PHASE_W-1:0] phase_written = pipe_wr_data[`DGN_ROW_PHASE+:PHASE_W];
+  wire [PHASE_W-1:0] fraction_written = pipe_wr_data[`DGN_ROW_FRACTION+:PHASE_W];
+  wire [ CHIP_W-1:0] chip_written = pipe_wr_data[`DGN_ROW_CHIP+:CHIP_W];
+  wire [ RATE_W-1:0] carrier_written = pipe_wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W];
+  wire [ RATE_W-1:0] code_written = pipe_wr_data[`DGN_ROW_CODE_RATE+:RATE_W];
+  wire               rates_written = (pipe_wr_mask & MASK_RATES) != {ROW_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_known_reg   <= {CHANNELS{1'b0}};
+      rate_known_reg    <= {CHANNELS{1'b0}};
+      pending_known_reg <= {CHANNELS{1'b0}};
+      committed_reg     <= {CHANNELS{1'b0}};
+      read1_reg         <= 1'b0;
+      read2_reg         <= 1'b0;
+    end else begin
+      read1_reg <= running && pending_known_reg[read_index];
+      read2_reg <= read1_reg;
+
+      if (command_wr_en) begin
+        if (command_wr_mask[`DGN_ROW_PHASE]) begin
+          phase_reg[command_index]       <= command_wr_data[`DGN_ROW_PHASE+:PHASE_W];
+          fraction_reg[command_index]    <= command_wr_data[`DGN_ROW_FRACTION+:PHASE_W];
+          chip_reg[command_index]        <= command_wr_data[`DGN_ROW_CHIP+:CHIP_W];
+          phase_known_reg[command_index] <= 1'b1;
+          committed_reg[command_index]   <= 1'b0;
+        end
+        if (command_wr_mask[`DGN_ROW_CARRIER_RATE]) begin
+          carrier_reg[command_index]    <= command_wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W];
+          code_reg[command_index]       <= command_wr_data[`DGN_ROW_CODE_RATE+:RATE_W];
+          rate_known_reg[command_index] <= 1'b1;
+        end
+        if (command_wr_mask[`DGN_ROW_PENDING_CARRIER]) begin
+          pending_carrier_reg[command_index] <= command_wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W];
+          pending_code_reg[command_index]    <= command_wr_data[`DGN_ROW_PENDING_CODE+:RATE_W];
+          pending_known_reg[command_index]   <= 1'b1;
+        end
+      end
+
+      if (pipe_wr_en) begin
+        phase_reg[write_index]    <= phase_written;
+        fraction_reg[write_index] <= fraction_written;
+        chip_reg[write_index]     <= chip_written;
+        if (rates_written) begin
+          carrier_reg[write_index]   <= carrier_written;
+          code_reg[write_index]      <= code_written;
+          committed_reg[write_index] <= read2_reg && known &&
+              (carrier_written != carrier_reg[write_index]) && (code_written != code_reg[write_index]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    read1_carrier_reg <= pending_carrier_reg[read_index];
+    read1_code_reg    <= pending_code_reg[read_index];
+    read2_carrier_reg <= read1_carrier_reg;
+    read2_code_reg    <= read1_code_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pipe_wr_en && known) begin
+      // every sample adds exactly the active rates
+      assert (phase_written == phase_expected);
+      assert (fraction_written == fraction_sum[PHASE_W-1:0]);
+      assert (chip_written == chip_expected);
+
+      // rates change at the epoch and take the pending rates read with the sample
+      assert (rates_written == epoch);
+      if (epoch && read2_reg) begin
+        assert (carrier_written == read2_carrier_reg);
+        assert (code_written == read2_code_reg);
+      end
+    end
+  end
+
+  // the shadow is the row, for the induction
+  genvar row_index;
+
+  generate
+    for (row_index = 0; row_index < CHANNELS; row_index = row_index + 1) begin : g_shadow
+      wire [ROW_W-1:0] row = u_lane.u_rows.g_flops.memory[row_index];
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          if (phase_known_reg[row_index]) begin
+            assert (row[`DGN_ROW_PHASE+:PHASE_W] == phase_reg[row_index]);
+            assert (row[`DGN_ROW_FRACTION+:PHASE_W] == fraction_reg[row_index]);
+            assert (row[`DGN_ROW_CHIP+:CHIP_W] == chip_reg[row_index]);
+          end
+          if (rate_known_reg[row_index]) begin
+            assert (row[`DGN_ROW_CARRIER_RATE+:RATE_W] == carrier_reg[row_index]);
+            assert (row[`DGN_ROW_CODE_RATE+:RATE_W] == code_reg[row_index]);
+          end
+          if (pending_known_reg[row_index]) begin
+            assert (row[`DGN_ROW_PENDING_CARRIER+:RATE_W] == pending_carrier_reg[row_index]);
+            assert (row[`DGN_ROW_PENDING_CODE+:RATE_W] == pending_code_reg[row_index]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+`ifdef LANE_REACH
+  // must fail: a commit that changes both rates, followed by a checked sample
+  always @(posedge clk) begin
+    if (rst_n) assert (!(pipe_wr_en && known && committed_reg[write_index]));
   end
 `endif
 `endif
