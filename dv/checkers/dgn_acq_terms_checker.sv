@@ -48,14 +48,14 @@ module dgn_acq_terms_checker #(
     cell_q        <= replay_tag[CELL_W-1:0];
   end
 
-  wire started = taken_q && !skip_event;
+  wire               started = taken_q && !skip_event;
 
   // per pair slot: captures of the open K block, terms since the cell's write,
   // the cell and the job that wrote it
-  logic [       7:0] captures_q  [SLOTS];
-  logic [       7:0] terms_q     [SLOTS];
-  logic [CELL_W-1:0] block_cell_q[SLOTS];
-  logic [CELL_W-1:0] term_cell_q [SLOTS];
+  logic [       7:0] captures_q                       [SLOTS];
+  logic [       7:0] terms_q                          [SLOTS];
+  logic [CELL_W-1:0] block_cell_q                     [SLOTS];
+  logic [CELL_W-1:0] term_cell_q                      [SLOTS];
   logic [ SLOTS-1:0] block_open_q;
   logic [ SLOTS-1:0] written_q;
   logic [ SLOTS-1:0] written_job_q;

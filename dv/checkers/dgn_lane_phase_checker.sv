@@ -40,24 +40,24 @@ module dgn_lane_phase_checker #(
   default disable iff (!rst_n);
 
   // shadow of every channel's phases and rates, taken from the writes into its row
-  logic [PHASE_W-1:0] phase_q           [CHANNELS];
-  logic [PHASE_W-1:0] fraction_q        [CHANNELS];
-  logic [ CHIP_W-1:0] chip_q            [CHANNELS];
-  logic [ RATE_W-1:0] carrier_q         [CHANNELS];
-  logic [ RATE_W-1:0] code_q            [CHANNELS];
-  logic [ RATE_W-1:0] pending_carrier_q [CHANNELS];
-  logic [ RATE_W-1:0] pending_code_q    [CHANNELS];
+  logic [PHASE_W-1:0] phase_q[CHANNELS];
+  logic [PHASE_W-1:0] fraction_q[CHANNELS];
+  logic [CHIP_W-1:0] chip_q[CHANNELS];
+  logic [RATE_W-1:0] carrier_q[CHANNELS];
+  logic [RATE_W-1:0] code_q[CHANNELS];
+  logic [RATE_W-1:0] pending_carrier_q[CHANNELS];
+  logic [RATE_W-1:0] pending_code_q[CHANNELS];
   logic [CHANNELS-1:0] phase_known_q;
   logic [CHANNELS-1:0] rate_known_q;
   logic [CHANNELS-1:0] pending_known_q;
 
   // pending rates as the sample in flight read them
-  logic               read1_q;
-  logic               read2_q;
-  logic [ RATE_W-1:0] read1_carrier_q;
-  logic [ RATE_W-1:0] read1_code_q;
-  logic [ RATE_W-1:0] read2_carrier_q;
-  logic [ RATE_W-1:0] read2_code_q;
+  logic read1_q;
+  logic read2_q;
+  logic [RATE_W-1:0] read1_carrier_q;
+  logic [RATE_W-1:0] read1_code_q;
+  logic [RATE_W-1:0] read2_carrier_q;
+  logic [RATE_W-1:0] read2_code_q;
 
   wire running = read_busy && (read_channel < CHANNELS) && enable[read_channel] &&
       started[read_channel];
@@ -115,14 +115,14 @@ module dgn_lane_phase_checker #(
   // the sample written back, as the shadow predicts it
   wire [PHASE_W-1:0] phase_before = phase_q[pipe_wr_channel];
   wire [PHASE_W-1:0] fraction_before = fraction_q[pipe_wr_channel];
-  wire [ CHIP_W-1:0] chip_before = chip_q[pipe_wr_channel];
-  wire [  PHASE_W:0] fraction_sum = {1'b0, fraction_before} + {1'b0, code_q[pipe_wr_channel]};
-  wire               epoch = fraction_sum[PHASE_W] && (chip_before == last_chip);
+  wire [CHIP_W-1:0] chip_before = chip_q[pipe_wr_channel];
+  wire [PHASE_W:0] fraction_sum = {1'b0, fraction_before} + {1'b0, code_q[pipe_wr_channel]};
+  wire epoch = fraction_sum[PHASE_W] && (chip_before == last_chip);
   wire [ CHIP_W-1:0] chip_expected = !fraction_sum[PHASE_W] ? chip_before :
       (epoch ? '0 : chip_before + 1'b1);
   wire               known = pipe_wr_en && (pipe_wr_channel < CHANNELS) &&
       phase_known_q[pipe_wr_channel] && rate_known_q[pipe_wr_channel];
-  wire               rates_written = (pipe_wr_mask & MASK_RATES) != '0;
+  wire rates_written = (pipe_wr_mask & MASK_RATES) != '0;
 
   // every sample adds exactly the active rates, so neither a rate write nor a
   // commit steps the phases

@@ -171,16 +171,16 @@ module dgn_acq_sched_formal #(
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [COUNT_W-1:0] COUNT_TOP = {COUNT_W{1'b1}};
 
-  reg [COUNT_W-1:0] captures_reg;
-  reg [COUNT_W-1:0] terms_reg;
-  reg               block_bin_reg;
-  reg               block_block_reg;
-  reg               cell_bin_reg;
-  reg               cell_block_reg;
-  reg               block_open_reg;
-  reg               written_reg;
-  reg               written_job_reg;
-  reg               job_reg;
+  reg  [COUNT_W-1:0] captures_reg;
+  reg  [COUNT_W-1:0] terms_reg;
+  reg                block_bin_reg;
+  reg                block_block_reg;
+  reg                cell_bin_reg;
+  reg                cell_block_reg;
+  reg                block_open_reg;
+  reg                written_reg;
+  reg                written_job_reg;
+  reg                job_reg;
 
   // abstract core: takes a request when there is room and either starts it
   // or skips it, at most two started replays until their drain ends, in order
@@ -265,11 +265,11 @@ module dgn_acq_sched_formal #(
   end
 
   // head entry fields
-  wire               head_ok = entry0_reg[ENTRY_W-1];
-  wire               head_job = entry0_reg[ENTRY_W-2];
-  wire               head_last_term = entry0_reg[TAG_W+2];
-  wire               head_block_last = entry0_reg[TAG_W];
-  wire [  TAG_W-1:0] head_tag = entry0_reg[TAG_W-1:0];
+  wire             head_ok = entry0_reg[ENTRY_W-1];
+  wire             head_job = entry0_reg[ENTRY_W-2];
+  wire             head_last_term = entry0_reg[TAG_W+2];
+  wire             head_block_last = entry0_reg[TAG_W];
+  wire [TAG_W-1:0] head_tag = entry0_reg[TAG_W-1:0];
 
   // the drain of a last capture of the last term presents the slot's cell
   assign cell_valid = drain && head_last_term && head_block_last;
@@ -278,7 +278,7 @@ module dgn_acq_sched_formal #(
   wire peak_take = u_peaks.take;
 
   // stopped or cancelled until the next job
-  reg halted_reg;
+  reg  halted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) halted_reg <= 1'b0;
@@ -319,20 +319,20 @@ module dgn_acq_sched_formal #(
   // invariants that carry the induction
   localparam [4:0] STATE_IDLE = 5'd0;
   localparam [4:0] STATE_CHIPS = 5'd1;
-  localparam [4:0] STATE_PRODUCT = 5'd3;
+  localparam [4:0] STATE_SETUP = 5'd2;
   localparam [4:0] STATE_PAIR = 5'd6;
   localparam [4:0] STATE_TAKEN = 5'd16;
   localparam [4:0] STATE_DRAIN = 5'd17;
   localparam [4:0] STATE_RECORD = 5'd18;
 
-  wire [        4:0] state = u_sched.state_reg;
-  wire               walking = (state == STATE_CHIPS) || ((state >= STATE_PAIR) && (state <= STATE_TAKEN));
+  wire [4:0] state = u_sched.state_reg;
+  wire walking = (state == STATE_CHIPS) || ((state >= STATE_PAIR) && (state <= STATE_TAKEN));
   wire [COUNT_W-1:0] term = u_sched.term_reg[COUNT_W-1:0];
   wire [COUNT_W-1:0] capture = u_sched.capture_reg[COUNT_W-1:0];
-  wire [ SLOT_W-1:0] slot = u_sched.slot_reg[SLOT_W-1:0];
-  wire [        1:0] pair_index = {u_sched.bin_reg[0], u_sched.block_reg[0]};
-  wire [        1:0] group_index = {u_sched.group_bin_reg[0], u_sched.group_block_reg[0]};
-  wire [        2:0] watch_index = {1'b0, group_index} + {1'b0, watch_reg};
+  wire [SLOT_W-1:0] slot = u_sched.slot_reg[SLOT_W-1:0];
+  wire [1:0] pair_index = {u_sched.bin_reg[0], u_sched.block_reg[0]};
+  wire [1:0] group_index = {u_sched.group_bin_reg[0], u_sched.group_block_reg[0]};
+  wire [2:0] watch_index = {1'b0, group_index} + {1'b0, watch_reg};
 
   // the watched slot's last started request in this group, from the walk
   wire current_taken = (watch_reg < slot) ||
@@ -340,12 +340,11 @@ module dgn_acq_sched_formal #(
   wire earlier = current_taken || (term != {COUNT_W{1'b0}}) || (capture != {COUNT_W{1'b0}});
   wire [COUNT_W-1:0] last_capture = current_taken ? capture :
       (capture != {COUNT_W{1'b0}} ? capture - 1'b1 : K - 1'b1);
-  wire [COUNT_W-1:0] last_term = (current_taken || capture != {COUNT_W{1'b0}}) ? term :
-      term - 1'b1;
+  wire [COUNT_W-1:0] last_term = (current_taken || capture != {COUNT_W{1'b0}}) ? term : term - 1'b1;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (state <= STATE_RECORD && state != 5'd2);
+      assert (state <= STATE_RECORD);
       if (busy) begin
         assert (u_sched.pairs_reg == PAIRS);
         assert (u_sched.terms_reg == TERMS);
@@ -372,7 +371,7 @@ module dgn_acq_sched_formal #(
       end
 
       // replays in flight belong to the running job and carry whole cells
-      if (state == STATE_IDLE || state == STATE_RECORD || (state >= STATE_PRODUCT && state < STATE_PAIR) ||
+      if (state == STATE_IDLE || state == STATE_RECORD || (state >= STATE_SETUP && state < STATE_PAIR) ||
           (state == STATE_DRAIN && u_sched.quiet_reg != 3'd0))
         assert (flight_reg == 2'd0);
       assert (flight_reg != 2'd3);

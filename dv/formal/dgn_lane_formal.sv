@@ -120,20 +120,20 @@ module dgn_lane_formal #(
 
   always @(posedge clk) begin
     if (!ctl_valid_reg || ctl_ready) begin
-      ctl_op_reg           <= ctl_op;
-      ctl_channel_reg      <= ctl_channel;
-      ctl_generation_reg   <= ctl_generation;
-      ctl_carrier_rate_reg <= ctl_carrier_rate;
-      ctl_code_rate_reg    <= ctl_code_rate;
-      ctl_code_phase_reg   <= ctl_code_phase;
-      ctl_data_states_reg  <= ctl_data_states;
-      ctl_pilot_states_reg <= ctl_pilot_states;
-      ctl_secondary_reg    <= ctl_secondary;
-      ctl_arm_time_reg     <= ctl_arm_time;
-      ctl_spacing_reg      <= ctl_spacing;
-      ctl_half_dump_reg    <= ctl_half_dump;
+      ctl_op_reg             <= ctl_op;
+      ctl_channel_reg        <= ctl_channel;
+      ctl_generation_reg     <= ctl_generation;
+      ctl_carrier_rate_reg   <= ctl_carrier_rate;
+      ctl_code_rate_reg      <= ctl_code_rate;
+      ctl_code_phase_reg     <= ctl_code_phase;
+      ctl_data_states_reg    <= ctl_data_states;
+      ctl_pilot_states_reg   <= ctl_pilot_states;
+      ctl_secondary_reg      <= ctl_secondary;
+      ctl_arm_time_reg       <= ctl_arm_time;
+      ctl_spacing_reg        <= ctl_spacing;
+      ctl_half_dump_reg      <= ctl_half_dump;
       ctl_secondary_mask_reg <= ctl_secondary_mask;
-      ctl_period_reg       <= ctl_period;
+      ctl_period_reg         <= ctl_period;
     end
   end
 
@@ -196,79 +196,79 @@ module dgn_lane_formal #(
       .LANE    (0),
       .CHANNELS(CHANNELS)
   ) u_lane (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_frame_valid     (frame_valid),
-      .s_frame_i         (frame_i),
-      .s_frame_q         (frame_q),
-      .s_frame_tic       (frame_tic),
-      .s_frame_position  (frame_position),
-      .s_frame_period    (frame_period),
-      .data_taps_a       (TAPS_A),
-      .data_taps_b       (TAPS_B),
-      .pilot_taps_a      (TAPS_A),
-      .pilot_taps_b      (TAPS_B),
-      .code_length       (CODE_LENGTH),
-      .short_cycle       (SHORT_CYCLE),
-      .sec_data          (20'h00002),
-      .sec_data_length   (5'd2),
-      .sec_pilot         (20'h00005),
-      .sec_pilot_length  (5'd3),
-      .s_ctl_valid       (ctl_valid_reg),
-      .s_ctl_ready       (ctl_ready),
-      .s_ctl_op          (ctl_op_reg),
-      .s_ctl_channel     (ctl_channel_reg),
-      .s_ctl_generation  (ctl_generation_reg),
-      .s_ctl_carrier_rate(ctl_carrier_rate_reg),
-      .s_ctl_code_rate   (ctl_code_rate_reg),
-      .s_ctl_code_phase  (ctl_code_phase_reg),
-      .s_ctl_data_states (ctl_data_states_reg),
-      .s_ctl_pilot_states(ctl_pilot_states_reg),
-      .s_ctl_secondary   (ctl_secondary_reg),
-      .s_ctl_arm_time    (ctl_arm_time_reg),
-      .s_ctl_spacing     (ctl_spacing_reg),
-      .s_ctl_half_dump   (ctl_half_dump_reg),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_frame_valid       (frame_valid),
+      .s_frame_i           (frame_i),
+      .s_frame_q           (frame_q),
+      .s_frame_tic         (frame_tic),
+      .s_frame_position    (frame_position),
+      .s_frame_period      (frame_period),
+      .data_taps_a         (TAPS_A),
+      .data_taps_b         (TAPS_B),
+      .pilot_taps_a        (TAPS_A),
+      .pilot_taps_b        (TAPS_B),
+      .code_length         (CODE_LENGTH),
+      .short_cycle         (SHORT_CYCLE),
+      .sec_data            (20'h00002),
+      .sec_data_length     (5'd2),
+      .sec_pilot           (20'h00005),
+      .sec_pilot_length    (5'd3),
+      .s_ctl_valid         (ctl_valid_reg),
+      .s_ctl_ready         (ctl_ready),
+      .s_ctl_op            (ctl_op_reg),
+      .s_ctl_channel       (ctl_channel_reg),
+      .s_ctl_generation    (ctl_generation_reg),
+      .s_ctl_carrier_rate  (ctl_carrier_rate_reg),
+      .s_ctl_code_rate     (ctl_code_rate_reg),
+      .s_ctl_code_phase    (ctl_code_phase_reg),
+      .s_ctl_data_states   (ctl_data_states_reg),
+      .s_ctl_pilot_states  (ctl_pilot_states_reg),
+      .s_ctl_secondary     (ctl_secondary_reg),
+      .s_ctl_arm_time      (ctl_arm_time_reg),
+      .s_ctl_spacing       (ctl_spacing_reg),
+      .s_ctl_half_dump     (ctl_half_dump_reg),
       .s_ctl_secondary_mask(ctl_secondary_mask_reg),
-      .s_ctl_period      (ctl_period_reg),
-      .s_rate_valid      (rate_valid_reg),
-      .s_rate_ready      (rate_ready),
-      .s_rate_channel    (rate_channel_reg),
-      .s_rate_generation (rate_generation_reg),
-      .s_rate_carrier    (rate_carrier_reg),
-      .s_rate_code       (rate_code_reg),
-      .s_rate_period     (rate_period_reg),
-      .m_dump_valid      (dump_valid),
-      .m_dump_ready      (dump_ready),
-      .m_dump_channel    (dump_channel),
-      .m_dump_generation (dump_generation),
-      .m_dump_half       (dump_half),
-      .m_dump_sums       (dump_sums),
-      .m_dump_data_chip  (dump_data_chip),
-      .m_dump_pilot_chip (dump_pilot_chip),
-      .m_dump_data_index (dump_data_index),
-      .m_dump_pilot_index(dump_pilot_index),
-      .m_dump_position   (dump_position),
-      .m_dump_period     (dump_period),
-      .m_event_valid     (event_valid),
-      .m_event_ready     (event_ready),
-      .m_event_type      (event_type),
-      .m_event_channel   (event_channel),
-      .m_event_generation(event_generation),
-      .m_tic_valid       (tic_valid),
-      .m_tic_ready       (tic_ready),
-      .m_tic_channel     (tic_channel),
-      .m_tic_active      (tic_active),
-      .m_tic_last        (tic_last),
-      .m_tic_chip        (tic_chip),
-      .m_tic_fraction    (tic_fraction),
-      .m_tic_phase       (tic_phase),
-      .m_tic_cycles      (tic_cycles),
-      .m_tic_data_index  (tic_data_index),
-      .m_tic_pilot_index (tic_pilot_index),
-      .m_tic_symbols     (tic_symbols),
-      .m_tic_generation  (tic_generation),
-      .overrun_event     (),
-      .late_event        ()
+      .s_ctl_period        (ctl_period_reg),
+      .s_rate_valid        (rate_valid_reg),
+      .s_rate_ready        (rate_ready),
+      .s_rate_channel      (rate_channel_reg),
+      .s_rate_generation   (rate_generation_reg),
+      .s_rate_carrier      (rate_carrier_reg),
+      .s_rate_code         (rate_code_reg),
+      .s_rate_period       (rate_period_reg),
+      .m_dump_valid        (dump_valid),
+      .m_dump_ready        (dump_ready),
+      .m_dump_channel      (dump_channel),
+      .m_dump_generation   (dump_generation),
+      .m_dump_half         (dump_half),
+      .m_dump_sums         (dump_sums),
+      .m_dump_data_chip    (dump_data_chip),
+      .m_dump_pilot_chip   (dump_pilot_chip),
+      .m_dump_data_index   (dump_data_index),
+      .m_dump_pilot_index  (dump_pilot_index),
+      .m_dump_position     (dump_position),
+      .m_dump_period       (dump_period),
+      .m_event_valid       (event_valid),
+      .m_event_ready       (event_ready),
+      .m_event_type        (event_type),
+      .m_event_channel     (event_channel),
+      .m_event_generation  (event_generation),
+      .m_tic_valid         (tic_valid),
+      .m_tic_ready         (tic_ready),
+      .m_tic_channel       (tic_channel),
+      .m_tic_active        (tic_active),
+      .m_tic_last          (tic_last),
+      .m_tic_chip          (tic_chip),
+      .m_tic_fraction      (tic_fraction),
+      .m_tic_phase         (tic_phase),
+      .m_tic_cycles        (tic_cycles),
+      .m_tic_data_index    (tic_data_index),
+      .m_tic_pilot_index   (tic_pilot_index),
+      .m_tic_symbols       (tic_symbols),
+      .m_tic_generation    (tic_generation),
+      .overrun_event       (),
+      .late_event          ()
   );
 
   // lane internals
@@ -460,45 +460,45 @@ past_tic_reg
   wire [ROW_W-1:0] pipe_wr_data = u_lane.pipe_wr_data;
   wire [ROW_W-1:0] pipe_wr_mask = u_lane.pipe_wr_mask;
 
-  reg [PHASE_W-1:0] phase_reg   [0:CHANNELS-1];
+  reg [PHASE_W-1:0] phase_reg[0:CHANNELS-1];
   reg [PHASE_W-1:0] fraction_reg[0:CHANNELS-1];
-  reg [ CHIP_W-1:0] chip_reg    [0:CHANNELS-1];
-  reg [ RATE_W-1:0] carrier_reg [0:CHANNELS-1];
-  reg [ RATE_W-1:0] code_reg    [0:CHANNELS-1];
-  reg [ RATE_W-1:0] pending_carrier_reg[0:CHANNELS-1];
-  reg [ RATE_W-1:0] pending_code_reg   [0:CHANNELS-1];
+  reg [CHIP_W-1:0] chip_reg[0:CHANNELS-1];
+  reg [RATE_W-1:0] carrier_reg[0:CHANNELS-1];
+  reg [RATE_W-1:0] code_reg[0:CHANNELS-1];
+  reg [RATE_W-1:0] pending_carrier_reg[0:CHANNELS-1];
+  reg [RATE_W-1:0] pending_code_reg[0:CHANNELS-1];
   reg [CHANNELS-1:0] phase_known_reg;
   reg [CHANNELS-1:0] rate_known_reg;
   reg [CHANNELS-1:0] pending_known_reg;
   reg [CHANNELS-1:0] committed_reg;
 
-  reg                read1_reg;
-  reg                read2_reg;
-  reg [  RATE_W-1:0] read1_carrier_reg;
-  reg [  RATE_W-1:0] read1_code_reg;
-  reg [  RATE_W-1:0] read2_carrier_reg;
-  reg [  RATE_W-1:0] read2_code_reg;
+  reg read1_reg;
+  reg read2_reg;
+  reg [RATE_W-1:0] read1_carrier_reg;
+  reg [RATE_W-1:0] read1_code_reg;
+  reg [RATE_W-1:0] read2_carrier_reg;
+  reg [RATE_W-1:0] read2_code_reg;
 
   wire [INDEX_W-1:0] command_index = command_wr_channel[INDEX_W-1:0];
 
   // the sample being written back, as the shadow predicts it
   wire [PHASE_W-1:0] phase_before = phase_reg[write_index];
   wire [PHASE_W-1:0] fraction_before = fraction_reg[write_index];
-  wire [ CHIP_W-1:0] chip_before = chip_reg[write_index];
+  wire [CHIP_W-1:0] chip_before = chip_reg[write_index];
   wire [PHASE_W:0] fraction_sum = {1'b0, fraction_before} + {1'b0, code_reg[write_index]};
-  wire               carry = fraction_sum[PHASE_W];
-  wire               epoch = carry && (chip_before == LAST_CHIP);
+  wire carry = fraction_sum[PHASE_W];
+  wire epoch = carry && (chip_before == LAST_CHIP);
   wire [PHASE_W-1:0] phase_expected = phase_before + carrier_reg[write_index];
   wire [ CHIP_W-1:0] chip_expected = !carry ? chip_before :
       (epoch ? {CHIP_W{1'b0}} : chip_before + 1'b1);
-  wire               known = phase_known_reg[write_index] && rate_known_reg[write_index];
+  wire known = phase_known_reg[write_index] && rate_known_reg[write_index];
 
   wire [PHASE_W-1:0] phase_written = pipe_wr_data[`DGN_ROW_PHASE+:PHASE_W];
   wire [PHASE_W-1:0] fraction_written = pipe_wr_data[`DGN_ROW_FRACTION+:PHASE_W];
-  wire [ CHIP_W-1:0] chip_written = pipe_wr_data[`DGN_ROW_CHIP+:CHIP_W];
-  wire [ RATE_W-1:0] carrier_written = pipe_wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W];
-  wire [ RATE_W-1:0] code_written = pipe_wr_data[`DGN_ROW_CODE_RATE+:RATE_W];
-  wire               rates_written = (pipe_wr_mask & MASK_RATES) != {ROW_W{1'b0}};
+  wire [CHIP_W-1:0] chip_written = pipe_wr_data[`DGN_ROW_CHIP+:CHIP_W];
+  wire [RATE_W-1:0] carrier_written = pipe_wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W];
+  wire [RATE_W-1:0] code_written = pipe_wr_data[`DGN_ROW_CODE_RATE+:RATE_W];
+  wire rates_written = (pipe_wr_mask & MASK_RATES) != {ROW_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -537,8 +537,8 @@ past_tic_reg
         fraction_reg[write_index] <= fraction_written;
         chip_reg[write_index]     <= chip_written;
         if (rates_written) begin
-          carrier_reg[write_index]   <= carrier_written;
-          code_reg[write_index]      <= code_written;
+          carrier_reg[write_index] <= carrier_written;
+          code_reg[write_index] <= code_written;
           committed_reg[write_index] <= read2_reg && known &&
               (carrier_written != carrier_reg[write_index]) && (code_written != code_reg[write_index]);
         end

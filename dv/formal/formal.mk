@@ -17,7 +17,14 @@ FORMAL_PROOFS := \
   lane:slots \
   lane:handshake \
   lane:reach_tic \
-  lane:reach_hold
+  lane:reach_hold \
+  lane:phase \
+  lane:reach_commit \
+  sched:terms \
+  sched:terms_coherent \
+  sched:terms_three \
+  sched:reach_skip \
+  sched:reach_stop
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_PROOFS)))
 
