@@ -61,7 +61,6 @@ module dgn_acq_sched #(
 
   localparam LO_W = 40;
   localparam HI_W = 33;
-  localparam MOD_W = 20;
   localparam VALUE_W = 35;
   localparam [31:0] CARRIER_PER_HERTZ = 32'd53740;
   localparam [31:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
@@ -71,8 +70,9 @@ module dgn_acq_sched #(
   // states
   localparam [4:0] STATE_IDLE = 5'd0;
   localparam [4:0] STATE_CHIPS = 5'd1;
+  localparam [4:0] STATE_FIRST = 5'd2;
+  localparam [4:0] STATE_FREQUENCY = 5'd4;
   localparam [4:0] STATE_PRODUCT = 5'd3;
-  localparam [4:0] STATE_MODULUS = 5'd4;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
   localparam [4:0] STATE_PAIR = 5'd6;
   localparam [4:0] STATE_RATE = 5'd7;
@@ -80,8 +80,8 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_DOPPLER = 5'd9;
   localparam [4:0] STATE_ELAPSED = 5'd10;
   localparam [4:0] STATE_WRAP = 5'd11;
-  localparam [4:0] STATE_SPLIT = 5'd12;
   localparam [4:0] STATE_INDEX = 5'd13;
+  localparam [4:0] STATE_GROUP = 5'd12;
   localparam [4:0] STATE_WAIT = 5'd14;
   localparam [4:0] STATE_OFFER = 5'd15;
   localparam [4:0] STATE_TAKEN = 5'd16;
@@ -111,11 +111,15 @@ module dgn_acq_sched #(
       {{(`DGN_SEC_LENGTH_W - 1) {1'b0}}, 1'b1} : sec_pilot_length;
 
   // latest frame period
-  reg [`DGN_PERIOD_W-1:0] frame_period_reg;
+  // low bits of the latest frame period, enough because a request is never
+  // more than a few periods from the frames
+  localparam LEAD_W = 8;
+
+  reg [LEAD_W-1:0] frame_period_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) frame_period_reg <= {`DGN_PERIOD_W{1'b0}};
-    else if (s_frame_valid) frame_period_reg <= s_frame_period;
+    if (!rst_n) frame_period_reg <= {LEAD_W{1'b0}};
+    else if (s_frame_valid) frame_period_reg <= s_frame_period[LEAD_W-1:0];
   end
 
   // serial multiplier, multiplier bits from lo[0], product shifted into lo
@@ -137,20 +141,13 @@ module dgn_acq_sched #(
 
   // results
   reg [LO_W-1:0] scaled_code_reg;
-  reg [MOD_W-1:0] modulus_reg;
   reg [31:0] rate_reg;
-  reg [31:0] cycles_reg;
-  reg [31:0] doppler_reg;
-  reg [7:0] cached_bin_reg;
-  reg cached_reg;
 
   // walker: pair (bin, block), group start, slot and term
   reg [7:0] bin_reg;
   reg [9:0] block_reg;
-  reg [31:0] frequency_reg;
   reg [7:0] group_bin_reg;
   reg [9:0] group_block_reg;
-  reg [31:0] group_frequency_reg;
   reg [PAIR_W-1:0] slot_reg;
   reg [PAIR_W-1:0] committed_reg;
   reg [7:0] term_reg;
@@ -171,22 +168,21 @@ module dgn_acq_sched #(
   wire final_capture = term_last && block_last;
   wire [9:0] block_number = first_block_reg + block_reg;
 
-  // code start reduction: value modulo 2L Lp, then address and wraps
-  reg [MOD_W-1:0] remainder_reg;
+  // code start divided by 2L, the address the remainder and w the quotient modulo Lp
+  reg [ADDRESS_W-1:0] remainder_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] elapsed_index_reg;
-  reg [MOD_W-1:0] divisor_reg;
   reg [`DGN_SEC_LENGTH_W-1:0] wraps_reg;
-  reg [`DGN_SEC_INDEX_W-1:0] nh_phase_reg;
-  reg [ADDRESS_W-1:0] address_reg;
 
-  wire [MOD_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
-  wire [MOD_W:0] remainder_less = remainder_double - {1'b0, modulus_reg};
+  wire [ADDRESS_W:0] remainder_double = {remainder_reg, lo_reg[VALUE_W-2]};
+  wire [ADDRESS_W+1:0] remainder_less = {1'b0, remainder_double} - {2'b00, samples};
+  wire quotient_bit = !remainder_less[ADDRESS_W+1];
+  wire [`DGN_SEC_LENGTH_W:0] wraps_double = {wraps_reg, quotient_bit};
+  wire [`DGN_SEC_LENGTH_W:0] wraps_less = wraps_double - {1'b0, pilot_length};
   wire [`DGN_SEC_LENGTH_W:0] index_double = {elapsed_index_reg, hi_reg[31]};
   wire [`DGN_SEC_LENGTH_W:0] index_less = index_double - {1'b0, pilot_length};
-  wire [MOD_W:0] split_less = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
   // secondary index of the replay: NH + t - w modulo Lp
-  wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_phase_reg} + {2'b00, elapsed_index_reg} -
+  wire [`DGN_SEC_LENGTH_W+1:0] index_sum = {2'b00, nh_reg} + {2'b00, elapsed_index_reg} -
       {2'b00, wraps_reg};
   wire [`DGN_SEC_LENGTH_W+1:0] index_wrapped = index_sum[`DGN_SEC_LENGTH_W+1] ?
       index_sum + {2'b00, pilot_length} :
@@ -195,6 +191,8 @@ module dgn_acq_sched #(
   wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
   wire [`DGN_SEC_LENGTH_W-1:0] index_before = (elapsed_index_reg == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : elapsed_index_reg - 1'b1;
+  wire [`DGN_SEC_LENGTH_W-1:0] index_second = (index_before == {`DGN_SEC_LENGTH_W{1'b0}}) ?
+      pilot_length - 1'b1 : index_before - 1'b1;
 
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
@@ -206,9 +204,9 @@ module dgn_acq_sched #(
   wire [SEC_CHIPS-1:0] sec_chips = {{(SEC_CHIPS - `DGN_SEC_W) {1'b0}}, sec_pilot};
 
   // request timing: offered once its capture has begun
-  wire [`DGN_PERIOD_W-1:0] period_lead = frame_period_reg - period_reg;
-  wire period_open = !period_lead[`DGN_PERIOD_W-1];
-  wire [`DGN_PERIOD_W-2:0] unused_period_lead = period_lead[`DGN_PERIOD_W-2:0];
+  wire [LEAD_W-1:0] period_lead = frame_period_reg - period_reg[LEAD_W-1:0];
+  wire period_open = !period_lead[LEAD_W-1];
+  wire [LEAD_W-2:0] unused_period_lead = period_lead[LEAD_W-2:0];
 
   reg [2:0] quiet_reg;
 
@@ -225,24 +223,7 @@ module dgn_acq_sched #(
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
       done_cancelled  <= 1'b0;
-      cached_reg      <= 1'b0;
       count_reg       <= 6'd0;
-      schedule_count  <= {`DGN_PERIOD_W{1'b0}};
-      group_period    <= {`DGN_PERIOD_W{1'b0}};
-      captures        <= {`DGN_PERIOD_W{1'b0}};
-      period_reg      <= {`DGN_PERIOD_W{1'b0}};
-      slot_reg        <= {PAIR_W{1'b0}};
-      committed_reg   <= {PAIR_W{1'b0}};
-      term_reg        <= 8'd0;
-      capture_reg     <= 7'd0;
-      coherent_reg    <= 7'd1;
-      group_start_reg <= {`DGN_PERIOD_W{1'b0}};
-      bin_reg         <= 8'd0;
-      block_reg       <= 10'd0;
-      pairs_reg       <= 5'd0;
-      terms_reg       <= 8'd0;
-      bin_count_reg   <= 8'd0;
-      block_count_reg <= 10'd0;
     end else begin
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
@@ -250,8 +231,7 @@ module dgn_acq_sched #(
       if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
       // multiplier step
-      if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_SPLIT &&
-          state_reg != STATE_CHIPS) begin
+      if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
         hi_reg <= step_sum[HI_W:1];
         lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
         if (state_reg == STATE_ELAPSED) begin
@@ -278,7 +258,6 @@ module dgn_acq_sched #(
             m_replay_scale        <= job_scale;
             m_replay_data_states  <= job_data_states;
             m_replay_pilot_states <= job_pilot_states;
-            cached_reg            <= 1'b0;
             hi_reg                <= {HI_W{1'b0}};
             lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
             multiplicand_reg      <= CODE_PER_CARRIER;
@@ -290,61 +269,58 @@ module dgn_acq_sched #(
         // L x 2^32 / 115, then 2L Lp
         STATE_PRODUCT: begin
           if (count_reg == 6'd0) begin
-            scaled_code_reg  <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - `DGN_SEC_LENGTH_W) {1'b0}}, pilot_length};
-            multiplicand_reg <= {17'd0, samples};
-            count_reg        <= 6'd5;
-            state_reg        <= STATE_MODULUS;
+            scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+            hi_reg          <= {HI_W{1'b0}};
+            state_reg       <= STATE_PHASE_NH;
           end
         end
 
-        STATE_MODULUS: begin
-          if (count_reg == 6'd0) begin
-            modulus_reg <= {hi_reg[MOD_W-6:0], lo_reg[LO_W-1-:5]};
-            state_reg   <= STATE_PHASE_NH;
-          end
-        end
-
-        // NH phase reduced below Lp; the first group starts with the next period
+        // NH phase reduced below Lp
         STATE_PHASE_NH: begin
-          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) begin
-            nh_reg <= nh_reg - pilot_length;
-          end else begin
-            nh_phase_reg        <= nh_reg;
-            bin_reg             <= 8'd0;
-            block_reg           <= 10'd0;
-            frequency_reg       <= {{16{first_bin_reg[15]}}, first_bin_reg};
-            group_bin_reg       <= 8'd0;
-            group_block_reg     <= 10'd0;
-            group_frequency_reg <= {{16{first_bin_reg[15]}}, first_bin_reg};
-            slot_reg            <= {PAIR_W{1'b0}};
-            committed_reg       <= {PAIR_W{1'b0}};
-            term_reg            <= 8'd0;
-            capture_reg         <= 7'd0;
-            period_reg          <= frame_period_reg + 1'b1;
-            group_start_reg     <= frame_period_reg + 1'b1;
-            schedule_count      <= 32'd1;
-            group_period        <= frame_period_reg + 1'b1;
-            captures            <= 32'd0;
-            state_reg           <= STATE_PAIR;
+          if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
+          else state_reg <= STATE_FIRST;
+        end
+
+        // the first period follows the frame seen here
+        STATE_FIRST: begin
+          if (s_frame_valid) begin
+            period_reg <= s_frame_period;
+            state_reg  <= STATE_GROUP;
           end
         end
 
-        // bin values once per change of bin
+        STATE_GROUP: begin
+          bin_reg         <= 8'd0;
+          block_reg       <= 10'd0;
+          group_bin_reg   <= 8'd0;
+          group_block_reg <= 10'd0;
+          slot_reg        <= {PAIR_W{1'b0}};
+          committed_reg   <= {PAIR_W{1'b0}};
+          term_reg        <= 8'd0;
+          capture_reg     <= 7'd0;
+          period_reg      <= period_reg + 1'b1;
+          group_start_reg <= period_reg + 1'b1;
+          schedule_count  <= 32'd1;
+          group_period    <= period_reg + 1'b1;
+          captures        <= 32'd0;
+          state_reg       <= STATE_PAIR;
+        end
+
+        // bin values for every request
         STATE_PAIR: begin
-          if (cached_reg && cached_bin_reg == bin_reg) begin
-            hi_reg           <= {HI_W{1'b0}};
-            lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
-            multiplicand_reg <= doppler_reg;
-            phase_sum_reg    <= 32'd0;
-            phase_addend_reg <= cycles_reg;
-            count_reg        <= PERIOD_STEPS;
-            state_reg        <= STATE_ELAPSED;
-          end else begin
+          hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
+          lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
+          multiplicand_reg <= {16'd0, bin_step_reg};
+          count_reg        <= 6'd8;
+          state_reg        <= STATE_FREQUENCY;
+        end
+
+        // the product starts from the first bin, so it ends as first + b step
+        STATE_FREQUENCY: begin
+          if (count_reg == 6'd0) begin
             hi_reg           <= {HI_W{1'b0}};
             lo_reg           <= {{(LO_W - 32) {1'b0}}, CARRIER_PER_HERTZ};
-            multiplicand_reg <= frequency_reg;
+            multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
             count_reg        <= 6'd16;
             state_reg        <= STATE_RATE;
           end
@@ -363,24 +339,20 @@ module dgn_acq_sched #(
 
         STATE_CYCLES: begin
           if (count_reg == 6'd0) begin
-            cycles_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
-            hi_reg     <= {HI_W{1'b0}};
-            lo_reg     <= scaled_code_reg;
-            count_reg  <= 6'd40;
-            state_reg  <= STATE_DOPPLER;
+            phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+            hi_reg           <= {HI_W{1'b0}};
+            lo_reg           <= scaled_code_reg;
+            count_reg        <= 6'd40;
+            state_reg        <= STATE_DOPPLER;
           end
         end
 
         STATE_DOPPLER: begin
           if (count_reg == 6'd0) begin
-            doppler_reg      <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-            cached_bin_reg   <= bin_reg;
-            cached_reg       <= 1'b1;
             hi_reg           <= {HI_W{1'b0}};
             lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
             multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
             phase_sum_reg    <= 32'd0;
-            phase_addend_reg <= cycles_reg;
             count_reg        <= PERIOD_STEPS;
             state_reg        <= STATE_ELAPSED;
           end
@@ -391,7 +363,7 @@ module dgn_acq_sched #(
           if (count_reg == 6'd0) state_reg <= STATE_WRAP;
         end
 
-        // 64 k - t D / 2^32 rounded to the nearest half chip, reduced modulo 2L Lp,
+        // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
         // and t modulo Lp
         STATE_WRAP: begin
           if (count_reg == 6'd0) begin
@@ -402,45 +374,36 @@ module dgn_acq_sched #(
             elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
             count_reg <= VALUE_STEPS + 1'b1;
           end else if (count_reg == VALUE_STEPS + 1'b1) begin
-            remainder_reg <= lo_reg[VALUE_W-1] ? modulus_reg - 1'b1 : {MOD_W{1'b0}};
+            // the sign bit weighs -2^34, which enters as a remainder of 2L - 1
+            // and a quotient of Lp - 1, both congruent to -1
+            remainder_reg <= lo_reg[VALUE_W-1] ? samples - 1'b1 : {ADDRESS_W{1'b0}};
+            wraps_reg <= lo_reg[VALUE_W-1] ? pilot_length - 1'b1 : {`DGN_SEC_LENGTH_W{1'b0}};
           end else begin
             lo_reg[VALUE_W-1:0] <= {lo_reg[VALUE_W-2:0], 1'b0};
-            remainder_reg <= remainder_less[MOD_W] ? remainder_double[MOD_W-1:0] :
-                remainder_less[MOD_W-1:0];
+            remainder_reg <= quotient_bit ? remainder_less[ADDRESS_W-1:0] :
+                remainder_double[ADDRESS_W-1:0];
+            wraps_reg <= wraps_less[`DGN_SEC_LENGTH_W] ? wraps_double[`DGN_SEC_LENGTH_W-1:0] :
+                wraps_less[`DGN_SEC_LENGTH_W-1:0];
             if (count_reg <= PERIOD_STEPS) begin
               hi_reg <= {hi_reg[HI_W-2:0], 1'b0};
               elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
                   index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
             end
-            if (count_done) begin
-              divisor_reg <= {1'b0, samples, 4'd0};
-              wraps_reg   <= {`DGN_SEC_LENGTH_W{1'b0}};
-              count_reg   <= 6'd5;
-              state_reg   <= STATE_SPLIT;
-            end
+            if (count_done) state_reg <= STATE_INDEX;
           end
         end
 
-        // address and wraps modulo Lp
-        STATE_SPLIT: begin
-          divisor_reg <= {1'b0, divisor_reg[MOD_W-1:1]};
-          wraps_reg   <= {wraps_reg[`DGN_SEC_LENGTH_W-2:0], !split_less[MOD_W]};
-          if (!split_less[MOD_W]) remainder_reg <= split_less[MOD_W-1:0];
-          if (count_done) state_reg <= STATE_INDEX;
-        end
-
-        // chips n, n - 1 and n - 2, one a clock
+        // chips n, n - 1 and n - 2 from the registered index
         STATE_INDEX: begin
-          address_reg       <= remainder_reg[ADDRESS_W-1:0];
           elapsed_index_reg <= index_now;
-          count_reg         <= 6'd3;
           state_reg         <= STATE_CHIPS;
         end
 
         STATE_CHIPS: begin
-          m_replay_sec      <= {sec_chips[elapsed_index_reg], m_replay_sec[2:1]};
-          elapsed_index_reg <= index_before;
-          if (count_done) state_reg <= STATE_WAIT;
+          m_replay_sec <= {
+            sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
+          };
+          state_reg <= STATE_WAIT;
         end
 
         STATE_WAIT: begin
@@ -448,23 +411,20 @@ module dgn_acq_sched #(
         end
 
         STATE_OFFER: begin
-          if (m_replay_ready) begin
-            if (final_capture && slot_last) begin
-              group_period <= group_start_reg;
-              captures     <= schedule_count;
-            end
-            state_reg <= STATE_TAKEN;
-          end
+          if (m_replay_ready) state_reg <= STATE_TAKEN;
         end
 
         // the skip of the request just taken shows in this clock
         STATE_TAKEN: begin
+          if (final_capture && slot_last) begin
+            group_period <= group_start_reg;
+            captures     <= schedule_count;
+          end
           if (skip_event) begin
             skip_seen_event <= 1'b1;
             if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
             bin_reg         <= group_bin_reg;
             block_reg       <= group_block_reg;
-            frequency_reg   <= group_frequency_reg;
             slot_reg        <= {PAIR_W{1'b0}};
             term_reg        <= 8'd0;
             capture_reg     <= 7'd0;
@@ -476,17 +436,15 @@ module dgn_acq_sched #(
             slot_reg  <= slot_reg + 1'b1;
             state_reg <= STATE_PAIR;
             if (block_end) begin
-              block_reg     <= 10'd0;
-              bin_reg       <= bin_reg + 1'b1;
-              frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+              block_reg <= 10'd0;
+              bin_reg   <= bin_reg + 1'b1;
             end else begin
               block_reg <= block_reg + 1'b1;
             end
           end else if (!final_capture) begin
-            bin_reg       <= group_bin_reg;
-            block_reg     <= group_block_reg;
-            frequency_reg <= group_frequency_reg;
-            slot_reg      <= {PAIR_W{1'b0}};
+            bin_reg   <= group_bin_reg;
+            block_reg <= group_block_reg;
+            slot_reg  <= {PAIR_W{1'b0}};
             if (block_last) begin
               term_reg    <= term_reg + 1'b1;
               capture_reg <= 7'd0;
@@ -500,17 +458,14 @@ module dgn_acq_sched #(
             state_reg <= STATE_DRAIN;
           end else begin
             if (block_end) begin
-              block_reg           <= 10'd0;
-              bin_reg             <= bin_reg + 1'b1;
-              frequency_reg       <= frequency_reg + {16'd0, bin_step_reg};
-              group_block_reg     <= 10'd0;
-              group_bin_reg       <= bin_reg + 1'b1;
-              group_frequency_reg <= frequency_reg + {16'd0, bin_step_reg};
+              block_reg       <= 10'd0;
+              bin_reg         <= bin_reg + 1'b1;
+              group_block_reg <= 10'd0;
+              group_bin_reg   <= bin_reg + 1'b1;
             end else begin
-              block_reg           <= block_reg + 1'b1;
-              group_block_reg     <= block_reg + 1'b1;
-              group_bin_reg       <= bin_reg;
-              group_frequency_reg <= frequency_reg;
+              block_reg       <= block_reg + 1'b1;
+              group_block_reg <= block_reg + 1'b1;
+              group_bin_reg   <= bin_reg;
             end
             slot_reg        <= {PAIR_W{1'b0}};
             committed_reg   <= {PAIR_W{1'b0}};
@@ -562,7 +517,8 @@ module dgn_acq_sched #(
   assign m_replay_tag = {
     final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_number
   };
-  assign m_replay_address = address_reg;
+  // the remainder stays put until the next request's reduction
+  assign m_replay_address = remainder_reg[ADDRESS_W-1:0];
   assign m_replay_rate = rate_reg;
   assign m_replay_phase = phase_sum_reg;
 
