@@ -318,15 +318,18 @@ module dgn_acq_sched_formal #(
 
   // invariants that carry the induction
   localparam [4:0] STATE_IDLE = 5'd0;
-  localparam [4:0] STATE_CHIPS = 5'd1;
-  localparam [4:0] STATE_SETUP = 5'd2;
-  localparam [4:0] STATE_PAIR = 5'd6;
+  localparam [4:0] STATE_FIRST = 5'd2;
+  localparam [4:0] STATE_PRODUCT = 5'd3;
+  localparam [4:0] STATE_PHASE_NH = 5'd5;
+  localparam [4:0] STATE_GROUP = 5'd12;
   localparam [4:0] STATE_TAKEN = 5'd16;
   localparam [4:0] STATE_DRAIN = 5'd17;
   localparam [4:0] STATE_RECORD = 5'd18;
 
   wire [4:0] state = u_sched.state_reg;
-  wire walking = (state == STATE_CHIPS) || ((state >= STATE_PAIR) && (state <= STATE_TAKEN));
+  wire setting_up = (state == STATE_FIRST) || (state == STATE_PRODUCT) ||
+      (state == STATE_PHASE_NH) || (state == STATE_GROUP);
+  wire walking = (state != STATE_IDLE) && !setting_up && (state < STATE_DRAIN);
   wire [COUNT_W-1:0] term = u_sched.term_reg[COUNT_W-1:0];
   wire [COUNT_W-1:0] capture = u_sched.capture_reg[COUNT_W-1:0];
   wire [SLOT_W-1:0] slot = u_sched.slot_reg[SLOT_W-1:0];
@@ -371,7 +374,7 @@ module dgn_acq_sched_formal #(
       end
 
       // replays in flight belong to the running job and carry whole cells
-      if (state == STATE_IDLE || state == STATE_RECORD || (state >= STATE_SETUP && state < STATE_PAIR) ||
+      if (state == STATE_IDLE || state == STATE_RECORD || setting_up ||
           (state == STATE_DRAIN && u_sched.quiet_reg != 3'd0))
         assert (flight_reg == 2'd0);
       assert (flight_reg != 2'd3);

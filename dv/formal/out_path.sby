@@ -21,6 +21,7 @@ prep -top dgn_out_path_formal
 ../../rtl/dgn_defs.vh
 ../../rtl/dgn_record_arbiter.v
 ../../rtl/dgn_out_fifo.v
+../../rtl/dgn_ram_tiles.vh
 ../../rtl/dgn_ram_1r1w.v
 ../../rtl/dgn_irq.v
 dgn_out_path_formal.sv
