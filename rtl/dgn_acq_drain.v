@@ -325,6 +325,8 @@ module dgn_acq_drain #(
   // the energy of a term adds at the last capture of its K block
   wire energy_step = !coherent_reg || block_last_reg;
 
+  // old energy, registered out of the memory before the add, and zero for
+  // the first term so that the add needs no bypass
   reg add_valid_reg;
   reg add_last_reg;
   reg add_high_reg;
@@ -338,7 +340,6 @@ module dgn_acq_drain #(
     else add_valid_reg <= term_valid_reg;
   end
 
-  // separate high and low half selects, to keep the fan-out of each low
   always @(posedge clk) begin
     add_last_reg   <= term_last_reg;
     add_high_reg   <= !coherent_reg && term_offset[5];
@@ -348,18 +349,66 @@ module dgn_acq_drain #(
     add_term_reg   <= term_reg;
   end
 
-  wire [ENERGY_W-1:0] old_energy = add_high_reg ? memory_data[ENERGY_W+:ENERGY_W] :
-      memory_data[0+:ENERGY_W];
-  wire [ENERGY_W:0] energy_sum = {1'b0, old_energy} + {1'b0, add_term_reg};
-  wire [ENERGY_W-1:0] energy = first_term_reg ? add_term_reg :
-      (energy_sum[ENERGY_W] ? {ENERGY_W{1'b1}} : energy_sum[ENERGY_W-1:0]);
+  reg                   total_valid_reg;
+  reg                   total_last_reg;
+  reg                   total_high_reg;
+  reg                   total_low_reg;
+  reg [            5:0] total_offset_reg;
+  reg [WORD_ADDR_W-1:0] total_word_reg;
+  reg [   ENERGY_W-1:0] total_term_reg;
+  reg [   ENERGY_W-1:0] old_energy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) total_valid_reg <= 1'b0;
+    else total_valid_reg <= add_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    total_last_reg   <= add_last_reg;
+    total_high_reg   <= add_high_reg;
+    total_low_reg    <= add_low_reg;
+    total_offset_reg <= add_offset_reg;
+    total_word_reg   <= add_word_reg;
+    total_term_reg   <= add_term_reg;
+    if (first_term_reg) old_energy_reg <= {ENERGY_W{1'b0}};
+    else if (add_high_reg) old_energy_reg <= memory_data[ENERGY_W+:ENERGY_W];
+    else old_energy_reg <= memory_data[0+:ENERGY_W];
+  end
+
+  // the sum is registered before its saturation, which then drives the
+  // memory and the cell output from one flop
+  reg                   write_valid_reg;
+  reg                   write_last_reg;
+  reg                   write_high_reg;
+  reg                   write_low_reg;
+  reg [            5:0] write_offset_reg;
+  reg [WORD_ADDR_W-1:0] write_word_reg;
+  reg [     ENERGY_W:0] energy_sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) write_valid_reg <= 1'b0;
+    else write_valid_reg <= total_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    write_last_reg   <= total_last_reg;
+    write_high_reg   <= total_high_reg;
+    write_low_reg    <= total_low_reg;
+    write_offset_reg <= total_offset_reg;
+    write_word_reg   <= total_word_reg;
+    energy_sum_reg   <= {1'b0, old_energy_reg} + {1'b0, total_term_reg};
+  end
+
+  wire [ENERGY_W-1:0] energy = energy_sum_reg[ENERGY_W] ? {ENERGY_W{1'b1}} :
+      energy_sum_reg[ENERGY_W-1:0];
 
   // the coherent read at the walk and the energy read at the term fall on
-  // clocks of opposite parity, and so do the sum and energy writes
+  // clocks of opposite parity, and so do the sum and energy writes; the ports
+  // are held off in reset, before the valid flops clear
   wire coherent_read = active_reg && half_reg && coherent_reg && !block_first_reg;
   wire energy_read = term_valid_reg && !first_term_reg && energy_step;
   wire sum_write = combined_valid_reg && combined_half_reg && coherent_reg;
-  wire energy_write = add_valid_reg && energy_step;
+  wire energy_write = write_valid_reg && energy_step;
 
   dgn_ram_1r1w #(
       .DEPTH (PAIRS * 32),
@@ -367,35 +416,35 @@ module dgn_acq_drain #(
       .ADDR_W(WORD_ADDR_W)
   ) u_cells (
       .clk(clk),
-      .rd_en(coherent_read || energy_read),
+      .rd_en(rst_n && (coherent_read || energy_read)),
       .rd_addr(coherent_read ? walk_word : term_word),
       .rd_data(memory_data),
-      .wr_en(sum_write || energy_write),
-      .wr_addr(sum_write ? combined_word : add_word_reg),
+      .wr_en(rst_n && (sum_write || energy_write)),
+      .wr_addr(sum_write ? combined_word : write_word_reg),
       .wr_data(sum_write ? {combined_second_reg, combined_first_reg, {ENERGY_W{1'b0}}} :
                            {energy, energy}),
       .wr_mask(sum_write ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
-                           {{ENERGY_W{add_high_reg}}, {ENERGY_W{add_low_reg}}})
+                           {{ENERGY_W{write_high_reg}}, {ENERGY_W{write_low_reg}}})
   );
 
   // cell energies after the group's last term
   always @(posedge clk) begin
     if (!rst_n) m_cell_valid <= 1'b0;
-    else m_cell_valid <= add_valid_reg && last_term_reg && energy_step;
+    else m_cell_valid <= write_valid_reg && last_term_reg && energy_step;
   end
 
   always @(posedge clk) begin
     m_cell_pair   <= pair_reg;
-    m_cell_offset <= add_offset_reg;
+    m_cell_offset <= write_offset_reg;
     m_cell_tag    <= tag_reg;
     m_cell_energy <= energy;
-    m_cell_last   <= add_last_reg;
+    m_cell_last   <= write_last_reg;
   end
 
   assign s_bank_ready = !busy;
   assign walking = active_reg;
 
   assign busy = active_reg || read_valid_reg || scaled_valid_reg || combined_valid_reg ||
-      square_valid_reg || term_valid_reg || add_valid_reg;
+      square_valid_reg || term_valid_reg || add_valid_reg || total_valid_reg || write_valid_reg;
 
 endmodule
