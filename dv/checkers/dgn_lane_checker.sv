@@ -56,6 +56,10 @@ module dgn_lane_checker #(
     input logic                         generation_valid,
     input logic                         finish_valid,
     input logic [      `DGN_SLOT_W-1:0] finish_channel,
+    input logic                         read_epoch,
+    input logic                         s1_enable,
+    input logic [`DGN_PERIOD_LOW_W-1:0] frame_period,
+    input logic [`DGN_PERIOD_LOW_W-1:0] command_epoch,
     input logic                         command_event_valid,
     input logic [`DGN_LANE_EVENT_W-1:0] command_event_type,
     input logic                         late_event,
@@ -73,6 +77,7 @@ module dgn_lane_checker #(
     input logic [       `DGN_SLOT_W-1:0] s_rate_channel,
     input logic [        `DGN_GEN_W-1:0] s_rate_generation,
     input logic [     2*`DGN_RATE_W-1:0] s_rate_rates,
+    input logic [ `DGN_PERIOD_LOW_W-1:0] s_rate_period,
 
     input logic                         m_dump_valid,
     input logic                         m_dump_ready,
@@ -139,6 +144,34 @@ module dgn_lane_checker #(
   // memory ports
   a_one_row_per_clock :
   assert property (ram_rd_en && ram_wr_en |-> ram_rd_addr != ram_wr_addr);
+
+  a_one_writer_per_clock :
+  assert property (!(command_wr_en && pipe_wr_en));
+
+  // a command landing between an epoch read and its write-back is checked against that epoch
+  logic s1_epoch_read;
+
+  always_ff @(posedge clk) s1_epoch_read <= read_epoch;
+
+  wire landing_after_epoch = command_wr_en && s1_valid && s1_epoch_read &&
+      (s1_channel == command_wr_channel);
+
+  a_landing_sees_epoch :
+  assert property (landing_after_epoch |-> command_epoch == frame_period);
+
+  a_rate_after_epoch_late :
+  assert property (landing_after_epoch && s_rate_ready && (s_rate_period != frame_period) |->
+      command_event_valid && (command_event_type == `DGN_LANE_EVENT_LATE));
+
+  a_secondary_after_epoch_late :
+  assert property (landing_after_epoch && s_ctl_ready && (s_ctl_op == `DGN_LANE_OP_SECONDARY) &&
+      (s_ctl_period != frame_period) |->
+      command_event_valid && (command_event_type == `DGN_LANE_EVENT_LATE));
+
+  // STOP and ARM finish only after every enabled read of the row has been written back
+  a_finish_after_write_back :
+  assert property (finish_valid |-> !(s1_valid && s1_enable && (s1_channel == finish_channel)) &&
+      !(pipe_wr_en && (s2_channel == finish_channel)));
 
   // frame spacing that the slot plan relies on
   a_frame_spacing :
@@ -363,6 +396,10 @@ bind dgn_lane dgn_lane_checker #(
     .generation_valid    (generation_valid),
     .finish_valid        (finish_valid),
     .finish_channel      (finish_channel),
+    .read_epoch          (read_epoch),
+    .s1_enable           (u_pipe.s1_enable_reg),
+    .frame_period        (frame_period_reg),
+    .command_epoch       (latest_epoch_reg[command_wr_channel]),
     .command_event_valid (command_event_valid),
     .command_event_type  (command_event_type),
     .late_event          (late_event),
@@ -379,6 +416,7 @@ bind dgn_lane dgn_lane_checker #(
     .s_rate_channel      (s_rate_channel),
     .s_rate_generation   (s_rate_generation),
     .s_rate_rates        ({s_rate_code, s_rate_carrier}),
+    .s_rate_period       (s_rate_period),
     .m_dump_valid        (m_dump_valid),
     .m_dump_ready        (m_dump_ready),
     .m_dump_sums         (m_dump_sums),
