@@ -32,6 +32,14 @@ def main():
     result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
     (folder / "sim.log").write_text(result.stdout + result.stderr)
     passed = result.returncode == 0 and "lane: 1 passed, 0 failed" in result.stdout
+
+    # operations swept over the clocks of an epoch frame, with the lane checker bound
+    command = shlex.split(simulator) + [
+        "-f", "dv/unit/lane/slot.f", "--top", "dgn_lane_slot_tb"]
+    result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
+    (folder / "slot.log").write_text(result.stdout + result.stderr)
+    passed = passed and result.returncode == 0 and \
+        "lane slots: 1 passed, 0 failed" in result.stdout
     print("%s lane seed %d" % ("PASS" if passed else "FAIL", arguments.seed))
     return 0 if passed else 1
 
