@@ -230,6 +230,17 @@ is still held. When no frame has started for ten clocks and the pipeline
 has drained, every clock is a spare slot, so configuration and readout
 complete while the front end is silent or in reset.
 
+Rows 1 to 7 take a command before their read, but row 0 can only take one
+in clock 2, between its read in clock 1 and its write-back in clock 3. The
+pipeline has then read the old pending rates and recorded indices. The
+latest epoch and the take flags move at the read, not at the write-back,
+so a RATE or SECONDARY landing there is judged against the epoch in flight.
+One that names the previous epoch takes the late path, with a LATE event
+and the rate or index taken at the following epoch. STOP and ARM never
+land between a read and its write-back, because they clear enable first
+and finish only after the drain, by which time any dump of the row is
+pending and can be cancelled.
+
 Field ownership
 ~~~~~~~~~~~~~~~
 
