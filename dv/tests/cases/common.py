@@ -494,8 +494,8 @@ def hand_off(case, channel, satellite, earliest, config, status_interval=0, coef
 IRQ_ALL = 0x3FFF
 
 
-def read_irq_status(case):
-    case.read(IRQ_STATUS, expect_error=False)
+def read_irq_status(case, open_bits=0):
+    case.read(IRQ_STATUS, mask=MASK32 & ~open_bits, expect_error=False)
 
 
 def irq_bits(case):
@@ -503,35 +503,37 @@ def irq_bits(case):
     return case.model.host.irq_status
 
 
-def exercise_interrupt(case, bit, settle=40):
-    """One set bit: kept by writes of zeros and of other ones, masked, then cleared."""
+def exercise_interrupt(case, bit, settle=40, open_bits=0):
+    """One set bit: kept by writes of zeros and of other ones, masked, then cleared.
+    open_bits are left out of the reads, for events that a running load may raise again
+    at a time the specification leaves open."""
     if not irq_bits(case) & bit:
         raise AssertionError("the scenario did not set %04x" % bit)
     case.write(IRQ_ENABLE, 0, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.write(IRQ_STATUS, 0, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.write(IRQ_STATUS, IRQ_ALL & ~bit, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     if not irq_bits(case) & bit:
         raise AssertionError("writes to other bits cleared %04x" % bit)
 
     # the pin stays low while only other bits are enabled, and rises with its own
     case.write(IRQ_ENABLE, IRQ_ALL & ~bit, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.wait(24)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.write(IRQ_ENABLE, bit, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.wait(24)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     if not case.model.irq:
         raise AssertionError("irq is not expected high for %04x" % bit)
 
     case.write(IRQ_STATUS, bit, expect_error=False)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.wait(24)
-    read_irq_status(case)
+    read_irq_status(case, open_bits)
     case.write(IRQ_ENABLE, 0, expect_error=False)
     if settle:
         case.idle(settle)

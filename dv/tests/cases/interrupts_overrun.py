@@ -20,8 +20,10 @@ def status_bits():
     return irq_bits(case)
 
 
-def exercise(bit):
-    exercise_interrupt(case, bit)
+def exercise(bit, open_bits):
+    """The sixteen channels keep running, so the other overload bit can rise again at any
+    time while one bit is exercised."""
+    exercise_interrupt(case, bit, open_bits=open_bits)
 
 
 def start(channel, records):
@@ -63,11 +65,11 @@ for channel in range(16):
 case.idle(300)
 case.write(IRQ_STATUS, IRQ_STATE_CHANGE, expect_error=False)
 overload(40)
-exercise(IRQ_DUMP_OVERRUN)
+exercise(IRQ_DUMP_OVERRUN, IRQ_LOOP_LATE)
 case.read(DUMP_LOSSES)
 
 overload(20)
-exercise(IRQ_LOOP_LATE)
+exercise(IRQ_LOOP_LATE, IRQ_DUMP_OVERRUN)
 
 # the stopped channels write Idle records, whose loop late bit the model cannot know
 for channel in range(16):
