@@ -345,7 +345,8 @@ is empty or holds the lowest entry, and only the slot numbers move.
 At the last cell of a group the list is checked. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
 offered request, waits until the core is idle and discards the cells of
-the group that had already started. Otherwise the job ends after its last
+the group that had already started. This withdrawal is the one exception
+to the rule that a request stays offered until it is taken. Otherwise the job ends after its last
 group.
 
 At the end of a job the floor (the sum divided by the number of cells,

@@ -588,9 +588,12 @@ mode change         7 + lane
 The lane's part of an ARM or STOP is a drain of ten clocks and a wait for a
 free row slot. A dump must be served within one code period of its
 channel, because a lane holds one pending dump per channel. Sixteen NH sync
-dumps in one epoch take about 1,500 clocks, and the shortest test code
-(1,023 chips at ten clocks per sample) has a period of more than 10,000
-clocks.
+dumps in one epoch take about 1,500 clocks, against a period of 40 L
+clocks for a code of L chips. Sixteen loop jobs of up to 1,000 clocks fit
+a 1,023-chip period (40,920 clocks). The cases run sixteen channels on
+codes of 300 chips and more (busy_sequencer_access, random_channels).
+Shorter codes can lose dumps and deliver loop results late, which
+DUMP_OVERRUN and LOOP_LATE report.
 
 Area
 ~~~~

@@ -251,8 +251,13 @@ as built.
        so the rate takes effect a period late without a LATE event or the
        secondary index stays a period behind.
      - high
-     - LANE_FIX
-     - LANE_TEST
+     - No fault in the lane as built. The latest-epoch flop and the take
+       flags change at the row's read, so a RATE or SECONDARY landing
+       before the write-back already sees the epoch in flight and takes
+       the late rule, and STOP and ARM finish only after a ten-clock drain.
+       Lane checker assertions hold both.
+     - lane unit testbench (slot sweep of RATE, SECONDARY and STOP over
+       the frame of an epoch on slots 0, 1 and 7); stop_at_epoch
    * - R5
      - A HIST_WINDOW write that meets a histogram read-modify-write in
        flight lets a count of the old window into the new one.
@@ -294,5 +299,10 @@ as built.
        arbitration of the sums memory's read port and the order of the two
        aiding rows of AIDING_COMMIT.
      - low
-     - DOC_FIX
+     - The acquisition document states the withdrawal as the one exception
+       to the request rule, and the design document gives the code lengths
+       at which sixteen channels keep their dumps and results in time. The
+       sums memory's read arbitration and the order of the two aiding rows
+       belonged to the planned serial sequencer and loop processor, and
+       the design document describes the units as built.
      - none (documentation)
