@@ -231,10 +231,14 @@ from the cycle the write appears on the bus, because a slave may apply a
 write before its completing cycle. Cover points count wait states, error
 responses, irq and TIC pulses.
 
-The unit checkers (dgn_chan_seq_checker, dgn_host_port_checker,
-dgn_lane_checker, dgn_loop_proc_checker, dgn_ram_1p_checker,
-dgn_ram_1r1w_checker and dgn_sample_front_checker) are described in their
-own files.
+The unit checkers (dgn_acq_engine_checker, dgn_acq_jobs_checker,
+dgn_acq_sched_checker, dgn_acq_terms_checker, dgn_chan_seq_checker,
+dgn_host_port_checker, dgn_lane_checker, dgn_lane_phase_checker,
+dgn_loop_proc_checker, dgn_ram_1p_checker, dgn_ram_1r1w_checker and
+dgn_sample_front_checker) are described in their own files.
+dgn_acq_terms_checker holds the concurrent form of the proof that every
+search cell gets exactly M terms, and dgn_lane_phase_checker that of phase
+continuity across a rate commit.
 
 Cases
 -----
@@ -507,11 +511,12 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of dv/formal/ at small sizes:
-the sample FIFO, the record arbiter with the output FIFO, and a lane of
-two channels. dv/formal/README.rst lists every property with the checker
-property it repeats, its size, its engine and whether it is a full proof
-or a bounded check with its depth. The target is not yet part of
-``make ci``.
+the sample FIFO, the record arbiter with the output FIFO, a lane of two
+channels (including phase continuity across a rate commit) and the search
+scheduler on an abstract core (exactly M terms a cell). dv/formal/README.rst
+lists every property with the checker property it repeats, its size, its
+engine and whether it is a full proof or a bounded check with its depth.
+``make ci`` runs it.
 
 Coverage
 --------
@@ -520,8 +525,7 @@ Coverage
 line and branch coverage, runs every top-level case on it, and reports
 line and branch coverage per RTL file of rtl/dgn.f against the 90% goal.
 dv/coverage/README.rst describes the run and dv/coverage/waivers.txt
-lists every exclusion with its reason. The target is not yet part of
-``make ci``: its longest cases take about twenty minutes in Verilator.
+lists every exclusion with its reason. ``make ci`` runs it.
 
 Loop accuracy
 -------------
