@@ -324,10 +324,11 @@ search_cold                  a cold search that finds a signal, energies and
                              peaks bit-exact
 search_quarter_chip          a signal a quarter chip and 250 Hz from the nearest
                              cell, straddling two offset blocks
-search_straddle              the same over twelve terms with the signal at 250 Hz
-                             and at 4 kHz, where the rounded start steps back a
-                             half chip, the true cell within 1 dB of the model's
+search_straddle              the same over twelve terms with the signal at 250 Hz,
+                             the true cell within 1 dB of the model's
                              zero-Doppler figure
+search_straddle_4khz         the same at 4 kHz, where the rounded start steps
+                             back a half chip within the terms
 search_two_wraps             a pilot-only job whose block 0 starts on half chip
                              -1, so its replays wrap twice, with a secondary chip
                              change at the second wrap

@@ -19,6 +19,7 @@ import run_suite  # noqa: E402
 RANDOM_INIT = "+verilator+rand+reset+2 +verilator+seed+SEED"
 DATA_NAME = "coverage.dat"
 MANIFEST_NAME = "cases.txt"
+LEFT_OUT = ROOT / "dv" / "coverage" / "left_out.txt"
 CASE_FILES = ("stream.hex", "host.txt", "expect.txt", "case.cfg", "sim.log", DATA_NAME)
 
 
@@ -30,6 +31,18 @@ class Case:
         self.passed = False
         self.seconds = 0.0
         self.verdict = ""
+
+
+def left_out():
+    """Cases the coverage run leaves out, each with its reason."""
+    reasons = {}
+    for line in LEFT_OUT.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise SystemExit("coverage run: %s has no reason in %s" % (name, LEFT_OUT.name))
+            reasons[name] = reason.strip()
+    return reasons
 
 
 def case_names():
@@ -113,7 +126,14 @@ def main():
     except run_case.CaseFailure as failure:
         print("coverage run: %s" % failure)
         return 1
-    cases = [Case(name, out / "cases" / name) for name in case_names()]
+    skipped = left_out()
+    unknown = sorted(set(skipped) - set(case_names()))
+    if unknown:
+        print("coverage run: %s names no case: %s" % (LEFT_OUT.name, " ".join(unknown)))
+        return 1
+    for name in sorted(skipped):
+        print("LEFT OUT %-22s %s" % (name, skipped[name]), flush=True)
+    cases = [Case(name, out / "cases" / name) for name in case_names() if name not in skipped]
     if not cases:
         print("coverage run: found no cases in dv/tests/cases")
         return 1
