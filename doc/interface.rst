@@ -176,8 +176,8 @@ Reset values are 0 except for these:
 ==============  ============  ==========================================
 Register        Reset         Meaning
 ==============  ============  ==========================================
-CAPABILITY      0x0001_0210   16 channels, 2 lanes, the acquisition
-                              engine, no aided reacquisition
+CAPABILITY      0x0003_0210   16 channels, 2 lanes, the acquisition
+                              engine, aided reacquisition
 DATA_TAPS       0x18ED_1B00   L5 taps
 PILOT_TAPS      0x18ED_1B00   L5 taps
 CODE_LENGTH     0x1FFE_27F6   L = 10,230, S = 8,190
@@ -265,8 +265,7 @@ Bits     Field            Meaning
 
 A CONFIG value with an illegal SPACING, TP or TRACK_MODE returns an error
 and is not written. PULLIN_CONFIG's fallback is 0 pull-in again, 1 code
-only, 2 aided reacquisition through the engine, 3 stop. A value of 2 is
-refused with an error while CAPABILITY[17] is 0. CONFIG, the INIT registers, ARM_TIME and the LFSR
+only, 2 aided reacquisition through the engine, 3 stop. CONFIG, the INIT registers, ARM_TIME and the LFSR
 states are read when a handoff is carried out. Changing them later has no
 effect on a running channel until its next handoff. The filter
 coefficients are read by every loop job and can change at any time.
@@ -315,7 +314,14 @@ JOB_CANCEL          0x234   WO    write any value: cancel the running and queued
 JOB_STATUS          0x238   RO    [3:0] queue level, [8] busy, [9] skip seen,
                                   [10] a push was refused by the job checks; bits 9
                                   and 10 clear on JOB_CANCEL
+REACQ_CONFIG        0x240   RW    [3:0] blocks c (1 to 9), [15:8] M (1 to 255),
+                                  [22:16] K (1 to 100), [27:24] scale shift;
+                                  reset 0x000A_0102
+REACQ_THRESHOLD     0x244   RW    [31:0] detection threshold of aided reacquisition
 ==================  ======  ====  ==================================================
+
+A REACQ_CONFIG value with c, M or K outside its range returns an error and
+is not written.
 
 These windows belong to the acquisition engine, the blanker and the
 histogram. Their behaviour is given in Acquisition and Front end below.
@@ -491,6 +497,16 @@ search job of the channel is in flight         generation and is discarded. No r
                                                handoff's Armed status record.
 Handoff while the channel runs                 The channel stops first, then arms, with
                                                one Armed status record.
+Automatic handoff and a host command to the    Each is a handoff or stop, carried out in
+same channel                                   turn. An automatic handoff formed with an
+                                               older generation than the channel holds when
+                                               it is carried out is dropped. Which of the
+                                               two is carried out first is free when they
+                                               arrive within one clock.
+A channel's reacquisition request and host     The request starts once no job runs or
+jobs                                           drains, before any queued host job. The host
+                                               queue keeps its order, and a full queue does
+                                               not hold the request back.
 Commands to one channel back to back           They are carried out in order. An APB
                                                write to COMMAND completes when the command
                                                has been taken. Its outcome (state,
@@ -751,6 +767,53 @@ Track in the new TRACK_MODE with its secondary indices as they are. A
 mode change of a channel that is not running has no effect and writes no
 record.
 
+Aided reacquisition
+~~~~~~~~~~~~~~~~~~~
+
+Fallback 2 puts the channel in Reacquire. The lane keeps running at the
+rates of the Reacquire status record, which are the channel's latest
+rates, and the channel gives no loop job, lock test, correlation record or
+soft symbol in this state. The sequencer asks the engine for one pilot
+reacquisition job, formed from the first full-period dump of the channel
+in Reacquire. With p the dump's epoch position, P its period count and n
+its pilot index:
+
+- q = p + 1 is the position of the first sample of the next code period,
+  which lies in period Q = P, or q = 0 and Q = P + 1 when p + 1 = N.
+- The job's reference period is Q, its NH phase is (n + 1) modulo the
+  pilot length, and o = floor(q / 2) is the replica's half-chip offset at
+  Q.
+- Its one bin has the channel's carrier rate r (that of the Reacquire
+  status record), so the request arithmetic of Acquisition uses rate =
+  2 r, and no bin frequency is formed.
+- Its blocks are c consecutive blocks from (floor((o + 32) / 64) -
+  floor(c / 2)) modulo B, where B = ceil(2L / 64), and the block walk
+  wraps from block B - 1 to block 0.
+- R = c, and K, M, the scale shift and the threshold are those of
+  REACQ_CONFIG and REACQ_THRESHOLD when the engine takes the job. The
+  mode is 1 with stop on detection, and the LFSR states are the channel's
+  INIT_DATA_STATES and INIT_PILOT_STATES.
+
+The request waits until the engine has no job running or draining, and
+then starts ahead of the host's queued jobs. Requests of several channels
+are taken one at a time, in an order that is free. The engine checks the
+job when it takes it, by the job checks of Acquisition with L at that
+moment. A job that fails them sets JOB_REFUSED, writes no record and ends
+as an undetected job.
+
+The job writes a peak list record with SOURCE set to the channel and with
+the generation the job was formed with in word 1 [3:0]. A detected job
+hands the channel off as given under Automatic handoff, so the channel
+goes through Armed to Pull-in. A job that ends without detection stops
+the channel as a COMMAND of 2 does, with an Idle status record.
+
+A stop, handoff or mode change of a channel in Reacquire advances its
+generation, and a request or job formed with an older generation is
+dropped wherever it is: a job not yet started never starts, a running one
+stops without a record, SEARCH_DONE or handoff, and a handoff already on
+its way is discarded by the sequencer. JOB_CANCEL does not affect a
+channel's request or job.
+
 Records
 -------
 
@@ -849,8 +912,8 @@ arm, is the period count when the event was handled, so only their order
 is defined. An Idle record carries the rates of the channel's latest
 status record.
 
-Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number and
-[4] detected, word 2 the period count at the start of the last group,
+Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number (the
+generation for a channel's reacquisition job) and [4] detected, word 2 the period count at the start of the last group,
 word 3 the noise floor, word 4 the number of captures, and words 5 to 12
 four peaks in decreasing energy, each as [31:16] bin and [15:0] offset in
 half chips, then the energy. A peak's bin is its number within the job (0
@@ -917,3 +980,43 @@ earlier cell stays. The job is detected when its peak list is not empty.
 Samples read after the capture wrap belong to the previous code period and
 take the previous secondary index. A cancelled job writes no record and
 sets no SEARCH_DONE. The queue holds up to 15 waiting jobs.
+
+Block numbers are taken modulo B = ceil(2L / 64): a job's block walk goes
+from block B - 1 to block 0, and the cells of such a block keep their
+offsets below 2L. A host job's number counts host pushes only, and a
+channel's reacquisition job (see Aided reacquisition) has none.
+
+Automatic handoff
+~~~~~~~~~~~~~~~~~
+
+A host job with JOB_CONTROL[5] set hands channel JOB_CONTROL[11:8] off
+from its best peak when it ends detected. The job keeps the channel's
+generation from its push, and the handoff is dropped if the channel's
+generation differs when the handoff is carried out. A job that ends
+without detection, or is cancelled, hands nothing off. A channel's
+reacquisition job hands off in the same way.
+
+The handoff uses the best peak (bin b, offset o), the bin's rate and code
+Doppler D from the request arithmetic, and p_last, the period of the last
+capture of the job's last group (word 2 of its record plus K M - 1):
+
+==================  ================================================================
+Register            Value written
+==================  ================================================================
+INIT_CARRIER_RATE   r = rate >>> 1, the carrier rate per sample
+INIT_CODE_RATE      CODE_NOMINAL + ((r x 37,347,542) >>> 32), clamped to
+                    [0, 2^32 - 1]
+INIT_CODE_PHASE     0
+ARM_TIME            [15:0] 2 a, [31:16] the low 16 bits of Pa = p_last + 4
+INIT_DATA_STATES    the job's data LFSR states
+INIT_PILOT_STATES   the job's pilot LFSR states
+==================  ================================================================
+
+Here t = (Pa - JOB_REFERENCE) modulo 2^32 and a = floor(o + 1/2 - t D /
+2^32) modulo 2L, the offset o projected to the arm period and rounded to
+the nearest half chip, as the start of a request is. The sequencer writes
+these registers of the channel and then carries out a handoff, which reads
+them and CONFIG as a COMMAND of 1 does, except that the channel starts in
+Pull-in whatever START_PULLIN holds, because its secondary code phase is
+not known yet. The other registers of the channel are not changed. A
+handoff carried out after the arm time is a missed arm.
