@@ -1,6 +1,8 @@
 `include "dgn_defs.vh"
 
-module dgn_acq_engine (
+module dgn_acq_engine #(
+    parameter CHANNELS = `DGN_CHANNELS
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         s_frame_valid,
@@ -17,6 +19,31 @@ module dgn_acq_engine (
     input  wire [      `DGN_CHIP_W-1:0] short_cycle,
     input  wire [       `DGN_SEC_W-1:0] sec_pilot,
     input  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+    input  wire [      `DGN_RATE_W-1:0] code_nominal,
+    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+
+    input  wire                          s_reacq_valid,
+    output wire                          s_reacq_ready,
+    input  wire [    `DGN_CHANNEL_W-1:0] s_reacq_channel,
+    input  wire [        `DGN_GEN_W-1:0] s_reacq_generation,
+    input  wire [       `DGN_RATE_W-1:0] s_reacq_carrier_rate,
+    input  wire [   `DGN_POSITION_W-1:0] s_reacq_position,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] s_reacq_period,
+    input  wire [  `DGN_SEC_INDEX_W-1:0] s_reacq_pilot_index,
+    input  wire [     2*`DGN_LFSR_W-1:0] s_reacq_data_states,
+    input  wire [     2*`DGN_LFSR_W-1:0] s_reacq_pilot_states,
+
+    output wire                       m_handoff_valid,
+    input  wire                       m_handoff_ready,
+    output wire [ `DGN_CHANNEL_W-1:0] m_handoff_channel,
+    output wire [     `DGN_GEN_W-1:0] m_handoff_generation,
+    output wire                       m_handoff_detected,
+    output wire [    `DGN_RATE_W-1:0] m_handoff_carrier_rate,
+    output wire [    `DGN_RATE_W-1:0] m_handoff_code_rate,
+    output wire [`DGN_ARM_TIME_W-1:0] m_handoff_arm_time,
+    output wire [  2*`DGN_LFSR_W-1:0] m_handoff_data_states,
+    output wire [  2*`DGN_LFSR_W-1:0] m_handoff_pilot_states,
+
     input  wire                         s_cfg_valid,
     input  wire                         s_cfg_write,
     input  wire [      `DGN_ADDR_W-1:0] s_cfg_addr,
@@ -37,6 +64,18 @@ module dgn_acq_engine (
   localparam PAIR_W = 5;
   localparam TAG_W = 20;
   localparam ENERGY_W = 32;
+
+  // sequencer link, not yet driven
+  assign s_reacq_ready = 1'b0;
+  assign m_handoff_valid = 1'b0;
+  assign m_handoff_channel = {`DGN_CHANNEL_W{1'b0}};
+  assign m_handoff_generation = {`DGN_GEN_W{1'b0}};
+  assign m_handoff_detected = 1'b0;
+  assign m_handoff_carrier_rate = {`DGN_RATE_W{1'b0}};
+  assign m_handoff_code_rate = {`DGN_RATE_W{1'b0}};
+  assign m_handoff_arm_time = {`DGN_ARM_TIME_W{1'b0}};
+  assign m_handoff_data_states = {2 * `DGN_LFSR_W{1'b0}};
+  assign m_handoff_pilot_states = {2 * `DGN_LFSR_W{1'b0}};
 
   // job queue and registers
   wire [                 4:0] capture_threshold;

@@ -81,6 +81,30 @@ module dgn_chan_seq #(
     input  wire                         s_result_lock_change,
     input  wire [       `DGN_CN0_W-1:0] s_result_cn0,
 
+    output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+
+    output wire                          m_reacq_valid,
+    input  wire                          m_reacq_ready,
+    output wire [    `DGN_CHANNEL_W-1:0] m_reacq_channel,
+    output wire [        `DGN_GEN_W-1:0] m_reacq_generation,
+    output wire [       `DGN_RATE_W-1:0] m_reacq_carrier_rate,
+    output wire [   `DGN_POSITION_W-1:0] m_reacq_position,
+    output wire [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
+    output wire [  `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
+    output wire [     2*`DGN_LFSR_W-1:0] m_reacq_data_states,
+    output wire [     2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+
+    input  wire                      s_handoff_valid,
+    output wire                      s_handoff_ready,
+    input  wire [`DGN_CHANNEL_W-1:0] s_handoff_channel,
+    input  wire [    `DGN_GEN_W-1:0] s_handoff_generation,
+    input  wire                      s_handoff_detected,
+    input  wire [   `DGN_RATE_W-1:0] s_handoff_carrier_rate,
+    input  wire [   `DGN_RATE_W-1:0] s_handoff_code_rate,
+    input  wire [`DGN_ARM_TIME_W-1:0] s_handoff_arm_time,
+    input  wire [ 2*`DGN_LFSR_W-1:0] s_handoff_data_states,
+    input  wire [ 2*`DGN_LFSR_W-1:0] s_handoff_pilot_states,
+
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
     output wire [`DGN_DATA_W-1:0] m_rec_data,
@@ -92,6 +116,19 @@ module dgn_chan_seq #(
 );
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
+
+  // engine link, not yet driven
+  assign channel_generation = generation;
+  assign m_reacq_valid = 1'b0;
+  assign m_reacq_channel = {`DGN_CHANNEL_W{1'b0}};
+  assign m_reacq_generation = {`DGN_GEN_W{1'b0}};
+  assign m_reacq_carrier_rate = {`DGN_RATE_W{1'b0}};
+  assign m_reacq_position = {`DGN_POSITION_W{1'b0}};
+  assign m_reacq_period = {`DGN_PERIOD_LOW_W{1'b0}};
+  assign m_reacq_pilot_index = {`DGN_SEC_INDEX_W{1'b0}};
+  assign m_reacq_data_states = {2 * `DGN_LFSR_W{1'b0}};
+  assign m_reacq_pilot_states = {2 * `DGN_LFSR_W{1'b0}};
+  assign s_handoff_ready = 1'b0;
   // job type and transition bits of the interval word are not part of the record
   localparam [`DGN_DATA_W-1:0] CORR_INDICES_MASK = 32'h1F1F_0F7F;
 

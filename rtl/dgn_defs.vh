@@ -90,6 +90,11 @@
 `define DGN_REG_HIST_I0        12'h140
 `define DGN_REG_HIST_Q0        12'h170
 `define DGN_REG_JOB_BASE       12'h200
+`define DGN_REG_REACQ_CONFIG   12'h240
+`define DGN_REG_REACQ_THRESHOLD 12'h244
+`define DGN_REACQ_CONFIG_RESET 32'h000A_0102
+`define DGN_ARM_TIME_W         32
+`define DGN_ARM_LEAD_PERIODS   4
 
 // channel window, offsets within a channel
 `define DGN_CHANNEL_BASE       12'h800

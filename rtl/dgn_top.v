@@ -190,6 +190,29 @@ module dgn_top #(
   wire [            `DGN_DATA_W-1:0] seq_rec_data;
   wire                               seq_rec_last;
 
+  // reacquisition requests and automatic handoffs
+  wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation;
+  wire                               reacq_valid;
+  wire                               reacq_ready;
+  wire [         `DGN_CHANNEL_W-1:0] reacq_channel;
+  wire [             `DGN_GEN_W-1:0] reacq_generation;
+  wire [            `DGN_RATE_W-1:0] reacq_carrier_rate;
+  wire [        `DGN_POSITION_W-1:0] reacq_position;
+  wire [      `DGN_PERIOD_LOW_W-1:0] reacq_period;
+  wire [       `DGN_SEC_INDEX_W-1:0] reacq_pilot_index;
+  wire [          2*`DGN_LFSR_W-1:0] reacq_data_states;
+  wire [          2*`DGN_LFSR_W-1:0] reacq_pilot_states;
+  wire                               handoff_valid;
+  wire                               handoff_ready;
+  wire [         `DGN_CHANNEL_W-1:0] handoff_channel;
+  wire [             `DGN_GEN_W-1:0] handoff_generation;
+  wire                               handoff_detected;
+  wire [            `DGN_RATE_W-1:0] handoff_carrier_rate;
+  wire [            `DGN_RATE_W-1:0] handoff_code_rate;
+  wire [        `DGN_ARM_TIME_W-1:0] handoff_arm_time;
+  wire [          2*`DGN_LFSR_W-1:0] handoff_data_states;
+  wire [          2*`DGN_LFSR_W-1:0] handoff_pilot_states;
+
   // search records and events
   wire                               engine_rec_valid;
   wire                               engine_rec_ready;
@@ -391,6 +414,27 @@ module dgn_top #(
       .s_result_lock        (result_lock),
       .s_result_lock_change (result_lock_change),
       .s_result_cn0         (result_cn0),
+      .channel_generation   (channel_generation),
+      .m_reacq_valid        (reacq_valid),
+      .m_reacq_ready        (reacq_ready),
+      .m_reacq_channel      (reacq_channel),
+      .m_reacq_generation   (reacq_generation),
+      .m_reacq_carrier_rate (reacq_carrier_rate),
+      .m_reacq_position     (reacq_position),
+      .m_reacq_period       (reacq_period),
+      .m_reacq_pilot_index  (reacq_pilot_index),
+      .m_reacq_data_states  (reacq_data_states),
+      .m_reacq_pilot_states (reacq_pilot_states),
+      .s_handoff_valid       (handoff_valid),
+      .s_handoff_ready       (handoff_ready),
+      .s_handoff_channel     (handoff_channel),
+      .s_handoff_generation  (handoff_generation),
+      .s_handoff_detected    (handoff_detected),
+      .s_handoff_carrier_rate(handoff_carrier_rate),
+      .s_handoff_code_rate   (handoff_code_rate),
+      .s_handoff_arm_time    (handoff_arm_time),
+      .s_handoff_data_states (handoff_data_states),
+      .s_handoff_pilot_states(handoff_pilot_states),
       .m_rec_valid          (seq_rec_valid),
       .m_rec_ready          (seq_rec_ready),
       .m_rec_data           (seq_rec_data),
@@ -441,7 +485,9 @@ module dgn_top #(
       .m_result_cn0         (result_cn0)
   );
 
-  dgn_acq_engine u_acq_engine (
+  dgn_acq_engine #(
+      .CHANNELS(LANES * LANE_CHANNELS)
+  ) u_acq_engine (
       .clk              (core_clk),
       .rst_n            (core_rst_sync_n),
       .s_frame_valid    (frame_valid),
@@ -458,6 +504,28 @@ module dgn_top #(
       .short_cycle      (short_cycle),
       .sec_pilot        (sec_pilot),
       .sec_pilot_length (sec_pilot_length),
+      .code_nominal     (code_nominal),
+      .channel_generation(channel_generation),
+      .s_reacq_valid        (reacq_valid),
+      .s_reacq_ready        (reacq_ready),
+      .s_reacq_channel      (reacq_channel),
+      .s_reacq_generation   (reacq_generation),
+      .s_reacq_carrier_rate (reacq_carrier_rate),
+      .s_reacq_position     (reacq_position),
+      .s_reacq_period       (reacq_period),
+      .s_reacq_pilot_index  (reacq_pilot_index),
+      .s_reacq_data_states  (reacq_data_states),
+      .s_reacq_pilot_states (reacq_pilot_states),
+      .m_handoff_valid       (handoff_valid),
+      .m_handoff_ready       (handoff_ready),
+      .m_handoff_channel     (handoff_channel),
+      .m_handoff_generation  (handoff_generation),
+      .m_handoff_detected    (handoff_detected),
+      .m_handoff_carrier_rate(handoff_carrier_rate),
+      .m_handoff_code_rate   (handoff_code_rate),
+      .m_handoff_arm_time    (handoff_arm_time),
+      .m_handoff_data_states (handoff_data_states),
+      .m_handoff_pilot_states(handoff_pilot_states),
       .s_cfg_valid      (cfg_engine_valid),
       .s_cfg_write      (cfg_write),
       .s_cfg_addr       (cfg_addr),
