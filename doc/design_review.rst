@@ -306,3 +306,191 @@ as built.
        belonged to the planned serial sequencer and loop processor, and
        the design document describes the units as built.
      - none (documentation)
+
+Review of aided reacquisition and automatic handoff
+---------------------------------------------------
+
+The specification of aided reacquisition, automatic handoff and the block
+walk modulo B was reviewed against the engine's request arithmetic,
+scheduler, job checks and queue before the engine and sequencer link was
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - A reacquisition window that crosses the code end takes its blocks
+       modulo B, so every cell on the far side of the wrap from the replica
+       gets the replica's NH index. At L = 1,023 with o = 1 and the signal
+       three half chips earlier, the true start is pair 2,044 of capture Q,
+       where the code period of pilot index n + 2 begins, but the cell is
+       wiped with n + 1. With NH20 and K = 10 a term keeps 12.8 % of its
+       energy on average (36 % at best), so the job ends undetected and the
+       channel stops. At L = 16 (B = 1) every window wraps.
+     - high
+     - Reacquisition blocks are signed and taken without the modulo, so a
+       cell past either end of the code keeps its wrap count w in the
+       start and the NH index follows it. Peak offsets are reported modulo
+       2L, and a cell 2L or more above the window's first cell is a
+       duplicate and left out.
+     - reacquire_code_end (to be written): L = 1,023 and L = 16, o = 1 and
+       o = 2L - 2, the signal across the code end, K = 10
+   * - H2
+     - The first block floor((o + 32) / 64) - floor(c / 2) rounds o to the
+       nearest block edge, which suits even c only. With c = 1 and
+       o = 64 m + 40 the job searches offsets 64 m + 64 to 64 m + 127 and
+       misses the replica's own offset, as it does whenever o mod 64 is 32
+       or more. With c = 3, o can sit 32 half chips from the window's edge.
+     - high
+     - The first block is floor((o + 32 - 32 c) / 64). This is the present
+       value for even c and places o in the middle block for odd c.
+     - reacquire_single_block (to be written): c = 1 and c = 3 with o mod 64
+       at 0, 31, 32 and 63
+   * - H3
+     - The automatic handoff writes the channel's INIT registers, ARM_TIME
+       and LFSR states, which the host may be filling for a handoff of its
+       own. The host writes channel 5's registers for PRN 9, the channel's
+       reacquisition job detects and its handoff is carried out, and then
+       the host's COMMAND 1 arrives. That handoff carries the newer
+       generation and is valid, so channel 5 restarts on the job's LFSR
+       states, rates and arm time. The same happens when both arrive within
+       one clock and the automatic handoff goes first.
+     - high
+     - The automatic handoff passes its values to the handoff directly and
+       leaves the INIT registers, ARM_TIME and the LFSR state registers as
+       the host wrote them. Its rates are reported in the Armed status
+       record.
+     - reacquire_host_handoff (to be written): the automatic handoff
+       between the host's register writes and its COMMAND 1, and in the
+       same clock as the COMMAND
+   * - H4
+     - A host job with automatic handoff is compared with the channel's
+       4-bit generation only when its handoff is carried out. Job J for
+       channel 3 is pushed at generation 6 behind a 5.56 s cold search.
+       The host hands channel 3 to another PRN, which fails NH sync and
+       takes fallback 0 fifteen times. When J ends detected the generation
+       is 6 again, so J's handoff replaces the host's channel.
+     - high
+     - A generation advance drops the automatic handoff of every job
+       formed for the channel before it, queued or running, and the job
+       still writes its record. The engine can keep per channel the push
+       count at the channel's latest advance and hand off only jobs pushed
+       after it. A channel's request, job and handoff are compared with the
+       channel's generation on every clock, so the first advance drops them
+       and no wrap can bring them back.
+     - search_auto_handoff_wrap (to be written): sixteen generation
+       advances of the channel while the job waits, and sixteen while it
+       runs
+   * - H5
+     - The reacquisition job takes INIT_DATA_STATES and INIT_PILOT_STATES,
+       which the host may rewrite while the channel runs to stage its next
+       handoff. Channel 4 tracks PRN 2 and the host stages PRN 9. Channel 4
+       loses lock with fallback 2, and the job searches PRN 9 around PRN 2's
+       replica. It ends undetected and stops the channel, or finds PRN 9
+       and hands channel 4 over to it.
+     - medium
+     - The job uses the LFSR states read at the channel's last handoff,
+       which the lane already keeps for its code restart.
+     - reacquire_staged_states (to be written)
+   * - H6
+     - A channel whose NH sync fails takes its fallback with the pilot
+       index it was handed off with, which is not synchronized. With
+       fallback 2 the job's NH phase n + 1 is then off by an unknown shift,
+       and with NH20 and K = 10 a term keeps 12.8 % of its energy for a
+       shift of one and 4 % for a shift of seven. A signal that pull-in had
+       found is missed and the channel stops.
+     - medium
+     - While CHANNEL_STATUS[12] is clear, fallback 2 is taken as fallback 0,
+       pull-in again from the current rates.
+     - reacquire_after_sync_failure (to be written)
+   * - H7
+     - The arm period Pa = p_last + 4 leaves two periods and 20 a clocks
+       after the last replay of capture p_last, which may end when the
+       writer returns to its bank in period p_last + 2. At L = 16 and a = 0
+       that is 1,280 clocks. The spill and drain take about 150, the floor
+       32 and the handoff arithmetic about 158 as for a request, and the
+       sequencer may take 1,000 to carry out a handoff, about 1,330 in all,
+       or 2,330 when a host command to the channel goes first. The channel
+       then reports a missed arm. At 1,023 chips (81,840 clocks) and 10,230
+       chips (818,400 clocks) the lead is ample.
+     - medium
+     - Pa = p_last + 4 + floor(64 / L), looked up from L in a table of five
+       ranges, which leaves at least 3,400 clocks at every legal L.
+     - reacquire_short_code (to be written): L = 16, a = 0, a host COMMAND
+       to the channel in the same clock
+   * - H8
+     - Automatic handoff forms t from the register JOB_REFERENCE. A
+       reacquisition job's reference is Q, and the host may stage a new
+       JOB_REFERENCE after it pushes a job. With job A pushed at reference
+       1,000 and job B then staged at 50,000, a literal reading moves A's
+       arm offset by 49,000 D, 213 half chips at 250 Hz and L = 10,230.
+     - medium
+     - t = (Pa - the job's reference period) modulo 2^32, the reference
+       being JOB_REFERENCE at the push for a host job and Q for a channel's
+       reacquisition job.
+     - search_auto_handoff_restage (to be written)
+   * - H9
+     - At L = 16 (B = 1) the reset REACQ_CONFIG (c = 2) walks block 0 twice,
+       so peaks 1 and 2 are the same offset, the floor counts every cell
+       twice and twice the replays run. A c of 5 or more at L = 16
+       (5 x 159 = 795 > 640 clocks), or c = 9 below L = 52, fails the
+       period budget, so every fallback 2 ends as a stop with no record
+       that gives the reason.
+     - low
+     - R = min(c, B), which fits the period budget at every legal L, so a
+       reacquisition job is never refused.
+     - reacquire_short_code (to be written)
+   * - H10
+     - A JOB_CANCEL that meets the record of a finishing job with automatic
+       handoff lets the record complete, but a cancelled job hands nothing
+       off, so the handoff is undefined. In the same way a peak list record
+       that has begun when the channel is handed off carries the old
+       generation and can follow the Armed record, against the rule that
+       no record of the old generation does. The engine document still has
+       JOB_CANCEL stop the running job, which it may not do to a channel's
+       job.
+     - low
+     - A job whose record has begun is no longer cancelled or dropped. Its
+       record completes and its handoff is offered, and the generation
+       check decides. The engine document's JOB_CANCEL row leaves a
+       channel's job running.
+     - search_cancel_auto_handoff (to be written)
+   * - H11
+     - The order among several channels' requests is free, so a fixed
+       priority conforms. With enough channels cycling through Reacquire,
+       Pull-in and loss of lock, one channel's request waits without bound
+       while its lane coasts, and the host queue never starts.
+     - low
+     - Requests are served in rotation from the channel after the one
+       served last, and a host job waiting at the queue head is taken after
+       at most one channel job.
+     - reacquire_two_channels (to be written): two channels falling back in
+       one period with 15 host jobs queued
+   * - H12
+     - The state table says Reacquire coasts on aiding and the text says the
+       lane keeps the rates of the Reacquire status record. Neither says
+       what a RATE_CODE write or an AIDING_COMMIT does to a channel in
+       Reacquire or to its job's bin.
+     - low
+     - The channel coasts at its latest rates. A RATE_CODE write applies to
+       the lane as in Track and leaves the job's bin, and committed aiding
+       is used from the handoff on.
+     - reacquire_rate_write (to be written)
+   * - H13
+     - A front-end reset between the job's last capture and the arm time
+       stops the sample count while the signal moves on by at least the
+       eight samples of the reset, so the channel starts two chips or more
+       off and pull-in cannot recover it. A job that spans the gap sums
+       captures from both sides of it.
+     - low
+     - None in hardware, as for every running channel. The specification
+       states that channel jobs and automatic handoffs are not corrected for
+       a sample gap and that the host stops its channels after SAMPLE_GAP.
+     - fe_reset_midtraffic extended with a channel in Reacquire (to be
+       written)
