@@ -362,10 +362,10 @@ built.
        states, rates and arm time. The same happens when both arrive within
        one clock and the automatic handoff goes first.
      - high
-     - The automatic handoff passes its values to the handoff directly and
-       leaves the INIT registers, ARM_TIME and the LFSR state registers as
-       the host wrote them. Its rates are reported in the Armed status
-       record.
+     - None in the design. The registers are written so that the host can
+       read where the channel was armed. The specification states this
+       outcome and that a handoff the host stages for the channel is
+       written after the automatic one has been carried out or dropped.
      - reacquire_host_handoff (to be written): the automatic handoff
        between the host's register writes and its COMMAND 1, and in the
        same clock as the COMMAND
@@ -377,13 +377,11 @@ built.
        takes fallback 0 fifteen times. When J ends detected the generation
        is 6 again, so J's handoff replaces the host's channel.
      - high
-     - A generation advance drops the automatic handoff of every job
-       formed for the channel before it, queued or running, and the job
-       still writes its record. The engine can keep per channel the push
-       count at the channel's latest advance and hand off only jobs pushed
-       after it. A channel's request, job and handoff are compared with the
-       channel's generation on every clock, so the first advance drops them
-       and no wrap can bring them back.
+     - A host job's handoff is dropped when the channel's generation
+       advances at any time between the push and the handoff, and the job
+       still writes its record. A running channel job is compared with the
+       channel's generation on every clock, so the first advance drops it
+       and no wrap can bring it back.
      - search_auto_handoff_wrap (to be written): sixteen generation
        advances of the channel while the job waits, and sixteen while it
        runs
@@ -395,8 +393,11 @@ built.
        replica. It ends undetected and stops the channel, or finds PRN 9
        and hands channel 4 over to it.
      - medium
-     - The job uses the LFSR states read at the channel's last handoff,
-       which the lane already keeps for its code restart.
+     - None in the design, because the lane's copy of the states has no
+       read path to the sequencer. The specification states that the job
+       takes INIT_DATA_STATES and INIT_PILOT_STATES at the request and that
+       the host must not stage other states there while the channel can
+       fall back to 2.
      - reacquire_staged_states (to be written)
    * - H6
      - A channel whose NH sync fails takes its fallback with the pilot
@@ -420,8 +421,8 @@ built.
        then reports a missed arm. At 1,023 chips (81,840 clocks) and 10,230
        chips (818,400 clocks) the lead is ample.
      - medium
-     - Pa = p_last + 4 + floor(64 / L), looked up from L in a table of five
-       ranges, which leaves at least 3,400 clocks at every legal L.
+     - Pa = p_last + 8, which leaves about 3,800 clocks at L = 16 and costs
+       8 ms at full length.
      - reacquire_short_code (to be written): L = 16, a = 0, a host COMMAND
        to the channel in the same clock
    * - H8
@@ -444,7 +445,8 @@ built.
        that gives the reason.
      - low
      - R = min(c, B), which fits the period budget at every legal L, so a
-       reacquisition job is never refused.
+       reacquisition job is refused only when L changes between the request
+       and the take.
      - reacquire_short_code (to be written)
    * - H10
      - A JOB_CANCEL that meets the record of a finishing job with automatic

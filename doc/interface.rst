@@ -280,7 +280,7 @@ Code   State        Activity
 2      Pull-in      FLL, then Costas PLL, on half-period dumps
 3      NH sync      searching the secondary code phases
 4      Track        tracking in TRACK_MODE
-5      Reacquire    coasting on aiding while an engine job runs
+5      Reacquire    coasting at its latest rates while an engine job runs
 =====  ===========  ==============================================
 
 Search and front-end registers
@@ -773,7 +773,11 @@ Aided reacquisition
 Fallback 2 puts the channel in Reacquire. The lane keeps running at the
 rates of the Reacquire status record, which are the channel's latest
 rates, and the channel gives no loop job, lock test, correlation record or
-soft symbol in this state. The sequencer asks the engine for one pilot
+soft symbol in this state. A RATE_CODE write applies to the lane as for
+any running channel and does not change the job, and committed aiding is
+used from the next handoff on. A channel whose pilot is not synchronized
+(CHANNEL_STATUS[12] clear, as after a failed NH sync) has no valid pilot
+index, so it takes fallback 0 in place of fallback 2. The sequencer asks the engine for one pilot
 reacquisition job, formed from the first full-period dump of the channel
 in Reacquire. With p the dump's epoch position, P its period count and n
 its pilot index:
@@ -786,20 +790,27 @@ its pilot index:
 - Its one bin has the channel's carrier rate r (that of the Reacquire
   status record), so the request arithmetic of Acquisition uses rate =
   2 r, and no bin frequency is formed.
-- Its blocks are c consecutive blocks from (floor((o + 32) / 64) -
-  floor(c / 2)) modulo B, where B = ceil(2L / 64), and the block walk
-  wraps from block B - 1 to block 0.
-- R = c, and K, M, the scale shift and the threshold are those of
-  REACQ_CONFIG and REACQ_THRESHOLD when the engine takes the job. The
-  mode is 1 with stop on detection, and the LFSR states are the channel's
-  INIT_DATA_STATES and INIT_PILOT_STATES.
+- Its blocks are the R = min(c, B) consecutive signed block numbers from
+  k0 = floor((o + 32 - 32 R) / 64), where B = ceil(2L / 64), so the replica
+  lies in the middle of the window. A block number below 0 or a cell at
+  or past 2L is not wrapped into the code: its start is formed by the
+  request arithmetic as it stands, so the wrap count w and the NH index
+  follow it across the code end.
+- K, M, the scale shift and the threshold are those of REACQ_CONFIG and
+  REACQ_THRESHOLD when the engine takes the job. The mode is 1 with stop
+  on detection, and the LFSR states are the channel's INIT_DATA_STATES
+  and INIT_PILOT_STATES at the request, so the host must not stage other
+  states there while the channel can fall back to 2.
 
 The request waits until the engine has no job running or draining, and
-then starts ahead of the host's queued jobs. Requests of several channels
-are taken one at a time, in an order that is free. The engine checks the
-job when it takes it, by the job checks of Acquisition with L at that
-moment. A job that fails them sets JOB_REFUSED, writes no record and ends
-as an undetected job.
+then starts ahead of the host's queued jobs, except that a host job
+waiting at the head of the queue is taken after at most one channel job.
+Requests of several channels are taken one at a time, in rotation from
+the channel after the one served last. The engine checks the job when it
+takes it, by the job checks of Acquisition with L at that moment. A job
+that fails them sets JOB_REFUSED, writes no record and ends as an
+undetected job. With R = min(c, B) the period budget always holds, so
+only a change of L between the request and the take can cause this.
 
 The job writes a peak list record with SOURCE set to the channel and with
 the generation the job was formed with in word 1 [3:0]. A detected job
@@ -811,8 +822,15 @@ A stop, handoff or mode change of a channel in Reacquire advances its
 generation, and a request or job formed with an older generation is
 dropped wherever it is: a job not yet started never starts, a running one
 stops without a record, SEARCH_DONE or handoff, and a handoff already on
-its way is discarded by the sequencer. JOB_CANCEL does not affect a
-channel's request or job.
+its way is discarded by the sequencer. The engine compares a running
+channel job with its channel's generation on every clock, so the first
+advance drops it and no wrap of the 4-bit number can bring it back. A job
+whose peak list record has begun is no longer dropped: its record
+completes, and its handoff goes to the sequencer's generation check.
+JOB_CANCEL does not affect a channel's request or job.
+
+Channel jobs and automatic handoffs are not corrected for a sample gap.
+After SAMPLE_GAP the host stops the channels it wants to restart.
 
 Records
 -------
@@ -981,24 +999,30 @@ Samples read after the capture wrap belong to the previous code period and
 take the previous secondary index. A cancelled job writes no record and
 sets no SEARCH_DONE. The queue holds up to 15 waiting jobs.
 
-Block numbers are taken modulo B = ceil(2L / 64): a job's block walk goes
-from block B - 1 to block 0, and the cells of such a block keep their
-offsets below 2L. A host job's number counts host pushes only, and a
-channel's reacquisition job (see Aided reacquisition) has none.
+A job's cells are counted from its first cell, 64 times its first block.
+A cell 2L or more above the first cell is a duplicate and is left out of
+the peak list and the noise floor, and peak offsets are reported modulo
+2L. For a host job, whose first block is 0 or more, this leaves out the
+same cells as before whenever the first block is 0. A host job's number
+counts host pushes only, and a channel's reacquisition job (see Aided
+reacquisition) has none.
 
 Automatic handoff
 ~~~~~~~~~~~~~~~~~
 
 A host job with JOB_CONTROL[5] set hands channel JOB_CONTROL[11:8] off
-from its best peak when it ends detected. The job keeps the channel's
-generation from its push, and the handoff is dropped if the channel's
-generation differs when the handoff is carried out. A job that ends
-without detection, or is cancelled, hands nothing off. A channel's
-reacquisition job hands off in the same way.
+from its best peak when it ends detected. The handoff is dropped if the
+channel's generation advances at any time between the job's push and the
+moment the handoff is carried out, however many times it advances. A job
+that ends without detection, or is cancelled before its record begins,
+hands nothing off. A channel's reacquisition job hands off in the same
+way.
 
-The handoff uses the best peak (bin b, offset o), the bin's rate and code
-Doppler D from the request arithmetic, and p_last, the period of the last
-capture of the job's last group (word 2 of its record plus K M - 1):
+The handoff uses the best peak (bin b, offset o as reported), the bin's
+rate and code Doppler D from the request arithmetic, the job's own
+reference period (JOB_REFERENCE at its push for a host job, Q for a
+channel's job), and p_last, the period of the last capture of the job's
+last group (word 2 of its record plus K M - 1):
 
 ==================  ================================================================
 Register            Value written
@@ -1007,16 +1031,21 @@ INIT_CARRIER_RATE   r = rate >>> 1, the carrier rate per sample
 INIT_CODE_RATE      CODE_NOMINAL + ((r x 37,347,542) >>> 32), clamped to
                     [0, 2^32 - 1]
 INIT_CODE_PHASE     0
-ARM_TIME            [15:0] 2 a, [31:16] the low 16 bits of Pa = p_last + 4
+ARM_TIME            [15:0] 2 a, [31:16] the low 16 bits of Pa = p_last + 8
 INIT_DATA_STATES    the job's data LFSR states
 INIT_PILOT_STATES   the job's pilot LFSR states
 ==================  ================================================================
 
-Here t = (Pa - JOB_REFERENCE) modulo 2^32 and a = floor(o + 1/2 - t D /
-2^32) modulo 2L, the offset o projected to the arm period and rounded to
-the nearest half chip, as the start of a request is. The sequencer writes
-these registers of the channel and then carries out a handoff, which reads
-them and CONFIG as a COMMAND of 1 does, except that the channel starts in
-Pull-in whatever START_PULLIN holds, because its secondary code phase is
-not known yet. The other registers of the channel are not changed. A
+Here t = (Pa - the job's reference period) modulo 2^32 and a = floor(o +
+1/2 - t D / 2^32) modulo 2L, the offset o projected to the arm period and
+rounded to the nearest half chip, as the start of a request is. The eight
+periods of lead cover the last replays, the handoff arithmetic and a
+command to the channel ahead of the handoff at the shortest code. The
+sequencer writes these registers of the channel and then carries out a
+handoff, which reads them and CONFIG as a COMMAND of 1 does, except that
+the channel starts in Pull-in whatever START_PULLIN holds, because its
+secondary code phase is not known yet. The written registers then show
+the host where the channel was armed, and a handoff that the host stages
+for the channel must be written after the automatic one has been carried
+out or dropped. The other registers of the channel are not changed. A
 handoff carried out after the arm time is a missed arm.

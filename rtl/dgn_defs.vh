@@ -94,7 +94,7 @@
 `define DGN_REG_REACQ_THRESHOLD 12'h244
 `define DGN_REACQ_CONFIG_RESET 32'h000A_0102
 `define DGN_ARM_TIME_W         32
-`define DGN_ARM_LEAD_PERIODS   4
+`define DGN_ARM_LEAD_PERIODS   8
 
 // channel window, offsets within a channel
 `define DGN_CHANNEL_BASE       12'h800
