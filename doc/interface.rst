@@ -504,9 +504,11 @@ same channel                                   turn. An automatic handoff formed
                                                two is carried out first is free when they
                                                arrive within one clock.
 A channel's reacquisition request and host     The request starts once no job runs or
-jobs                                           drains, before any queued host job. The host
-                                               queue keeps its order, and a full queue does
-                                               not hold the request back.
+jobs                                           drains, before any queued host job, except
+                                               that a host job at the head of the queue
+                                               is taken after at most one channel job.
+                                               The host queue keeps its order, and a full
+                                               queue does not hold the request back.
 Commands to one channel back to back           They are carried out in order. An APB
                                                write to COMMAND completes when the command
                                                has been taken. Its outcome (state,
@@ -775,9 +777,11 @@ rates of the Reacquire status record, which are the channel's latest
 rates, and the channel gives no loop job, lock test, correlation record or
 soft symbol in this state. A RATE_CODE write applies to the lane as for
 any running channel and does not change the job, and committed aiding is
-used from the next handoff on. A channel whose pilot is not synchronized
-(CHANNEL_STATUS[12] clear, as after a failed NH sync) has no valid pilot
-index, so it takes fallback 0 in place of fallback 2. The sequencer asks the engine for one pilot
+used from the next handoff on. A channel that falls back from NH sync,
+because its synchronization failed, has no valid pilot index, so it takes
+fallback 0 in place of fallback 2. A channel in Track has one, whether it
+came through NH sync or was handed off straight into Track with its
+INIT_SECONDARY. The sequencer asks the engine for one pilot
 reacquisition job, formed from the first full-period dump of the channel
 in Reacquire. With p the dump's epoch position, P its period count and n
 its pilot index:
@@ -796,8 +800,9 @@ its pilot index:
   or past 2L is not wrapped into the code: its start is formed by the
   request arithmetic as it stands, so the wrap count w and the NH index
   follow it across the code end.
-- K, M, the scale shift and the threshold are those of REACQ_CONFIG and
-  REACQ_THRESHOLD when the engine takes the job. The mode is 1 with stop
+- c and L are read when the request reaches the engine, and K, M, the
+  scale shift and the threshold of REACQ_CONFIG and REACQ_THRESHOLD when
+  the engine takes the job. The mode is 1 with stop
   on detection, and the LFSR states are the channel's INIT_DATA_STATES
   and INIT_PILOT_STATES at the request, so the host must not stage other
   states there while the channel can fall back to 2.
@@ -806,10 +811,13 @@ The request waits until the engine has no job running or draining, and
 then starts ahead of the host's queued jobs, except that a host job
 waiting at the head of the queue is taken after at most one channel job.
 Requests of several channels are taken one at a time, in rotation from
-the channel after the one served last. The engine checks the job when it
-takes it, by the job checks of Acquisition with L at that moment. A job
-that fails them sets JOB_REFUSED, writes no record and ends as an
-undetected job. With R = min(c, B) the period budget always holds, so
+the channel after the one served last, starting from channel 0 after a
+core reset. The engine checks the job when it takes it, by the job checks
+of Acquisition with L at that moment. A job that fails them sets the
+JOB_REFUSED interrupt bit (not JOB_STATUS[10], which counts host pushes),
+writes no record, sets no SEARCH_DONE and ends as an undetected job.
+While a channel job runs JOB_STATUS[8] is set, and JOB_STATUS[3:0] counts
+host jobs only. With R = min(c, B) the period budget always holds, so
 only a change of L between the request and the take can cause this.
 
 The job writes a peak list record with SOURCE set to the channel and with
