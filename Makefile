@@ -22,8 +22,9 @@ formal-all:
 
 lint: lint-verilator lint-slang
 
+# the mutant runner passes LINT_WARNINGS=-Wno-fatal, so only an error stops a mutant's build
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) -Irtl \
+	verilator --lint-only -Wall $(LINT_WARNINGS) --top-module $(TOP) -Irtl \
 	  rtl/lint_waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
 
 lint-slang:

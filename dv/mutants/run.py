@@ -13,6 +13,10 @@ ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 TIMEOUT_S = 1800
+PROOF_PREFIX = "formal-"
+# failures that say nothing about the design: the cycle watchdog, a simulator
+# that stopped without a summary, and wall-clock limits
+NO_VERDICT = ("watchdog:", "no summary line", "ran longer than", "wall-clock")
 
 
 def read_rows():
@@ -49,32 +53,58 @@ def run_row(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    build = subprocess.run(["make", "-s", "lint-verilator"], cwd=copy,
+    build = subprocess.run(["make", "-s", "lint-verilator", "LINT_WARNINGS=-Wno-fatal"], cwd=copy,
                            capture_output=True, text=True)
     if build.returncode != 0:
         return row, "error", "did not build"
-    try:
-        result = subprocess.run(
-            [sys.executable, "dv/tests/run_suite.py", "--jobs", "1"]
-            + [arg for test in row["test"].split("+") for arg in ("--only", test)],
-            cwd=copy, capture_output=True, text=True, timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
-    log = (result.stdout + result.stderr).strip().splitlines()
-    tail = log[-1] if log else ""
-    if result.returncode == 2:
-        return row, "error", tail
-    if result.returncode == 3:
-        return row, "error", "a test ran into its wall-clock time-out: " + tail
-    if result.returncode != 0:
+
+    entries = row["test"].split("+")
+    tests = [entry for entry in entries if not entry.startswith(PROOF_PREFIX)]
+    proofs = [entry for entry in entries if entry.startswith(PROOF_PREFIX)]
+    tail = ""
+    if tests:
+        try:
+            result = subprocess.run(
+                [sys.executable, "dv/tests/run_suite.py", "--jobs", "1"]
+                + [arg for test in tests for arg in ("--only", test)],
+                cwd=copy, capture_output=True, text=True, timeout=TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
+        log = (result.stdout + result.stderr).strip().splitlines()
+        tail = log[-1] if log else ""
+        if result.returncode == 2:
+            return row, "error", tail
+        if result.returncode == 3:
+            return row, "error", "a test ran into its wall-clock time-out: " + tail
+        if result.returncode != 0:
+            failures = [line for line in log if line.startswith("FAIL")]
+            checked = [line for line in failures
+                       if not any(mark in line for mark in NO_VERDICT)]
+            if not checked:
+                return row, "error", "no test failed on a check: " + tail
+            shutil.rmtree(copy)
+            return row, "killed", checked[0]
+
+    # an equivalence proof runs on the mutated copy and passes only if the
+    # mutant cannot be told from the design
+    if proofs:
+        for proof in proofs:
+            result = subprocess.run(["make", "-s", "-f", "dv/formal/formal.mk", proof],
+                                    cwd=copy, capture_output=True, text=True)
+            log = (result.stdout + result.stderr).strip().splitlines()
+            tail = log[-1] if log else ""
+            if result.returncode != 0:
+                return row, "survived", tail
         shutil.rmtree(copy)
-        return row, "killed", tail
+        return row, "proved", tail
     return row, "survived", tail
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("units", nargs="*",
+                        help="units to run, by default those of enabled.txt")
     args = parser.parse_args()
 
     # without the simulator every test fails, which would read as every mutant killed
@@ -82,10 +112,15 @@ def main():
         print("mutants: DGN_SIM is not set; run them through make mutants")
         sys.exit(2)
 
-    units = enabled_units()
-    rows = [r for r in read_rows() if r["unit"] in units]
+    rows = read_rows()
+    units = set(args.units) if args.units else enabled_units()
+    unknown = units - {row["unit"] for row in rows}
+    if unknown:
+        print(f"mutants: no rows of {' '.join(sorted(unknown))}")
+        sys.exit(2)
+    rows = [r for r in rows if r["unit"] in units]
     WORK.mkdir(parents=True, exist_ok=True)
-    outcome = {"killed": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
+    outcome = {"killed": 0, "proved": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, detail in pool.map(run_row, rows):
             if verdict == "survived" and row["waiver"] != "-":
@@ -95,7 +130,8 @@ def main():
                   f"'{row['old']}' -> '{row['new']}'  [{row['test']}] {detail}")
 
     print(f"units: {' '.join(sorted(units)) or 'none'}")
-    print(f"mutants: {outcome['killed']} killed, {outcome['survived']} survived, "
+    print(f"mutants: {outcome['killed']} killed, {outcome['proved']} proved equivalent, "
+          f"{outcome['survived']} survived, "
           f"{outcome['waived']} waived, {outcome['gone']} gone, {outcome['error']} not built")
     bad = outcome["survived"] + outcome["gone"] + outcome["error"]
     if not rows:
