@@ -353,6 +353,12 @@ record_contention            sixteen channels with records every period, TICs
                              and search jobs, so the record sources contend
 reset_sequences              core and front-end resets back to back, nested and
                              long, with samples presented during them
+core_reset_at_fe_release     core resets of 29, 31 and 33 clocks that fall one
+                             fe_clk edge before the front end leaves its own
+                             reset (seed 13 sets the clock phase for this), an
+                             APB access right after each, and SAMPLE_POS and
+                             PERIOD_COUNT counting every sample presented after
+                             the three quiet lines that follow the core reset
 arm_during_jobs              handoffs of six channels on a 200-chip code at
                              swept clocks through their Track, FLL and Costas
                              loop jobs, two of them repeated 0 to 92 clocks
