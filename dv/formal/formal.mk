@@ -24,7 +24,8 @@ FORMAL_PROOFS := \
   sched:terms_coherent \
   sched:terms_three \
   sched:reach_skip \
-  sched:reach_stop
+  sched:reach_stop \
+  acq_core:latest
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_PROOFS)))
 
