@@ -75,7 +75,8 @@ module dgn_top_checker (
       // the search window exists only in a build with the engine
       if (!engine_known) return ACCESS_UNKNOWN;
       if (!engine_built) return ACCESS_NONE;
-      if (word <= `DGN_REG_JOB_BASE + 12'h020) return ACCESS_BOTH;
+      if (word <= `DGN_REG_JOB_BASE + 12'h024) return ACCESS_BOTH;
+      if (word == `DGN_REG_REACQ_CONFIG || word == `DGN_REG_REACQ_THRESHOLD) return ACCESS_BOTH;
       if (word == `DGN_REG_JOB_BASE + 12'h030 || word == `DGN_REG_JOB_BASE + 12'h034)
         return ACCESS_WRITE;
       if (word == `DGN_REG_JOB_BASE + 12'h038) return ACCESS_READ;
