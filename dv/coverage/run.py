@@ -35,14 +35,12 @@ class Case:
 
 def left_out():
     """Cases the coverage run leaves out, each with its reason."""
-    reasons = {}
-    for line in LEFT_OUT.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                raise SystemExit("coverage run: %s has no reason in %s" % (name, LEFT_OUT.name))
-            reasons[name] = reason.strip()
-    return reasons
+    if not LEFT_OUT.is_file():
+        raise SystemExit("coverage run: no %s" % LEFT_OUT.name)
+    try:
+        return run_suite.read_reasons(LEFT_OUT, reason_needed=True)
+    except ValueError as problem:
+        raise SystemExit("coverage run: %s" % problem)
 
 
 def case_names():

@@ -31,14 +31,21 @@ def test_list():
     return tests
 
 
-def known_failures():
-    known = {}
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
+def read_reasons(path, reason_needed=False):
+    """Lines of "name reason" as a dictionary, skipping blanks and comments."""
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
+                if reason_needed and not reason.strip():
+                    raise ValueError("%s has no reason in %s" % (name, path.name))
+                reasons[name] = reason.strip()
+    return reasons
+
+
+def known_failures():
+    return read_reasons(KNOWN)
 
 
 def run(name, command):
