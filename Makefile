@@ -10,11 +10,26 @@ BUILD       := build
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
+.PHONY: all ci ci-coverage ci-checks formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
 
 all: ci
 
-ci: lint test elab formal-all mutants coverage
+# The coverage stage is bound by its build and its longest cases, so it runs
+# beside the other stages with half of the jobs, and they share the rest.
+CI_COVERAGE_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CI_CHECK_JOBS    ?= $(shell echo $$(( $(JOBS) > $(CI_COVERAGE_JOBS) ? $(JOBS) - $(CI_COVERAGE_JOBS) : 1 )))
+
+ci: lint
+	$(MAKE) -j 2 ci-coverage ci-checks
+
+ci-coverage:
+	$(MAKE) coverage COVERAGE_JOBS=$(CI_COVERAGE_JOBS)
+
+ci-checks:
+	$(MAKE) elab
+	$(MAKE) test JOBS=$(CI_CHECK_JOBS)
+	$(MAKE) formal-all JOBS=$(CI_CHECK_JOBS)
+	$(MAKE) mutants JOBS=$(CI_CHECK_JOBS)
 
 # the proofs run side by side
 formal-all:
