@@ -14,9 +14,9 @@ include dv/coverage/coverage.mk
 
 all: ci
 
-# The coverage stage is bound by its build and its longest cases, so it runs
-# beside the other stages with half of the jobs, and they share the rest.
-CI_COVERAGE_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# The coverage stage takes most of the CPU time of make ci, so it runs beside
+# the other stages with three quarters of the jobs.
+CI_COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) * 3 / 4 : 1 )))
 CI_CHECK_JOBS    ?= $(shell echo $$(( $(JOBS) > $(CI_COVERAGE_JOBS) ? $(JOBS) - $(CI_COVERAGE_JOBS) : 1 )))
 
 ci: lint
