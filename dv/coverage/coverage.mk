@@ -12,7 +12,7 @@ COVERAGE_FLAGS := --binary --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style
 
 # Loops over a lane row are unrolled so that their indices fold to constants,
-# and the model is compiled at -O2, which runs the cases about three times
+# and the model is compiled at -O2, which runs the cases two to three times
 # faster for the same build time. Every delay of the testbench is nonzero.
 COVERAGE_FLAGS += --unroll-count 1024 --no-sched-zero-delay
 COVERAGE_FLAGS += -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
