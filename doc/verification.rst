@@ -508,6 +508,25 @@ runs on a shared machine, and they vary with its load. The Verilator build
 used for coverage (--binary --timing --assert, one run, 75 s to build) is
 about eight times slower.
 
+The design has grown since, and the coverage build of the current block
+was measured again on the same case folder, one run each:
+
+===================================================  ==========  ============
+Coverage build                                       Wall time   Core clocks
+===================================================  ==========  ============
+-Os, as Verilator compiles by default                96.2 s      616,407
+-O2                                                  50.4 s      616,407
+-O2, row loops unrolled, no zero-delay scheduling    31.5 s      616,407
+===================================================  ==========  ============
+
+The profile of the -Os build spent 21% of its time in signed divides
+called from two loops over a lane row, which Verilator left rolled, and
+21% in the runtime's check of whether assertions are enabled, which every
+assertion makes each time it is evaluated. The testbench's own processes
+took about 2% with their scheduling. In a pull-in case on the last build
+the enable check takes 38%, because the runtime function is compiled apart
+from the model and is not inlined.
+
 Formal proofs
 -------------
 
@@ -526,7 +545,51 @@ Coverage
 line and branch coverage, runs every top-level case on it, and reports
 line and branch coverage per RTL file of rtl/dgn.f against the 90% goal.
 dv/coverage/README.rst describes the run and dv/coverage/waivers.txt
-lists every exclusion with its reason. ``make ci`` runs it.
+lists every exclusion with its reason. The build unrolls the loops over a
+lane row and compiles the model at -O2, which runs the cases two to three
+times faster than the default -Os. pullin_250hz and pullin_260hz now take
+about 890 s of CPU time each and are back in the run. search_target stays
+out, because it still runs past the 1,800 s limit for a case. ``make ci``
+runs it.
+
+CI run
+------
+
+``make ci`` runs ``make lint`` first and then two branches side by side.
+One is ``make coverage``. The other runs ``make elab``, ``make test``,
+``make formal`` and ``make mutants`` in turn. The coverage stage takes
+most of the CPU time, so it is given three quarters of ``JOBS``
+(``CI_COVERAGE_JOBS``) and the other branch the rest (``CI_CHECK_JOBS``),
+which is 6 and 2 on 8 cores. A failure in either branch fails make ci
+once the other branch has ended.
+
+The stages were timed on the branch with ``JOBS=2`` on a shared machine
+with a load of about 25 on 8 cores. The time on 8 cores is the total CPU
+time of a stage divided by its share of the jobs, or its longest item if
+that is longer:
+
+================  ===============  ======================  =================
+Stage             Before, 8 cores  Measured, 2 jobs        Expected, 8 cores
+================  ===============  ======================  =================
+lint              not recorded     16 s                    16 s
+elab              not recorded     2 s                     2 s
+test              not recorded     1,240 s                 about 5 min
+formal            not recorded     not measured            not measured
+mutants           not recorded     not measured            not measured
+coverage build    about 6 min      160 s                   about 100 s
+coverage cases    about 30 min     5 longest: 3,470 s CPU  about 1,150 s
+make ci           2,081 s          not run in full         about 22 min
+================  ===============  ======================  =================
+
+The coverage cases add up to about 9.7 million stream lines, and the five
+longest took 0.71 ms of CPU time a line, so all of them take about
+6,900 s of CPU time, or about 1,150 s with 6 jobs. The longest case
+(pullin_250hz, 889 s) is shorter than that, so the coverage branch is
+expected to take about 21 minutes with its build. The tests of the suite
+add up to 2,373 s here (search_target is the longest at 222 s), and the
+suite takes about 5 minutes on 2 jobs of an idle machine. The other
+branch must finish elab, test, formal and mutants on 2 jobs within the
+coverage branch, and formal and mutants were not timed in this round.
 
 Loop accuracy
 -------------
