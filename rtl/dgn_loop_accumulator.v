@@ -18,8 +18,8 @@ module dgn_loop_accumulator #(
   localparam WRAP_W = 24;
   localparam [RATE_W-1:0] SAT_MAX = {1'b0, {(RATE_W - 1) {1'b1}}};
   localparam [RATE_W-1:0] SAT_MIN = {1'b1, {(RATE_W - 1) {1'b0}}};
-  localparam [OP_W-1:0] OP_HOLD = `DGN_LOOP_OP_HOLD;
   localparam [OP_W-1:0] OP_LOAD = `DGN_LOOP_OP_LOAD;
+  localparam [OP_W-1:0] OP_ADD = `DGN_LOOP_OP_ADD;
   localparam [OP_W-1:0] OP_SUBTRACT = `DGN_LOOP_OP_SUBTRACT;
   localparam [OP_W-1:0] OP_REVERSE = `DGN_LOOP_OP_REVERSE;
   localparam [OP_W-1:0] OP_SHIFT_ADD = `DGN_LOOP_OP_SHIFT_ADD;
@@ -50,31 +50,33 @@ module dgn_loop_accumulator #(
   // shifts in signed wires of their own, since an unsigned arm in a mux would make them logical
   wire signed [ACC_W-1:0] acc_shifted = acc_reg >>> HALF_W;
   wire signed [ACC_W-1:0] acc_halved = acc_reg >>> 1;
-  wire shift_add = op == OP_SHIFT_ADD;
-  wire left_add = op == OP_LEFT_ADD;
-  wire reverse = op == OP_REVERSE;
-  wire subtract = op == OP_SUBTRACT;
-  wire plain = !shift_add && !left_add && !reverse && (op != OP_LOAD);
 
-  // adder inputs as and-or terms of the decoded operation, to keep a priority chain off the adder
+  // operation bits
+  wire load = |(op & OP_LOAD);
+  wire plain = |(op & (OP_ADD | OP_SUBTRACT));
+  wire subtract = |(op & OP_SUBTRACT);
+  wire reverse = |(op & OP_REVERSE);
+  wire shift_add = |(op & OP_SHIFT_ADD);
+  wire left_add = |(op & OP_LEFT_ADD);
+  wire hold = ~|op;
+
+  // adder inputs as and-or terms of the operation bits, to keep a priority chain off the adder
   wire [ACC_W-1:0] adder_a = ({ACC_W{shift_add}} & acc_shifted) |
       ({ACC_W{left_add}} & (acc_reg << HALF_W)) | ({ACC_W{reverse}} & ~acc_reg) |
       ({ACC_W{plain}} & acc_reg);
   wire [ACC_W-1:0] adder_b = operand ^ {ACC_W{subtract}};
   wire carry_in = subtract || reverse;
   wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
+  wire adder_used = load || plain || reverse || shift_add || left_add;
 
   always @(*) begin
-    case (op)
-      OP_HOLD:      acc_next = acc_reg;
-      OP_SATURATE:  acc_next = acc_sat_wide;
-      OP_WRAP:      acc_next = acc_wrapped;
-      OP_LIMIT:     acc_next = acc_limit_wide;
-      OP_HALVE:     acc_next = acc_halved;
-      OP_DOUBLE:    acc_next = acc_reg <<< 1;
-      OP_QUADRUPLE: acc_next = acc_reg <<< 2;
-      default:      acc_next = adder_sum;
-    endcase
+    acc_next = ({ACC_W{adder_used}} & adder_sum) | ({ACC_W{hold}} & acc_reg) |
+        ({ACC_W{|(op & OP_SATURATE)}} & acc_sat_wide) |
+        ({ACC_W{|(op & OP_WRAP)}} & acc_wrapped) |
+        ({ACC_W{|(op & OP_LIMIT)}} & acc_limit_wide) |
+        ({ACC_W{|(op & OP_HALVE)}} & acc_halved) |
+        ({ACC_W{|(op & OP_DOUBLE)}} & (acc_reg <<< 1)) |
+        ({ACC_W{|(op & OP_QUADRUPLE)}} & (acc_reg <<< 2));
   end
 
   always @(posedge clk) begin

@@ -1,41 +1,43 @@
 `ifndef DGN_LOOP_DEFS_VH
 `define DGN_LOOP_DEFS_VH
 
-// accumulator operations, also carried by the multiplier as product tags
-`define DGN_LOOP_OP_W         4
-`define DGN_LOOP_OP_HOLD      4'd0
-`define DGN_LOOP_OP_LOAD      4'd1
-`define DGN_LOOP_OP_ADD       4'd2
-`define DGN_LOOP_OP_SUBTRACT  4'd3
-`define DGN_LOOP_OP_REVERSE   4'd4
-`define DGN_LOOP_OP_SHIFT_ADD 4'd5
-`define DGN_LOOP_OP_LEFT_ADD  4'd6
-`define DGN_LOOP_OP_SATURATE  4'd7
-`define DGN_LOOP_OP_WRAP      4'd8
-`define DGN_LOOP_OP_LIMIT     4'd9
-`define DGN_LOOP_OP_HALVE     4'd10
-`define DGN_LOOP_OP_DOUBLE    4'd11
-`define DGN_LOOP_OP_QUADRUPLE 4'd12
+// accumulator operations, one bit each so that the accumulator needs no decode of its own, with
+// hold as 0, also carried by the multiplier as product tags
+`define DGN_LOOP_OP_W         12
+`define DGN_LOOP_OP_HOLD      12'h000
+`define DGN_LOOP_OP_LOAD      12'h001
+`define DGN_LOOP_OP_ADD       12'h002
+`define DGN_LOOP_OP_SUBTRACT  12'h004
+`define DGN_LOOP_OP_REVERSE   12'h008
+`define DGN_LOOP_OP_SHIFT_ADD 12'h010
+`define DGN_LOOP_OP_LEFT_ADD  12'h020
+`define DGN_LOOP_OP_SATURATE  12'h040
+`define DGN_LOOP_OP_WRAP      12'h080
+`define DGN_LOOP_OP_LIMIT     12'h100
+`define DGN_LOOP_OP_HALVE     12'h200
+`define DGN_LOOP_OP_DOUBLE    12'h400
+`define DGN_LOOP_OP_QUADRUPLE 12'h800
 
-// accumulator operands, where zero is 0 so that the step decoders can be ored
-`define DGN_LOOP_SOURCE_W              5
-`define DGN_LOOP_SOURCE_ZERO           5'd0
-`define DGN_LOOP_SOURCE_CARRIER_AIDING 5'd3
-`define DGN_LOOP_SOURCE_CODE_AIDING    5'd4
-`define DGN_LOOP_SOURCE_NOMINAL        5'd5
-`define DGN_LOOP_SOURCE_CODE_RATE      5'd6
-`define DGN_LOOP_SOURCE_INIT_CARRIER   5'd7
-`define DGN_LOOP_SOURCE_INIT_CODE      5'd8
-`define DGN_LOOP_SOURCE_READ           5'd9
-`define DGN_LOOP_SOURCE_Z              5'd10
-`define DGN_LOOP_SOURCE_ANGLE          5'd11
-`define DGN_LOOP_SOURCE_HALF_CYCLE     5'd12
-`define DGN_LOOP_SOURCE_COEF           5'd13
-`define DGN_LOOP_SOURCE_CARRIER_RATE   5'd14
-`define DGN_LOOP_SOURCE_MOMENT2        5'd15
-`define DGN_LOOP_SOURCE_MOMENT4        5'd16
-`define DGN_LOOP_SOURCE_HOLD           5'd17
-`define DGN_LOOP_SOURCE_LOG            5'd18
+// accumulator operands, one bit each with zero as 0
+`define DGN_LOOP_SOURCE_W 17
+`define DGN_LOOP_SOURCE_ZERO           17'h00000
+`define DGN_LOOP_SOURCE_CARRIER_AIDING 17'h00001
+`define DGN_LOOP_SOURCE_CODE_AIDING    17'h00002
+`define DGN_LOOP_SOURCE_NOMINAL        17'h00004
+`define DGN_LOOP_SOURCE_CODE_RATE      17'h00008
+`define DGN_LOOP_SOURCE_INIT_CARRIER   17'h00010
+`define DGN_LOOP_SOURCE_INIT_CODE      17'h00020
+`define DGN_LOOP_SOURCE_READ           17'h00040
+`define DGN_LOOP_SOURCE_Z              17'h00080
+`define DGN_LOOP_SOURCE_ANGLE          17'h00100
+`define DGN_LOOP_SOURCE_HALF_CYCLE     17'h00200
+`define DGN_LOOP_SOURCE_COEF           17'h00400
+`define DGN_LOOP_SOURCE_CARRIER_RATE   17'h00800
+`define DGN_LOOP_SOURCE_MOMENT2        17'h01000
+`define DGN_LOOP_SOURCE_MOMENT4        17'h02000
+`define DGN_LOOP_SOURCE_HOLD           17'h04000
+`define DGN_LOOP_SOURCE_LOG            17'h08000
+`define DGN_LOOP_SOURCE_PRODUCT        17'h10000
 
 // job states, with the lock and C/N0 steps from PHASE_FACTORS to LOCK_UPDATE
 `define DGN_LOOP_STATE_W 7

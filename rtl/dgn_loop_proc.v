@@ -94,13 +94,10 @@ module dgn_loop_proc #(
 
   // accumulator operations, also carried by the multiplier as product tags
   localparam OP_W = `DGN_LOOP_OP_W;
-  localparam [OP_W-1:0] OP_HOLD = `DGN_LOOP_OP_HOLD;
   localparam [OP_W-1:0] OP_LOAD = `DGN_LOOP_OP_LOAD;
   localparam [OP_W-1:0] OP_ADD = `DGN_LOOP_OP_ADD;
   localparam [OP_W-1:0] OP_SUBTRACT = `DGN_LOOP_OP_SUBTRACT;
-  localparam [OP_W-1:0] OP_REVERSE = `DGN_LOOP_OP_REVERSE;
   localparam [OP_W-1:0] OP_SHIFT_ADD = `DGN_LOOP_OP_SHIFT_ADD;
-  localparam [OP_W-1:0] OP_SATURATE = `DGN_LOOP_OP_SATURATE;
 
   localparam SOURCE_W = `DGN_LOOP_SOURCE_W;
   localparam [SOURCE_W-1:0] SOURCE_READ = `DGN_LOOP_SOURCE_READ;
@@ -110,7 +107,6 @@ module dgn_loop_proc #(
   localparam [SOURCE_W-1:0] SOURCE_CODE_RATE = `DGN_LOOP_SOURCE_CODE_RATE;
   localparam [SOURCE_W-1:0] SOURCE_INIT_CARRIER = `DGN_LOOP_SOURCE_INIT_CARRIER;
   localparam [SOURCE_W-1:0] SOURCE_INIT_CODE = `DGN_LOOP_SOURCE_INIT_CODE;
-  localparam [SOURCE_W-1:0] SOURCE_ZERO = `DGN_LOOP_SOURCE_ZERO;
   localparam [SOURCE_W-1:0] SOURCE_Z = `DGN_LOOP_SOURCE_Z;
   localparam [SOURCE_W-1:0] SOURCE_ANGLE = `DGN_LOOP_SOURCE_ANGLE;
   localparam [SOURCE_W-1:0] SOURCE_HALF_CYCLE = `DGN_LOOP_SOURCE_HALF_CYCLE;
@@ -120,6 +116,7 @@ module dgn_loop_proc #(
   localparam [SOURCE_W-1:0] SOURCE_MOMENT4 = `DGN_LOOP_SOURCE_MOMENT4;
   localparam [SOURCE_W-1:0] SOURCE_HOLD = `DGN_LOOP_SOURCE_HOLD;
   localparam [SOURCE_W-1:0] SOURCE_LOG = `DGN_LOOP_SOURCE_LOG;
+  localparam [SOURCE_W-1:0] SOURCE_PRODUCT = `DGN_LOOP_SOURCE_PRODUCT;
 
   // values on the select port
   localparam [SELECT_W-1:0] SELECT_FIRST_HALF = 5'd12;
@@ -200,6 +197,7 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] READ_S4_HIGH = `DGN_LOOP_READ_S4_HIGH;
   localparam [STATE_W-1:0] PHASE_FACTORS = `DGN_LOOP_PHASE_FACTORS;
   localparam [STATE_W-1:0] PHASE_PRODUCTS = `DGN_LOOP_PHASE_PRODUCTS;
+  localparam [STATE_W-1:0] MOMENT_SHIFT = `DGN_LOOP_MOMENT_SHIFT;
   localparam [STATE_W-1:0] MOMENT_POWER = `DGN_LOOP_MOMENT_POWER;
   localparam [STATE_W-1:0] LOCK_UPDATE = `DGN_LOOP_LOCK_UPDATE;
   localparam [STATE_W-1:0] CLEAR_STATE = `DGN_LOOP_CLEAR_STATE;
@@ -345,25 +343,25 @@ module dgn_loop_proc #(
   reg signed [MUL_W-1:0] mul_b;
   wire mul_ready;
   wire mul_pending;
-  wire product_valid;
-  wire [OP_W-1:0] product_tag;
+  wire product_next_valid;
+  wire [OP_W-1:0] product_next_tag;
   wire signed [PRODUCT_W-1:0] product;
 
   dgn_multiplier #(
       .OPERAND_W(MUL_W),
       .TAG_W    (OP_W)
   ) u_multiplier (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .issue        (mul_issue && mul_ready),
-      .issue_tag    (mul_tag),
-      .a            (mul_a),
-      .b            (mul_b),
-      .ready        (mul_ready),
-      .pending      (mul_pending),
-      .product_valid(product_valid),
-      .product_tag  (product_tag),
-      .product      (product)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue             (mul_issue && mul_ready),
+      .issue_tag         (mul_tag),
+      .a                 (mul_a),
+      .b                 (mul_b),
+      .ready             (mul_ready),
+      .pending           (mul_pending),
+      .product_next_valid(product_next_valid),
+      .product_next_tag  (product_next_tag),
+      .product           (product)
   );
 
   // cordic
@@ -429,8 +427,6 @@ module dgn_loop_proc #(
   // cusum on the data minus pilot phase
   wire cusum_step = (state_reg >= READ_DRIFT) && (state_reg <= CUSUM_ERROR);
   wire [STATE_W-1:0] cusum_state_next;
-  wire [OP_W-1:0] cusum_acc_op;
-  wire [SOURCE_W-1:0] cusum_acc_source;
   wire carrier_rate_load;
   wire [RATE_W-1:0] carrier_rate_value;
   wire cusum_moment2_load;
@@ -463,8 +459,6 @@ module dgn_loop_proc #(
       .crossed_reg       (crossed_reg),
       .h_reg             (h_reg),
       .state_next        (cusum_state_next),
-      .acc_op            (cusum_acc_op),
-      .acc_source        (cusum_acc_source),
       .carrier_rate_load (carrier_rate_load),
       .carrier_rate_value(carrier_rate_value),
       .moment2_load      (cusum_moment2_load),
@@ -484,8 +478,6 @@ module dgn_loop_proc #(
   // lock test, moments and the C/N0 estimate
   wire status_step = (state_reg >= PHASE_FACTORS) && (state_reg <= LOCK_UPDATE);
   wire [STATE_W-1:0] status_state_next;
-  wire [OP_W-1:0] status_acc_op;
-  wire [SOURCE_W-1:0] status_acc_source;
   wire status_mul_issue;
   wire status_mul_wait;
   wire [OP_W-1:0] status_mul_tag;
@@ -548,8 +540,6 @@ module dgn_loop_proc #(
       .short_value    (short_value),
       .power_value    (power_value),
       .state_next     (status_state_next),
-      .acc_op         (status_acc_op),
-      .acc_source     (status_acc_source),
       .mul_issue      (status_mul_issue),
       .mul_wait       (status_mul_wait),
       .mul_tag        (status_mul_tag),
@@ -582,43 +572,68 @@ module dgn_loop_proc #(
       .shift_value    (shift_value)
   );
 
-  // accumulator
-  reg [OP_W-1:0] acc_op;
-  reg [SOURCE_W-1:0] acc_source;
-  reg signed [ACC_W-1:0] acc_operand;
+  // accumulator, with its operation and operand planned a clock ahead to keep the step decode
+  // off the paths through the adder
+  wire [OP_W-1:0] planned_op;
+  wire [SOURCE_W-1:0] planned_source;
 
-  // step decoders give hold and zero outside their own steps, so their codes are ored
-  wire [OP_W-1:0] op_selected = acc_op | cusum_acc_op | status_acc_op;
-  wire [SOURCE_W-1:0] source_selected = acc_source | cusum_acc_source | status_acc_source;
+  dgn_loop_operation #(
+      .ACC_W (ACC_W),
+      .RATE_W(RATE_W),
+      .STEP_W(STEP_W)
+  ) u_operation (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .state_reg         (state_reg),
+      .step_reg          (step_reg),
+      .ram_grant         (ram_grant),
+      .drained           (drained),
+      .is_init           (is_init),
+      .is_fll            (is_fll),
+      .is_resume         (is_resume),
+      .code_only         (code_only),
+      .dual_carrier      (dual_carrier),
+      .carrier_aided     (carrier_aided),
+      .toggled_reg       (toggled_reg),
+      .crossed_reg       (crossed_reg),
+      .carrier_rate_reg  (carrier_rate_reg),
+      .product_next_valid(product_next_valid),
+      .product_next_tag  (product_next_tag),
+      .acc               (acc),
+      .op                (planned_op),
+      .source            (planned_source)
+  );
 
-  always @(*) begin
-    case (source_selected)
-      SOURCE_READ: acc_operand = {{HEAD_W{read_data[RATE_W-1]}}, read_data};
-      SOURCE_CARRIER_AIDING:
-      acc_operand = {{HEAD_W{carrier_aiding_reg[RATE_W-1]}}, carrier_aiding_reg};
-      SOURCE_CODE_AIDING: acc_operand = {{HEAD_W{code_aiding_reg[RATE_W-1]}}, code_aiding_reg};
-      SOURCE_NOMINAL: acc_operand = {{HEAD_W{1'b0}}, code_nominal};
-      SOURCE_CODE_RATE: acc_operand = {{HEAD_W{code_rate_reg[RATE_W-1]}}, code_rate_reg};
-      SOURCE_INIT_CARRIER:
-      acc_operand = {{HEAD_W{s_job_init_carrier[RATE_W-1]}}, s_job_init_carrier};
-      SOURCE_INIT_CODE: acc_operand = {{HEAD_W{1'b0}}, s_job_init_code};
-      SOURCE_Z: acc_operand = {{(ACC_W - ANGLE_W) {cordic_z[ANGLE_W-1]}}, cordic_z};
-      SOURCE_ANGLE: acc_operand = {{(ACC_W - ANGLE_W) {angle_reg[ANGLE_W-1]}}, angle_reg};
-      SOURCE_HALF_CYCLE: acc_operand = h_reg ? HALF_CYCLE : {ACC_W{1'b0}};
-      SOURCE_COEF: acc_operand = {{HEAD_W{1'b0}}, coef_reg};
-      SOURCE_CARRIER_RATE: acc_operand = {{HEAD_W{carrier_rate_reg[RATE_W-1]}}, carrier_rate_reg};
-      SOURCE_MOMENT2: acc_operand = {{(ACC_W - MOMENT2_W) {1'b0}}, moment2_reg};
-      SOURCE_MOMENT4: acc_operand = {{(ACC_W - MOMENT2_W) {1'b0}}, moment4_reg[MOMENT2_W-1:0]};
-      SOURCE_HOLD: acc_operand = {{(ACC_W - MUL_W) {hold_reg[MUL_W-1]}}, hold_reg};
-      SOURCE_LOG: acc_operand = {{(ACC_W - LOG_W) {1'b0}}, log_value};
-      default: acc_operand = {ACC_W{1'b0}};
-    endcase
-    if (product_valid) begin
-      acc_operand = {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product};
-    end
-  end
-
-  wire [  OP_W-1:0] op = product_valid ? product_tag : op_selected;
+  // one operand bit at most is set, so the operand is an and-or of the sources
+  wire [ACC_W-1:0] source_operand =
+      ({ACC_W{|(planned_source & SOURCE_READ)}} & {{HEAD_W{read_data[RATE_W-1]}}, read_data}) |
+      ({ACC_W{|(planned_source & SOURCE_CARRIER_AIDING)}} &
+       {{HEAD_W{carrier_aiding_reg[RATE_W-1]}}, carrier_aiding_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_CODE_AIDING)}} &
+       {{HEAD_W{code_aiding_reg[RATE_W-1]}}, code_aiding_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_NOMINAL)}} & {{HEAD_W{1'b0}}, code_nominal}) |
+      ({ACC_W{|(planned_source & SOURCE_CODE_RATE)}} &
+       {{HEAD_W{code_rate_reg[RATE_W-1]}}, code_rate_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_INIT_CARRIER)}} &
+       {{HEAD_W{s_job_init_carrier[RATE_W-1]}}, s_job_init_carrier}) |
+      ({ACC_W{|(planned_source & SOURCE_INIT_CODE)}} & {{HEAD_W{1'b0}}, s_job_init_code}) |
+      ({ACC_W{|(planned_source & SOURCE_Z)}} &
+       {{(ACC_W - ANGLE_W) {cordic_z[ANGLE_W-1]}}, cordic_z}) |
+      ({ACC_W{|(planned_source & SOURCE_ANGLE)}} &
+       {{(ACC_W - ANGLE_W) {angle_reg[ANGLE_W-1]}}, angle_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_HALF_CYCLE) && h_reg}} & HALF_CYCLE) |
+      ({ACC_W{|(planned_source & SOURCE_COEF)}} & {{HEAD_W{1'b0}}, coef_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_CARRIER_RATE)}} &
+       {{HEAD_W{carrier_rate_reg[RATE_W-1]}}, carrier_rate_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_MOMENT2)}} &
+       {{(ACC_W - MOMENT2_W) {1'b0}}, moment2_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_MOMENT4)}} &
+       {{(ACC_W - MOMENT2_W) {1'b0}}, moment4_reg[MOMENT2_W-1:0]}) |
+      ({ACC_W{|(planned_source & SOURCE_HOLD)}} &
+       {{(ACC_W - MUL_W) {hold_reg[MUL_W-1]}}, hold_reg}) |
+      ({ACC_W{|(planned_source & SOURCE_LOG)}} & {{(ACC_W - LOG_W) {1'b0}}, log_value}) |
+      ({ACC_W{|(planned_source & SOURCE_PRODUCT)}} &
+       {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product});
   wire [RATE_W-1:0] acc_sat;
   wire [RATE_W-1:0] acc_clamp;
 
@@ -627,8 +642,8 @@ module dgn_loop_proc #(
       .RATE_W(RATE_W)
   ) u_accumulator (
       .clk      (clk),
-      .op       (op),
-      .operand  (acc_operand),
+      .op       (planned_op),
+      .operand  (source_operand),
       .acc      (acc),
       .saturated(acc_sat),
       .clamped  (acc_clamp)
@@ -721,8 +736,6 @@ module dgn_loop_proc #(
     run_next            = run_reg;
     count_next          = count_reg;
     cn0_next            = cn0_reg;
-    acc_op              = OP_HOLD;
-    acc_source          = SOURCE_ZERO;
     mul_issue           = 1'b0;
     mul_wait            = 1'b0;
     mul_tag             = OP_ADD;
@@ -801,10 +814,9 @@ module dgn_loop_proc #(
           else state_next = READ_GENERATION;
         end
       end
-      READ_GENERATION:  if (ram_grant) state_next = CHECK_GENERATION;
-      CHECK_GENERATION: begin
-        state_next = (current && (is_track || is_fll || is_costas)) ? READ_CARRIER_AIDING : DONE;
-      end
+      READ_GENERATION: if (ram_grant) state_next = CHECK_GENERATION;
+      CHECK_GENERATION:
+      state_next = (current && (is_track || is_fll || is_costas)) ? READ_CARRIER_AIDING : DONE;
       WRITE_GENERATION: if (ram_grant) state_next = DONE;
 
       // loads
@@ -873,58 +885,28 @@ module dgn_loop_proc #(
         cordic_y     = {{(CORDIC_Y_W - SUM_W) {sum_dpq[SUM_W-1]}}, sum_dpq};
         state_next   = FOLD_WAIT;
       end
-      FOLD_WAIT:    if (!cordic_busy) state_next = READ_DRIFT;
+      FOLD_WAIT:           if (!cordic_busy) state_next = READ_DRIFT;
       // carrier filter
-      READ_C2:      if (ram_grant) state_next = MULTIPLY_T2;
-      MULTIPLY_T2:  if (step_reg > 6'd4 && drained) state_next = READ_W2C;
-      READ_W2C:     if (ram_grant) state_next = ADD_W2C;
-      ADD_W2C: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = STORE_W2C;
-      end
-      STORE_W2C:    if (ram_grant) state_next = READ_C1;
-      READ_C1:      if (ram_grant) state_next = MULTIPLY_T1;
-      MULTIPLY_T1:  if (step_reg > 6'd4 && drained) state_next = READ_W1C;
-      READ_W1C:     if (ram_grant) state_next = ADD_W1C;
-      ADD_W1C: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = carrier_order3 ? READ_W2C_NEW : STORE_W1C;
-      end
-      READ_W2C_NEW: if (ram_grant) state_next = ADD_W1C_W2C;
-      ADD_W1C_W2C: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = STORE_W1C;
-      end
-      STORE_W1C:    if (ram_grant) state_next = is_fll ? FLL_RATE : READ_C0;
-      FLL_RATE: begin
-        acc_op     = OP_SATURATE;
-        state_next = ADD_CARRIER_AIDING;
-      end
-      READ_C0:      if (ram_grant) state_next = MULTIPLY_T0;
-      MULTIPLY_T0:  if (step_reg > 6'd4 && drained) state_next = READ_W1C_NEW;
-      READ_W1C_NEW: if (ram_grant) state_next = ADD_OUT_C;
-      ADD_OUT_C: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = CLAMP_OUT_C;
-      end
-      CLAMP_OUT_C: begin
-        acc_op     = OP_SATURATE;
-        state_next = ADD_CARRIER_AIDING;
-      end
-      ADD_CARRIER_AIDING: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_CARRIER_AIDING;
-        state_next = STORE_CARRIER_RATE;
-      end
-      LOAD_CARRIER_AIDING: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_CARRIER_AIDING;
-        state_next = STORE_CARRIER_RATE;
-      end
+      READ_C2:             if (ram_grant) state_next = MULTIPLY_T2;
+      MULTIPLY_T2:         if (step_reg > 6'd4 && drained) state_next = READ_W2C;
+      READ_W2C:            if (ram_grant) state_next = ADD_W2C;
+      ADD_W2C:             state_next = STORE_W2C;
+      STORE_W2C:           if (ram_grant) state_next = READ_C1;
+      READ_C1:             if (ram_grant) state_next = MULTIPLY_T1;
+      MULTIPLY_T1:         if (step_reg > 6'd4 && drained) state_next = READ_W1C;
+      READ_W1C:            if (ram_grant) state_next = ADD_W1C;
+      ADD_W1C:             state_next = carrier_order3 ? READ_W2C_NEW : STORE_W1C;
+      READ_W2C_NEW:        if (ram_grant) state_next = ADD_W1C_W2C;
+      ADD_W1C_W2C:         state_next = STORE_W1C;
+      STORE_W1C:           if (ram_grant) state_next = is_fll ? FLL_RATE : READ_C0;
+      FLL_RATE:            state_next = ADD_CARRIER_AIDING;
+      READ_C0:             if (ram_grant) state_next = MULTIPLY_T0;
+      MULTIPLY_T0:         if (step_reg > 6'd4 && drained) state_next = READ_W1C_NEW;
+      READ_W1C_NEW:        if (ram_grant) state_next = ADD_OUT_C;
+      ADD_OUT_C:           state_next = CLAMP_OUT_C;
+      CLAMP_OUT_C:         state_next = ADD_CARRIER_AIDING;
+      ADD_CARRIER_AIDING:  state_next = STORE_CARRIER_RATE;
+      LOAD_CARRIER_AIDING: state_next = STORE_CARRIER_RATE;
       STORE_CARRIER_RATE: begin
         carrier_rate_next = acc_sat;
         state_next        = SPREAD;
@@ -983,20 +965,12 @@ module dgn_loop_proc #(
       READ_K1:      if (ram_grant) state_next = MULTIPLY_U1;
       MULTIPLY_U1:  if (step_reg > 6'd4 && drained) state_next = READ_W1D;
       READ_W1D:     if (ram_grant) state_next = ADD_W1D;
-      ADD_W1D: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = STORE_W1D;
-      end
+      ADD_W1D:      state_next = STORE_W1D;
       STORE_W1D:    if (ram_grant) state_next = READ_K0;
       READ_K0:      if (ram_grant) state_next = MULTIPLY_U0;
       MULTIPLY_U0:  if (step_reg > 6'd4 && drained) state_next = READ_W1D_NEW;
       READ_W1D_NEW: if (ram_grant) state_next = ADD_OUT_D;
-      ADD_OUT_D: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_READ;
-        state_next = STORE_OUT_D;
-      end
+      ADD_OUT_D:    state_next = STORE_OUT_D;
       STORE_OUT_D: begin
         code_rate_next = acc_sat;
         state_next     = carrier_aided ? MULTIPLY_AID : ADD_CODE_AIDING;
@@ -1004,36 +978,18 @@ module dgn_loop_proc #(
 
       // code rate, shared with the start values
       MULTIPLY_AID: if (step_reg > 6'd4 && drained) state_next = ADD_CODE_AIDING;
-      ADD_CODE_AIDING: begin
-        acc_op     = carrier_aided ? OP_ADD : OP_LOAD;
-        acc_source = SOURCE_CODE_AIDING;
-        state_next = ADD_NOMINAL;
-      end
-      ADD_NOMINAL: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_NOMINAL;
-        state_next = is_init ? INIT_REVERSE_CODE : ADD_OUT_D_RATE;
-      end
-      ADD_OUT_D_RATE: begin
-        acc_op     = OP_ADD;
-        acc_source = SOURCE_CODE_RATE;
-        state_next = STORE_CODE_RATE;
-      end
+      ADD_CODE_AIDING: state_next = ADD_NOMINAL;
+      ADD_NOMINAL: state_next = is_init ? INIT_REVERSE_CODE : ADD_OUT_D_RATE;
+      ADD_OUT_D_RATE: state_next = STORE_CODE_RATE;
       STORE_CODE_RATE: begin
         code_rate_next = acc_clamp;
         state_next     = SEND_RATE;
       end
 
       // start values
-      INIT_LOAD_CARRIER: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_INIT_CARRIER;
-        state_next = INIT_SUBTRACT_AIDING;
-      end
+      INIT_LOAD_CARRIER: state_next = INIT_SUBTRACT_AIDING;
       INIT_SUBTRACT_AIDING: begin
         carrier_rate_next = acc[RATE_W-1:0];
-        acc_op            = OP_SUBTRACT;
-        acc_source        = SOURCE_CARRIER_AIDING;
         state_next        = INIT_STORE_W1C;
       end
       INIT_STORE_W1C: begin
@@ -1046,13 +1002,9 @@ module dgn_loop_proc #(
         cn0_next     = {CN0_W{1'b0}};
         if (ram_grant) state_next = carrier_aided ? MULTIPLY_AID : ADD_CODE_AIDING;
       end
-      INIT_REVERSE_CODE: begin
-        acc_op     = OP_REVERSE;
-        acc_source = SOURCE_INIT_CODE;
-        state_next = INIT_STORE_W1D;
-      end
-      INIT_STORE_W1D: if (ram_grant) state_next = WRITE_W2C;
-      WRITE_W2C:      if (ram_grant) state_next = WRITE_GP;
+      INIT_REVERSE_CODE: state_next = INIT_STORE_W1D;
+      INIT_STORE_W1D:    if (ram_grant) state_next = WRITE_W2C;
+      WRITE_W2C:         if (ram_grant) state_next = WRITE_GP;
 
       // rate write
       SEND_RATE: if (m_rate_ready) state_next = is_track ? READ_LOCK_CONFIG : SEND_RESULT;
@@ -1183,15 +1135,65 @@ module dgn_loop_proc #(
     end
   endfunction
 
-  // the select is registered a clock ahead, from the current step plus one, the held step or the
-  // first step of the next state, to keep the step decode off the paths through the sums
-  wire [SELECT_W+1:0] select_advance = sum_select(state_reg, step_reg + 1'b1);
-  wire [SELECT_W+1:0] select_enter = sum_select(state_next, {STEP_W{1'b0}});
+  // steps that use the select, entered from the step before them
+  reg               select_entry;
+  reg [STATE_W-1:0] select_entry_state;
 
   always @(*) begin
-    if (stalled) {difference_next, select_next} = {difference_reg, select_reg};
-    else if (state_next == state_reg) {difference_next, select_next} = select_advance;
-    else {difference_next, select_next} = select_enter;
+    select_entry       = 1'b0;
+    select_entry_state = IDLE;
+    case (state_reg)
+      READ_LOCK: begin
+        select_entry       = ram_grant && is_fll;
+        select_entry_state = FLL_SPREAD;
+      end
+      FLL_NORMALIZE: begin
+        select_entry       = 1'b1;
+        select_entry_state = FLL_DOT;
+      end
+      STORE_DOT: begin
+        select_entry       = 1'b1;
+        select_entry_state = FLL_CROSS;
+      end
+      STORE_CARRIER_RATE: begin
+        select_entry       = 1'b1;
+        select_entry_state = SPREAD;
+      end
+      NORMALIZE: begin
+        select_entry       = 1'b1;
+        select_entry_state = DENOMINATOR;
+      end
+      STORE_DENOMINATOR: begin
+        select_entry       = 1'b1;
+        select_entry_state = NUMERATOR;
+      end
+      READ_S4_HIGH: begin
+        select_entry       = ram_grant;
+        select_entry_state = PHASE_FACTORS;
+      end
+      PHASE_FACTORS: begin
+        select_entry       = step_reg == 6'd4;
+        select_entry_state = PHASE_PRODUCTS;
+      end
+      MOMENT_SHIFT: begin
+        select_entry       = 1'b1;
+        select_entry_state = MOMENT_POWER;
+      end
+      default: ;
+    endcase
+  end
+
+  // The select is registered a clock ahead so that the step decode stays off the paths through
+  // the sums. It is taken from the step that the current one enters, or else from the next step
+  // of the current state, and never from state_next, which settles late. The value after the
+  // last step of a state is then a guess, but only the steps above read the select. A stall
+  // holds the step, so the select it advanced to is already the one that step moves on to.
+  wire [SELECT_W+1:0] select_advance = sum_select(state_reg, step_reg + 1'b1);
+  wire [SELECT_W+1:0] select_enter = sum_select(select_entry_state, {STEP_W{1'b0}});
+
+  always @(*) begin
+    if (select_entry) {difference_next, select_next} = select_enter;
+    else {difference_next, select_next} = select_advance;
   end
 
   always @(posedge clk) begin

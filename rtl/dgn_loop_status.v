@@ -36,15 +36,13 @@ module dgn_loop_status #(
     input wire signed [     MUL_W-1:0] short_value,
     input wire signed [     MUL_W-1:0] power_value,
 
-    output reg        [ `DGN_LOOP_STATE_W-1:0] state_next,
-    output reg        [    `DGN_LOOP_OP_W-1:0] acc_op,
-    output reg        [`DGN_LOOP_SOURCE_W-1:0] acc_source,
-    output reg                                 mul_issue,
-    output reg                                 mul_wait,
-    output reg        [    `DGN_LOOP_OP_W-1:0] mul_tag,
-    output reg signed [             MUL_W-1:0] mul_a,
-    output reg signed [             MUL_W-1:0] mul_b,
-    output wire       [             LOG_W-1:0] log_value,
+    output reg        [`DGN_LOOP_STATE_W-1:0] state_next,
+    output reg                                mul_issue,
+    output reg                                mul_wait,
+    output reg        [   `DGN_LOOP_OP_W-1:0] mul_tag,
+    output reg signed [            MUL_W-1:0] mul_a,
+    output reg signed [            MUL_W-1:0] mul_b,
+    output wire       [            LOG_W-1:0] log_value,
 
     output reg                         den_load,
     output reg        [     DEN_W-1:0] den_value,
@@ -74,7 +72,6 @@ module dgn_loop_status #(
 
   localparam STATE_W = `DGN_LOOP_STATE_W;
   localparam OP_W = `DGN_LOOP_OP_W;
-  localparam SOURCE_W = `DGN_LOOP_SOURCE_W;
   localparam CN0_W = `DGN_CN0_W;
   localparam HALF_W = 16;
   localparam PRODUCT_W = 2 * MUL_W;
@@ -95,19 +92,10 @@ module dgn_loop_status #(
   localparam CN0_SHIFT_W = 4;
   localparam CN0_OFFSET_LSB = 16;
 
-  localparam [OP_W-1:0] OP_HOLD = `DGN_LOOP_OP_HOLD;
   localparam [OP_W-1:0] OP_LOAD = `DGN_LOOP_OP_LOAD;
   localparam [OP_W-1:0] OP_ADD = `DGN_LOOP_OP_ADD;
   localparam [OP_W-1:0] OP_SUBTRACT = `DGN_LOOP_OP_SUBTRACT;
-  localparam [OP_W-1:0] OP_REVERSE = `DGN_LOOP_OP_REVERSE;
   localparam [OP_W-1:0] OP_LEFT_ADD = `DGN_LOOP_OP_LEFT_ADD;
-  localparam [OP_W-1:0] OP_DOUBLE = `DGN_LOOP_OP_DOUBLE;
-  localparam [OP_W-1:0] OP_QUADRUPLE = `DGN_LOOP_OP_QUADRUPLE;
-  localparam [SOURCE_W-1:0] SOURCE_ZERO = `DGN_LOOP_SOURCE_ZERO;
-  localparam [SOURCE_W-1:0] SOURCE_COEF = `DGN_LOOP_SOURCE_COEF;
-  localparam [SOURCE_W-1:0] SOURCE_MOMENT2 = `DGN_LOOP_SOURCE_MOMENT2;
-  localparam [SOURCE_W-1:0] SOURCE_HOLD = `DGN_LOOP_SOURCE_HOLD;
-  localparam [SOURCE_W-1:0] SOURCE_LOG = `DGN_LOOP_SOURCE_LOG;
 
   localparam [STATE_W-1:0] PHASE_FACTORS = `DGN_LOOP_PHASE_FACTORS;
   localparam [STATE_W-1:0] PHASE_PRODUCTS = `DGN_LOOP_PHASE_PRODUCTS;
@@ -192,8 +180,6 @@ module dgn_loop_status #(
   // one step per clock, with the register loads for the proc to apply
   always @(*) begin
     state_next      = state_reg;
-    acc_op          = OP_HOLD;
-    acc_source      = SOURCE_ZERO;
     mul_issue       = 1'b0;
     mul_wait        = 1'b0;
     mul_tag         = OP_ADD;
@@ -284,10 +270,8 @@ module dgn_loop_status #(
       end
       MOMENT_S2: begin
         if (step_reg == 6'd0) begin
-          den_load   = 1'b1;
-          den_value  = acc[DEN_W-1:0];
-          acc_op     = OP_ADD;
-          acc_source = SOURCE_MOMENT2;
+          den_load  = 1'b1;
+          den_value = acc[DEN_W-1:0];
         end else begin
           moment2_load = 1'b1;
           moment2_value = acc[MOMENT2_W-1:0];
@@ -383,7 +367,6 @@ module dgn_loop_status #(
           cn0_value  = {CN0_W{1'b0}};
           state_next = MOMENT_RESTART;
         end else begin
-          acc_op     = OP_REVERSE;
           den_load   = 1'b1;
           den_value  = {DEN_W{1'b0}};
           coef_load  = 1'b1;
@@ -392,37 +375,22 @@ module dgn_loop_status #(
         end
       end
       ROOT: begin
-        acc_op    = OP_QUADRUPLE;
-        den_load  = 1'b1;
-        den_value = root_fits ? root_difference[DEN_W-1:0] : root_remainder;
+        den_load   = 1'b1;
+        den_value  = root_fits ? root_difference[DEN_W-1:0] : root_remainder;
         coef_load  = 1'b1;
         coef_value = {coef_reg[RATE_W-2:0], root_fits};
         if (step_reg == 6'd31) state_next = ROOT_LOAD;
       end
-      ROOT_LOAD: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_COEF;
-        state_next = LOG_ROOT;
-      end
+      ROOT_LOAD:      state_next = LOG_ROOT;
       LOG_ROOT: begin
         if (acc[RATE_W-1]) begin
           hold_load  = 1'b1;
           hold_value = {{(MUL_W - LOG_W) {1'b0}}, log_value};
           state_next = ERROR_LOAD;
-        end else begin
-          acc_op = OP_DOUBLE;
         end
       end
-      ERROR_LOAD: begin
-        acc_op     = OP_LOAD;
-        acc_source = SOURCE_MOMENT2;
-        state_next = ERROR_SUBTRACT;
-      end
-      ERROR_SUBTRACT: begin
-        acc_op     = OP_SUBTRACT;
-        acc_source = SOURCE_COEF;
-        state_next = ERROR_TEST;
-      end
+      ERROR_LOAD:     state_next = ERROR_SUBTRACT;
+      ERROR_SUBTRACT: state_next = ERROR_TEST;
       ERROR_TEST: begin
         if (error_positive) begin
           state_next = LOG_ERROR;
@@ -432,20 +400,8 @@ module dgn_loop_status #(
           state_next = MOMENT_RESTART;
         end
       end
-      LOG_ERROR: begin
-        if (acc[RATE_W-1]) begin
-          acc_op     = OP_LOAD;
-          acc_source = SOURCE_LOG;
-          state_next = LOG_DIFFERENCE;
-        end else begin
-          acc_op = OP_DOUBLE;
-        end
-      end
-      LOG_DIFFERENCE: begin
-        acc_op     = OP_REVERSE;
-        acc_source = SOURCE_HOLD;
-        state_next = SCALE;
-      end
+      LOG_ERROR:      if (acc[RATE_W-1]) state_next = LOG_DIFFERENCE;
+      LOG_DIFFERENCE: state_next = SCALE;
       SCALE: begin
         mul_issue = step_reg == 6'd0;
         mul_tag   = OP_LOAD;

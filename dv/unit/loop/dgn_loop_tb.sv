@@ -253,8 +253,12 @@ module dgn_loop_tb;
     s_cfg_valid = 1'b0;
   endtask
 
+  // longest job of each type without the clocks its outputs were held back
+  int longest[8] = '{default: 0};
+
   task automatic run_job(input logic [31:0] field[JobFields]);
     int clocks = 0;
+    int held = 0;
     @(negedge clk);
     s_job_valid = 1'b1;
     s_job_type = field[FieldType][`DGN_JOB_TYPE_W-1:0];
@@ -273,6 +277,7 @@ module dgn_loop_tb;
     forever begin
       @(posedge clk);
       clocks++;
+      if ((m_rate_valid && !m_rate_ready) || (m_result_valid && !m_result_ready)) held++;
       if (s_job_ready) break;
       if (clocks > JobClocks) begin
         fail("job did not finish");
@@ -283,6 +288,7 @@ module dgn_loop_tb;
     s_job_valid = 1'b0;
     job_open = 1'b0;
     jobs++;
+    if (clocks - held > longest[s_job_type]) longest[s_job_type] = clocks - held;
 
     if (field[FieldOutputs] == 0) begin
       compare("rate writes", rate_fires, 0);
@@ -368,6 +374,10 @@ module dgn_loop_tb;
     repeat (10) @(posedge clk);
 
     if (jobs == 0) fail("no jobs in the case");
+    $display(
+        "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
+        longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
+        longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
     $display("loop: %0d lines, %0d jobs, %0d checks, %0d errors", line_number, jobs, checks,
              errors);
     if (errors == 0) $display("loop: PASS");
