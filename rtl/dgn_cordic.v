@@ -65,18 +65,70 @@ module dgn_cordic #(
   wire signed [Y_W-1:0] x_wide = {{(Y_W - X_W) {x_reg[X_W-1]}}, x_reg};
   wire signed [Y_W-1:0] x_shifted = x_wide >>> step_reg;
   wire signed [Y_W-1:0] y_shifted = y_reg >>> step_reg;
-  // circular vectoring keeps x within X_W bits, so the top of the sum is dropped
+  // The adds are split in halves with a carry select, because a whole ripple add behind the
+  // shift select did not fit the clock. A subtraction is the inverted term plus a carry.
+  // Circular vectoring keeps x within X_W bits, so the top of its sum is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] x_rotated = rotate_up ? x_wide + y_shifted : x_wide - y_shifted;
+  wire [Y_W-1:0] x_rotated;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [Y_W-1:0] y_rotated = rotate_up ? y_reg - x_shifted : y_reg + x_shifted;
+  wire [Y_W-1:0] y_rotated;
+
+  dgn_loop_carry_select #(
+      .WIDTH(Y_W),
+      .LOW_W(Y_W / 2)
+  ) u_x_add (
+      .a       (x_wide),
+      .b       (y_shifted ^ {Y_W{!rotate_up}}),
+      .carry_in(!rotate_up),
+      .sum     (x_rotated)
+  );
+
+  dgn_loop_carry_select #(
+      .WIDTH(Y_W),
+      .LOW_W(Y_W / 2)
+  ) u_y_add (
+      .a       (y_reg),
+      .b       (x_shifted ^ {Y_W{rotate_up}}),
+      .carry_in(rotate_up),
+      .sum     (y_rotated)
+  );
   wire signed [Z_W-1:0] angle = linear_reg ? (LINEAR_ONE >>> step_reg) : circular_angle;
-  wire signed [Z_W-1:0] z_rotated = rotate_up ? z_reg + angle : z_reg - angle;
+  wire [Z_W-1:0] z_rotated;
+
+  dgn_loop_carry_select #(
+      .WIDTH(Z_W),
+      .LOW_W(Z_W / 2)
+  ) u_z_add (
+      .a       (z_reg),
+      .b       (angle ^ {Z_W{!rotate_up}}),
+      .carry_in(!rotate_up),
+      .sum     (z_rotated)
+  );
 
   // start, with the half-turn pre-rotation for x < 0, or a plain fold
   wire flip = !linear && x_in[X_W-1];
-  wire signed [X_W-1:0] x_start = flip ? -x_in : x_in;
-  wire signed [Y_W-1:0] y_start = flip ? -y_in : y_in;
+  wire [X_W-1:0] x_start;
+  wire [Y_W-1:0] y_start;
+
+  dgn_loop_carry_select #(
+      .WIDTH(X_W),
+      .LOW_W(X_W / 2)
+  ) u_x_negate (
+      .a       (x_in ^ {X_W{flip}}),
+      .b       ({X_W{1'b0}}),
+      .carry_in(flip),
+      .sum     (x_start)
+  );
+
+  dgn_loop_carry_select #(
+      .WIDTH(Y_W),
+      .LOW_W(Y_W / 2)
+  ) u_y_negate (
+      .a       (y_in ^ {Y_W{flip}}),
+      .b       ({Y_W{1'b0}}),
+      .carry_in(flip),
+      .sum     (y_start)
+  );
   wire signed [Z_W-1:0] z_start = (!flip || fold) ? {Z_W{1'b0}} :
       y_in[Y_W-1] ? -HALF_TURN : HALF_TURN;
 
