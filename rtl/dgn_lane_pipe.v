@@ -321,16 +321,13 @@ module dgn_lane_pipe (
   wire data_wrap = (data_index_up >= {1'b0, sec_data_length});
   wire pilot_wrap = (pilot_index_up >= {1'b0, sec_pilot_length});
 
-  // a taken index replaces the advance and is never a wrap of the symbol count
-  wire [INDEX_W-1:0] data_index_new = !s1_epoch ? data_index :
-      (s1_take_data_reg ? take_data :
-      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]));
-  wire [INDEX_W-1:0] pilot_index_new = !s1_epoch ? pilot_index :
-      (s1_take_pilot_reg ? take_pilot :
-      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]));
-  wire [`DGN_SYMBOL_W-1:0] symbols_up = symbols + 1'b1;
-  wire [`DGN_SYMBOL_W-1:0] symbols_new =
-      (s1_epoch && !s1_take_data_reg && data_wrap) ? symbols_up : symbols;
+  // indices written at an epoch, where a taken index replaces the advance and is never a wrap
+  // of the symbol count; stage two picks them, because the epoch comes late from the code NCO
+  wire [INDEX_W-1:0] data_advance = s1_take_data_reg ? take_data :
+      (data_wrap ? {INDEX_W{1'b0}} : data_index_up[INDEX_W-1:0]);
+  wire [INDEX_W-1:0] pilot_advance = s1_take_pilot_reg ? take_pilot :
+      (pilot_wrap ? {INDEX_W{1'b0}} : pilot_index_up[INDEX_W-1:0]);
+  wire symbol_wrap = !s1_take_data_reg && data_wrap;
 
   // stage two, the write-back registers
   reg [`DGN_SLOT_W-1:0] s2_channel_reg;
@@ -360,10 +357,11 @@ module dgn_lane_pipe (
   reg pilot_prev_new_reg;
   reg [INDEX_W-1:0] data_index_reg;
   reg [INDEX_W-1:0] pilot_index_reg;
-  reg [INDEX_W-1:0] data_index_new_reg;
-  reg [INDEX_W-1:0] pilot_index_new_reg;
+  reg [INDEX_W-1:0] data_advance_reg;
+  reg [INDEX_W-1:0] pilot_advance_reg;
   reg [`DGN_SYMBOL_W-1:0] symbols_reg;
-  reg [`DGN_SYMBOL_W-1:0] symbols_new_reg;
+  reg [`DGN_SYMBOL_W-1:0] symbols_up_reg;
+  reg symbol_wrap_reg;
   reg data_sec_reg;
   reg pilot_sec_reg;
   reg [RATE_W-1:0] pending_carrier_reg;
@@ -411,10 +409,11 @@ module dgn_lane_pipe (
     pilot_prev_new_reg   <= chip_carry ? pilot_chip : pilot_prev;
     data_index_reg       <= data_index;
     pilot_index_reg      <= pilot_index;
-    data_index_new_reg   <= data_index_new;
-    pilot_index_new_reg  <= pilot_index_new;
+    data_advance_reg     <= data_advance;
+    pilot_advance_reg    <= pilot_advance;
     symbols_reg          <= symbols;
-    symbols_new_reg      <= symbols_new;
+    symbols_up_reg       <= symbols + 1'b1;
+    symbol_wrap_reg      <= symbol_wrap;
     data_sec_reg         <= data_sec_chip;
     pilot_sec_reg        <= pilot_sec_chip;
     pending_carrier_reg  <= pending_carrier;
@@ -437,7 +436,8 @@ module dgn_lane_pipe (
   assign s2_dump = s2_dump_reg;
   assign s2_overrun = s2_overrun_reg;
 
-  // write-back, every memory input straight from a register
+  // write-back, every memory input straight from a register but the epoch's choices
+  wire symbol_step = s2_epoch_reg && symbol_wrap_reg;
   assign wr_en = s2_active_reg;
   assign wr_mask = (s2_active_reg ? MASK_RUNNING : {ROW_W{1'b0}}) |
       (s2_epoch_reg ? MASK_RATES : {ROW_W{1'b0}}) | (s2_tic_write_reg ? MASK_TIC : {ROW_W{1'b0}});
@@ -456,9 +456,9 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_DATA_PREV] = data_prev_new_reg;
     wr_data[`DGN_ROW_PILOT_PREV] = pilot_prev_new_reg;
     wr_data[`DGN_ROW_SUMS+:SUMS_W] = sums_reg;
-    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = data_index_new_reg;
-    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = pilot_index_new_reg;
-    wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbols_new_reg;
+    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s2_epoch_reg ? data_advance_reg : data_index_reg;
+    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s2_epoch_reg ? pilot_advance_reg : pilot_index_reg;
+    wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbol_step ? symbols_up_reg : symbols_reg;
     wr_data[`DGN_ROW_RESTART] = s2_restart_reg;
 
     wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = pending_carrier_reg;
