@@ -220,8 +220,11 @@ write-back of the row, and of the dump bank     k+3
 
 The pipeline adds the correlator terms, steps both NCOs and advances the
 indices in the clock after the read, and its stage-two registers are the
-write-back data. A write-back lands long before the channel's slot in the
-next frame, so the pipeline needs no forwarding. The pipeline writes rows
+write-back data. At an epoch the secondary indices and the data symbol
+count take their advanced values, which stage two picks from two
+registers each, because the epoch comes late from the code NCO's carry.
+A write-back lands long before the channel's slot in the next frame, so
+the pipeline needs no forwarding. The pipeline writes rows
 in clocks 3 to 10. A command port write is accepted one clock before it
 lands, in one of the two other clocks and only on a row that the read port
 does not address in that clock. One of the two always qualifies.
@@ -278,18 +281,18 @@ register.
 Lane area
 ~~~~~~~~~
 
-The dump reader's 317-bit output buffer is gone, the write-data
-multiplexer covers only the bits that ARM and the pipeline share, the
-adders sit ahead of the stage-two registers, and the context memory has no
-output multiplexer. make synth on the whole block measured:
+The dump reader has no output buffer, the write-data multiplexer covers
+only the bits that ARM and the pipeline share, the adders sit ahead of the
+stage-two registers, and the context memory has no output multiplexer.
+make synth on the whole block measured:
 
-======================================  ==============  ==============
-Figure, per lane                        Before          After
-======================================  ==============  ==============
-standard cells (budget 5,500)           6,637 / 6,612   5,359 / 5,380
-macros (fakeregfile_32x46)              25              25 (18 + 7)
-worst lane path before buffering        -945 ps         -13 ps
-======================================  ==============  ==============
+======================================  ==============
+Figure, per lane                        Lane 0 / 1
+======================================  ==============
+standard cells (budget 5,500)           5,501 / 5,496
+macros (fakeregfile_32x46)              25 (18 + 7)
+worst lane path before buffering        -20 ps
+======================================  ==============
 
 Sample front
 ------------
@@ -639,16 +642,21 @@ Part                  Contents
 ====================  ========================================================
 Accumulator           64-bit register and adder with load, add, subtract,
                       negate, shift-add and the saturating, limiting and
-                      wrapping writes of a 32-bit result
-                      (dgn_loop_accumulator)
+                      wrapping writes of a 32-bit result, one bit per
+                      operation (dgn_loop_accumulator)
 Operand select        one operand per clock from the state memory's read
                       data, the job's rates and start values, a product, the
-                      CORDIC angle or a working register
-Multiplier            17 by 17 signed, two pipeline stages, one product issued
-                      per clock (dgn_multiplier)
+                      CORDIC angle or a working register, one bit per operand
+Operation plan        the accumulator's operation and operand of the next
+                      clock, registered (dgn_loop_operation)
+Multiplier            17 by 17 signed, three pipeline stages (operands, the
+                      products of the low 8 and high 9 bits of the second
+                      operand, their sum), one product issued per clock
+                      (dgn_multiplier)
 CORDIC                16 iterations of one clock each, circular vectoring for
                       atan2 and the folded atan, linear vectoring for the code
-                      discriminator (dgn_cordic)
+                      discriminator, adds split in halves with a carry select
+                      (dgn_cordic, dgn_loop_carry_select)
 Sum select            one coherent sum per clock, shifted and clamped for the
                       multiplier, with the spread of the sums seen
                       (dgn_loop_select)
@@ -663,12 +671,23 @@ Step control          job sequence (dgn_loop_proc), with the CUSUM steps
 A 32 by 32 product is formed from four digit products, low digits first,
 each added into the accumulator as it leaves the multiplier. A step that
 needs a product in the accumulator is held until the multiplier has
-drained. The sum select is registered a clock ahead from the next step,
-and the early-minus-late difference of the code discriminator is formed
-from two registers at the multiplier's input, so neither the step decode
-nor a subtraction sits on a path through the sums. The square root of the
-C/N0 estimate takes two bits per clock through the accumulator and a
-36-bit remainder register.
+drained. The early-minus-late difference of the code discriminator is
+formed from two registers at the multiplier's input, so no subtraction
+sits on a path through the sums. The square root of the C/N0 estimate
+takes two bits per clock through the accumulator and a 36-bit remainder
+register.
+
+The sum select and the accumulator's operation and operand are registered
+a clock ahead, so the step decode is off the paths through the sums and
+the adder. Each is taken from the step that the current step enters, or
+else from the next step of the current state, and never from the job's
+full next-state logic, which settles late in the clock. A product about to
+leave the multiplier replaces the planned operation. Three steps act on a
+test of the accumulator they change (the sign before the square root and
+the two normalizing loops of the logarithms), so their operation keeps a
+one-bit choice in front of the adder. The step decoders of the job, the
+CUSUM and the lock and C/N0 steps only sequence the steps and load the
+working registers.
 
 State rows
 ~~~~~~~~~~
@@ -712,24 +731,26 @@ Steps and clocks
 
 The table gives the steps of each job type in order and its largest clock
 count over loop_seed1 and loop_seed2, from the job's valid to its ready
-with no back-pressure. It must stay below 1,000 clocks, so sixteen jobs
-fit one 1,023-chip test period.
+without the clocks in which the rate write or the result was held back, as
+the testbench prints it. It must stay below 1,000 clocks, so sixteen jobs
+fit one 1,023-chip test period. A product reaches the accumulator three
+clocks after it is issued.
 
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      364
+TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      368
             the data atan and the CUSUM, carrier filter (two or three long
             products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, rate write, lock
             test, moments, every N jobs the C/N0 estimate (square root and
             two logarithms), state write-back, result
-FLL         as TRACK with the half-period dot and cross products and a        172
+FLL         as TRACK with the half-period dot and cross products and a        165
             second atan2 in place of the pilot atan2, first-order filter,
             no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               146
+COSTAS      as TRACK with the folded pilot atan and the pull-in               143
             coefficients, no lock test
-INIT        aiding pair, start integrators, code aiding product, state        26
+INIT        aiding pair, start integrators, code aiding product, state        27
             rows zeroed, generation
 RESUME      lock and C/N0 rows cleared, generation                            11
 STOP        generation                                                        3
@@ -744,18 +765,19 @@ The budget of the unit is 4,500 cells.
 ==================  ======
 Part                Cells
 ==================  ======
-Step control        3,491
-Accumulator         1,204
-Multiplier          1,185
-CORDIC              1,209
+Step control        3,471
+Operation plan      91
+Accumulator         1,010
+Multiplier          1,291
+CORDIC              1,302
 Sum select          280
-State memory port   396
-Total               7,765
+State memory port   397
+Total               7,842
 ==================  ======
 
 Step control contains the operand select, the working registers (439
 flops) and the decode of every step, which synthesis flattens into one
-block. In the whole block the unit takes 7,807 cells.
+block. In the whole block the unit takes 7,866 cells.
 
 The G table of the C/N0 logarithm is a constant table generated by
 rtl/dgn_loop_log_table.py.
