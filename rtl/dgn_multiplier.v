@@ -16,65 +16,43 @@ module dgn_multiplier #(
 );
 
   localparam PRODUCT_W = 2 * OPERAND_W;
-  localparam LOW_W = 8;
-  localparam HIGH_W = OPERAND_W - LOW_W;
-  localparam LOW_PRODUCT_W = OPERAND_W + LOW_W + 1;
-  localparam HIGH_PRODUCT_W = OPERAND_W + HIGH_W;
 
-  reg signed [     OPERAND_W-1:0] a_reg;
-  reg signed [     OPERAND_W-1:0] b_reg;
-  reg                             operand_valid_reg;
-  reg        [         TAG_W-1:0] operand_tag_reg;
-  reg signed [ LOW_PRODUCT_W-1:0] low_reg;
-  reg signed [HIGH_PRODUCT_W-1:0] high_reg;
-  reg                             partial_valid_reg;
-  reg        [         TAG_W-1:0] partial_tag_reg;
-  reg signed [     PRODUCT_W-1:0] product_reg;
+  reg signed [OPERAND_W-1:0] a_reg;
+  reg signed [OPERAND_W-1:0] b_reg;
+  reg                        operand_valid_reg;
+  reg        [    TAG_W-1:0] operand_tag_reg;
+  reg signed [PRODUCT_W-1:0] product_reg;
 
   // operand stage
   always @(posedge clk) begin
-    a_reg <= a;
-    b_reg <= b;
-  end
-
-  // partial products on the low and high digits of b, the final add a stage later
-  wire signed [LOW_W:0] b_low = {1'b0, b_reg[LOW_W-1:0]};
-  wire signed [HIGH_W-1:0] b_high = b_reg[OPERAND_W-1:LOW_W];
-
-  always @(posedge clk) begin
-    low_reg  <= a_reg * b_low;
-    high_reg <= a_reg * b_high;
+    if (issue) begin
+      a_reg <= a;
+      b_reg <= b;
+    end
   end
 
   // product stage
-  wire signed [PRODUCT_W-1:0] low_wide = {
-    {(PRODUCT_W - LOW_PRODUCT_W) {low_reg[LOW_PRODUCT_W-1]}}, low_reg
-  };
-  wire signed [PRODUCT_W-1:0] high_wide = {high_reg, {LOW_W{1'b0}}};
-
   always @(posedge clk) begin
-    product_reg <= high_wide + low_wide;
+    if (operand_valid_reg) begin
+      product_reg <= a_reg * b_reg;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       operand_valid_reg <= 1'b0;
       operand_tag_reg   <= {TAG_W{1'b0}};
-      partial_valid_reg <= 1'b0;
-      partial_tag_reg   <= {TAG_W{1'b0}};
     end else begin
       operand_valid_reg <= issue;
       operand_tag_reg   <= issue_tag;
-      partial_valid_reg <= operand_valid_reg;
-      partial_tag_reg   <= operand_tag_reg;
     end
   end
 
-  assign ready              = 1'b1;
-  assign pending            = operand_valid_reg || partial_valid_reg;
   // the product register is loaded at the next edge
-  assign product_next_valid = partial_valid_reg;
-  assign product_next_tag   = partial_tag_reg;
+  assign ready              = 1'b1;
+  assign pending            = operand_valid_reg;
+  assign product_next_valid = operand_valid_reg;
+  assign product_next_tag   = operand_tag_reg;
   assign product            = product_reg;
 
 endmodule
