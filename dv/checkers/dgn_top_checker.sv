@@ -309,7 +309,8 @@ module dgn_top_checker (
   assert property (@(posedge core_clk) disable iff (!core_running)
     read_done && word_address == `DGN_REG_CAPABILITY |->
     s_apb_prdata[7:0] == 8'(`DGN_CHANNELS) && s_apb_prdata[11:8] == 4'(`DGN_LANES) &&
-    s_apb_prdata[15:12] == 4'h0 && s_apb_prdata[31:17] == '0)
+    s_apb_prdata[15:12] == 4'h0 && s_apb_prdata[31:18] == '0 &&
+    s_apb_prdata[17] == s_apb_prdata[16])
   else $error("CAPABILITY reads %08h", s_apb_prdata);
 
   a_level_range :
