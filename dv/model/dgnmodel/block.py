@@ -285,7 +285,8 @@ class Dgn:
         host = self.host
         values = {
             regs.ID: regs.ID_VALUE,
-            regs.CAPABILITY: regs.CAPABILITY_VALUE | (1 << 16 if self.engine else 0),
+            regs.CAPABILITY: regs.CAPABILITY_VALUE | (regs.ENGINE_BUILT | regs.REACQUIRE_BUILT
+                                                      if self.engine else 0),
             regs.SAMPLE_POS: self.last_position & 0xFFFF if self.processed else 0,
             regs.PERIOD_COUNT: self.last_period if self.processed else 0,
             regs.IRQ_STATUS: host.irq_status,

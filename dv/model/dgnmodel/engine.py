@@ -6,7 +6,9 @@ from numpy.lib.stride_tricks import sliding_window_view
 from .code import chip_values, split_pair
 from .lane import ModelError
 from .records import Record
-from .regs import IRQ_JOB_REFUSED, IRQ_SEARCH_DONE, MASK32, RECORD_PEAKS, field, s32
+from .regs import (ARM_TIME, INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE,
+                   INIT_DATA_STATES, INIT_PILOT_STATES, IRQ_JOB_REFUSED, IRQ_SEARCH_DONE, MASK32,
+                   RECORD_PEAKS, field, s32)
 
 # search window
 JOB_BINS = 0x200
@@ -22,6 +24,8 @@ CAPTURE_THRESHOLD = 0x224
 JOB_PUSH = 0x230
 JOB_CANCEL = 0x234
 JOB_STATUS = 0x238
+REACQ_CONFIG = 0x240
+REACQ_THRESHOLD = 0x244
 
 # staging registers: offset -> stored bits
 STAGING = {
@@ -37,6 +41,11 @@ STAGING = {
 }
 CAPTURE_THRESHOLD_MASK = 0x1F
 CAPTURE_THRESHOLD_RESET = 4
+
+REACQ_CONFIG_MASK = 0x0F7F_FF0F
+REACQ_CONFIG_RESET = 0x000A_0102
+MAX_REACQ_BLOCKS = 9
+AUTO_HANDOFF = 1 << 5
 
 QUEUE_DEPTH = 15
 MAX_REPLAYS = 19
@@ -55,6 +64,9 @@ MODE_PILOT = 1
 # hertz to 2^-32 cycles per capture sample, and carrier to code
 RATE_SCALE = 53740
 CODE_PER_CARRIER = 37347542
+
+# an automatic handoff arms this many periods after the job's last capture
+ARM_LEAD = 4
 
 # carrier table of the tracking channel, state = phase[31:29]
 COSINE = np.array([2, 1, -1, -2, -2, -1, 1, 2], dtype=np.int64)
@@ -81,19 +93,42 @@ def budget_fits(replays, length):
     return replays * (2 * length + 63 + 64) <= 40 * length
 
 
-def code_start(block, t, code_doppler):
+def code_blocks(length):
+    """B, the number of offset blocks that cover the 2L half chips of a period."""
+    return (2 * length + BLOCK - 1) // BLOCK
+
+
+def bin_rate(frequency):
+    """A bin's carrier rate per capture sample, from its frequency in hertz."""
+    return s32((frequency * RATE_SCALE) >> 8)
+
+
+def code_doppler(rate, length):
+    """D, the code Doppler of a rate in 2^-32 half chips per period."""
+    return s32((s32(rate) * 2 * length * CODE_PER_CARRIER) >> 31)
+
+
+def projected_offset(offset, t, doppler):
+    """floor(offset + 1/2 - t D / 2^32), signed and not wrapped."""
+    return ((offset << 32) + (1 << 31) - t * doppler) >> 32
+
+
+def code_start(block, t, doppler):
     """floor(64 k + 1/2 - t D / 2^32), signed and not wrapped."""
-    return (((BLOCK * block) << 32) + (1 << 31) - t * code_doppler) >> 32
+    return projected_offset(BLOCK * block, t, doppler)
 
 
 class Request:
-    """Arithmetic of one replay request: a bin's rates and a block's start on one capture."""
+    """Arithmetic of one replay request: a bin's rates and a block's start on one capture.
 
-    def __init__(self, frequency, t, length, block, nh_phase, pilot_length):
+    A channel's reacquisition job gives its rate directly, and frequency is then unused.
+    """
+
+    def __init__(self, frequency, t, length, block, nh_phase, pilot_length, rate=None):
         double = 2 * length
-        self.rate = s32((frequency * RATE_SCALE) >> 8)
+        self.rate = bin_rate(frequency) if rate is None else s32(rate)
         self.period_phase = (self.rate * double) & MASK32
-        self.code_doppler = s32((self.rate * double * CODE_PER_CARRIER) >> 31)
+        self.code_doppler = code_doppler(self.rate, length)
         self.phase = (t * self.period_phase) & MASK32
         self.start = code_start(block, t, self.code_doppler)
         self.address = self.start % double
@@ -176,10 +211,93 @@ def coherent_energy(sums):
     return sums[0] * sums[0] + sums[1] * sums[1]
 
 
+# automatic handoff
+
+def handoff_carrier_rate(rate):
+    return s32(rate) >> 1
+
+
+def handoff_code_rate(carrier_rate, code_nominal):
+    value = code_nominal + ((carrier_rate * CODE_PER_CARRIER) >> 32)
+    return min(max(value, 0), MASK32)
+
+
+def handoff_arm_time(offset, doppler, last_period, reference, length):
+    """ARM_TIME of a handoff: the offset projected to period p_last + 4, in samples."""
+    arm_period = (last_period + ARM_LEAD) & MASK32
+    t = (arm_period - reference) & MASK32
+    position = projected_offset(offset, t, doppler) % (2 * length)
+    return (arm_period & 0xFFFF) << 16 | 2 * position
+
+
+class Handoff:
+    """An automatic handoff formed from a job's best peak, before the sequencer takes it."""
+
+    def __init__(self, channel, generation, rate, offset, last_period, reference, length,
+                 data_states, pilot_states):
+        self.channel = channel
+        self.generation = generation
+        self.carrier_rate = handoff_carrier_rate(rate)
+        self.arm_time = handoff_arm_time(offset, code_doppler(rate, length), last_period,
+                                         reference, length)
+        self.data_states = data_states
+        self.pilot_states = pilot_states
+
+    def registers(self, code_nominal):
+        """Channel register writes, in the order the sequencer makes them."""
+        return [
+            (INIT_CARRIER_RATE, self.carrier_rate & MASK32),
+            (INIT_CODE_RATE, handoff_code_rate(self.carrier_rate, code_nominal)),
+            (INIT_CODE_PHASE, 0),
+            (ARM_TIME, self.arm_time),
+            (INIT_DATA_STATES, self.data_states[0] | self.data_states[1] << 16),
+            (INIT_PILOT_STATES, self.pilot_states[0] | self.pilot_states[1] << 16),
+        ]
+
+
+class ChannelStop:
+    """A channel's reacquisition job that ended undetected."""
+
+    def __init__(self, channel, generation):
+        self.channel = channel
+        self.generation = generation
+
+
+# aided reacquisition
+
+class Reacquisition:
+    """A channel's request for a pilot reacquisition job, formed from a full-period dump."""
+
+    def __init__(self, channel, generation, position, period, pilot_index, pilot_length,
+                 length, carrier_rate, data_states, pilot_states):
+        following = position + 1
+        reference = period
+        if following == 4 * length:
+            following = 0
+            reference = period + 1
+        self.channel = channel
+        self.generation = generation
+        self.reference = reference & MASK32
+        self.nh_phase = (pilot_index + 1) % pilot_length
+        self.offset = following // 2
+        self.carrier_rate = s32(carrier_rate)
+        self.rate = s32(2 * carrier_rate)
+        self.data_states = data_states
+        self.pilot_states = pilot_states
+
+    def first_block(self, blocks, length):
+        """First of the c blocks centred on the replica's offset, modulo B."""
+        return ((self.offset + BLOCK // 2) // BLOCK - blocks // 2) % code_blocks(length)
+
+
 class Job:
     """A job as copied from the staging registers by a push."""
 
-    def __init__(self, staged, number):
+    source = HOST_SOURCE
+    fixed_rate = None
+    request = None
+
+    def __init__(self, staged, number, generations=None):
         bins = staged[JOB_BINS]
         blocks = staged[JOB_BLOCKS]
         counts = staged[JOB_COUNTS]
@@ -201,6 +319,41 @@ class Job:
         self.data_states = split_pair(staged[JOB_DATA_STATES])
         self.pilot_states = split_pair(staged[JOB_PILOT_STATES])
         self.reference = staged[JOB_REFERENCE]
+        self.handoff_channel = None
+        self.generation = None
+        if control & AUTO_HANDOFF:
+            self.handoff_channel = field(control, 11, 8)
+            if generations is not None:
+                self.generation = generations[self.handoff_channel]
+
+    @classmethod
+    def reacquisition(cls, request, config, threshold, length):
+        """The job of a channel's request, with the REACQ registers as the engine takes it."""
+        job = cls.__new__(cls)
+        blocks = field(config, 3, 0)
+        job.request = request
+        job.source = request.channel
+        job.number = None
+        job.generation = request.generation
+        job.handoff_channel = request.channel
+        job.fixed_rate = request.rate
+        job.first_bin = 0
+        job.bin_count = 1
+        job.bin_step = 0
+        job.first_block = request.first_block(blocks, length)
+        job.block_count = blocks
+        job.replays = blocks
+        job.terms = field(config, 15, 8)
+        job.coherent = field(config, 22, 16)
+        job.threshold = threshold
+        job.mode = MODE_PILOT
+        job.stop_on_detection = True
+        job.nh_phase = request.nh_phase
+        job.scale = field(config, 27, 24)
+        job.data_states = request.data_states
+        job.pilot_states = request.pilot_states
+        job.reference = request.reference
+        return job
 
     def refused(self, length):
         """The checks of a push, against the code length at the push."""
@@ -221,8 +374,15 @@ class Job:
     def frequency(self, bin_index):
         return self.first_bin + bin_index * self.bin_step
 
-    def pairs(self):
-        return [(b, self.first_block + k) for b in range(self.bin_count)
+    def rate(self, bin_index):
+        if self.fixed_rate is not None:
+            return self.fixed_rate
+        return bin_rate(self.frequency(bin_index))
+
+    def pairs(self, length):
+        """(bin, block) pairs bin by bin, the block walk wrapping from B - 1 to 0."""
+        blocks = code_blocks(length)
+        return [(b, (self.first_block + k) % blocks) for b in range(self.bin_count)
                 for k in range(self.block_count)]
 
 
@@ -234,14 +394,16 @@ def code_key(code):
 class Run:
     """A running job: its groups, the accumulator and the peak list."""
 
-    def __init__(self, job, start_period, code):
+    def __init__(self, job, start_period, code, first_period=None):
         self.job = job
         self.code = code
         self.key = code_key(code)
-        self.first_period = (start_period + 1) & MASK32
+        if first_period is None:
+            first_period = start_period + 1
+        self.first_period = first_period & MASK32
         self.coherent = job.coherent
         self.group_periods = job.terms * self.coherent
-        pairs = job.pairs()
+        pairs = job.pairs(code.length)
         self.groups = [pairs[k:k + job.replays] for k in range(0, len(pairs), job.replays)]
         self.group = 0
         self.energy = None
@@ -262,8 +424,8 @@ class Run:
         job = self.job
         code = self.code
         t = (period - job.reference) & MASK32
-        request = Request(job.frequency(bin_index), t, code.length, block, job.nh_phase,
-                          code.sec_pilot_length)
+        request = Request(None, t, code.length, block, job.nh_phase, code.sec_pilot_length,
+                          rate=job.rate(bin_index))
         signs = None
         if job.mode == MODE_PILOT:
             signs = pilot_signs(request.address, code.length, request.nh_index, code.sec_pilot,
@@ -346,8 +508,10 @@ class Run:
 
     def record(self):
         floor = self.floor_sum // self.floor_count if self.floor_count else 0
+        job = self.job
+        label = job.number if job.request is None else job.generation
         words = [
-            self.job.number & 0xF | int(bool(self.peaks)) << 4,
+            label & 0xF | int(bool(self.peaks)) << 4,
             self.last_group_first_period,
             floor,
             self.captures,
@@ -355,7 +519,23 @@ class Run:
         for energy, bin_index, offset in self.peaks:
             words += [bin_index << 16 | offset, energy]
         words += [0] * (12 - len(words))
-        return Record(RECORD_PEAKS, HOST_SOURCE, words)
+        return Record(RECORD_PEAKS, job.source, words)
+
+    def outcome(self):
+        """The handoff of a job that hands a channel off, or the stop of an undetected
+        reacquisition; None for a host job without one."""
+        job = self.job
+        if job.handoff_channel is None:
+            return None
+        if not self.peaks:
+            if job.request is None:
+                return None
+            return ChannelStop(job.source, job.generation)
+        _, bin_index, offset = self.peaks[0]
+        last_period = self.last_group_first_period + self.group_periods - 1
+        return Handoff(job.handoff_channel, job.generation, job.rate(bin_index), offset,
+                       last_period, job.reference, self.code.length, job.data_states,
+                       job.pilot_states)
 
 
 class Engine:
@@ -364,7 +544,12 @@ class Engine:
     def __init__(self):
         self.staged = dict.fromkeys(STAGING, 0)
         self.capture_threshold = CAPTURE_THRESHOLD_RESET
+        self.reacq_config = REACQ_CONFIG_RESET
+        self.reacq_threshold = 0
         self.queue = deque()
+        self.requests = deque()
+        self.first_captures = {}
+        self.actions = []
         self.pushes = 0
         self.run = None
         self.refused_seen = False
@@ -383,8 +568,11 @@ class Engine:
 
     # host side
 
-    def write(self, addr, data, code):
-        """Returns (error, events); an event is (record or None, interrupt bits)."""
+    def write(self, addr, data, code, generations=None):
+        """Returns (error, events); an event is (record or None, interrupt bits).
+
+        generations holds every channel's generation, which a push with auto handoff keeps.
+        """
         events = []
         if addr in STAGING:
             self.staged[addr] = data & STAGING[addr]
@@ -392,10 +580,18 @@ class Engine:
         if addr == CAPTURE_THRESHOLD:
             self.capture_threshold = data & CAPTURE_THRESHOLD_MASK
             return False, events
+        if addr == REACQ_CONFIG:
+            if not reacq_config_legal(data):
+                return True, events
+            self.reacq_config = data & REACQ_CONFIG_MASK
+            return False, events
+        if addr == REACQ_THRESHOLD:
+            self.reacq_threshold = data & MASK32
+            return False, events
         if addr == JOB_PUSH:
             if len(self.queue) >= QUEUE_DEPTH:
                 return True, events
-            job = Job(self.staged, self.pushes & 0xF)
+            job = Job(self.staged, self.pushes & 0xF, generations)
             self.pushes += 1
             if job.refused(code.length):
                 self.refused_seen = True
@@ -404,13 +600,17 @@ class Engine:
             job.key = code_key(code)
             self.queue.append(job)
             if self.run is None:
-                self._start_next(self.last_period, code)
+                self._start_next(self.last_period, code, events)
             return False, events
         if addr == JOB_CANCEL:
+            # a channel's reacquisition job and requests stay
             self.queue.clear()
-            self.run = None
+            if self.run is not None and self.run.job.request is None:
+                self.run = None
             self.refused_seen = False
             self.skip_seen = False
+            if self.run is None:
+                self._start_next(self.last_period, code, events)
             return False, events
         return True, events
 
@@ -419,6 +619,10 @@ class Engine:
             return self.staged[addr], False
         if addr == CAPTURE_THRESHOLD:
             return self.capture_threshold, False
+        if addr == REACQ_CONFIG:
+            return self.reacq_config, False
+        if addr == REACQ_THRESHOLD:
+            return self.reacq_threshold, False
         if addr == JOB_STATUS:
             return self.status(), False
         return 0, True
@@ -433,9 +637,50 @@ class Engine:
             value |= STATUS_REFUSED
         return value
 
-    def _start_next(self, period, code):
-        """Starts the next queued job in the given period."""
-        if not self.queue or self.run is not None:
+    # channel side
+
+    def request(self, request, period, code):
+        """A channel's reacquisition request, formed in the given period; returns events."""
+        events = []
+        self.requests.append(request)
+        if self.run is None:
+            self._start_next(period, code, events)
+        return events
+
+    def retire(self, channel, generation, code):
+        """Drops the requests and the job of a channel formed with another generation.
+
+        The job stops without a record, and the next one starts as after a cancel.
+        """
+        events = []
+        self.requests = deque(r for r in self.requests
+                              if r.channel != channel or r.generation == generation)
+        run = self.run
+        if (run is not None and run.job.request is not None and run.job.source == channel
+                and run.job.generation != generation):
+            self.run = None
+            self._start_next(self.last_period, code, events)
+        return events
+
+    def first_capture(self, channel, period):
+        """Sets the period of the first capture of the channel's next reacquisition job."""
+        self.first_captures[channel] = period & MASK32
+
+    def _start_next(self, period, code, events):
+        """Starts the next job in the given period, a channel's request ahead of the queue."""
+        while self.run is None and self.requests:
+            request = self.requests.popleft()
+            job = Job.reacquisition(request, self.reacq_config, self.reacq_threshold,
+                                    code.length)
+            if job.refused(code.length):
+                events.append((None, 1 << IRQ_JOB_REFUSED))
+                self.actions.append(ChannelStop(request.channel, request.generation))
+                continue
+            first = self.first_captures.pop(request.channel, None)
+            if first is not None and (first - period - 1) & MASK32 >= 1 << 31:
+                raise ModelError("a reacquisition job's first capture before it is taken")
+            self.run = Run(job, period, code, first)
+        if self.run is not None or not self.queue:
             return
         job = self.queue.popleft()
         if code_key(code) != job.key:
@@ -498,15 +743,33 @@ class Engine:
         self.ties += run.ties
         self.finished_runs.append(run)
         events.append((run.record(), 1 << IRQ_SEARCH_DONE))
+        outcome = run.outcome()
+        if outcome is not None:
+            self.actions.append(outcome)
         self.run = None
 
         # the job ends while the next period is captured
-        self._start_next((period + 1) & MASK32, code)
+        self._start_next((period + 1) & MASK32, code, events)
+
+    def take_actions(self):
+        """Returns and clears the handoffs and stops for the sequencer."""
+        actions, self.actions = self.actions, []
+        return actions
+
+
+def reacq_config_legal(value):
+    return (1 <= field(value, 3, 0) <= MAX_REACQ_BLOCKS and field(value, 15, 8) >= 1
+            and 1 <= field(value, 22, 16) <= MAX_COHERENT)
+
+
+def reacq_config(blocks=2, terms=1, coherent=10, scale=0):
+    return blocks | terms << 8 | coherent << 16 | scale << 24
 
 
 def job_writes(first_bin=0, bin_count=1, bin_step=0, first_block=0, block_count=1, replays=1,
                terms=1, coherent=1, threshold=MASK32, mode=MODE_DUAL, stop=False, nh_phase=0,
-               scale=0, reference=0, data_states=(0, 0), pilot_states=(0, 0)):
+               scale=0, reference=0, data_states=(0, 0), pilot_states=(0, 0),
+               auto_handoff=False, channel=0):
     """(address, data) writes that stage a job."""
     return [
         (JOB_BINS, (first_bin & 0xFFFF) | bin_count << 16),
@@ -514,7 +777,8 @@ def job_writes(first_bin=0, bin_count=1, bin_step=0, first_block=0, block_count=
         (JOB_BLOCKS, first_block | block_count << 16),
         (JOB_COUNTS, replays | terms << 8 | coherent << 16),
         (JOB_THRESHOLD, threshold),
-        (JOB_CONTROL, mode | int(stop) << 4 | nh_phase << 16 | scale << 24),
+        (JOB_CONTROL, mode | int(stop) << 4 | int(auto_handoff) << 5 | channel << 8
+         | nh_phase << 16 | scale << 24),
         (JOB_DATA_STATES, data_states[0] | data_states[1] << 16),
         (JOB_PILOT_STATES, pilot_states[0] | pilot_states[1] << 16),
         (JOB_REFERENCE, reference & MASK32),

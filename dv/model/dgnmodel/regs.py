@@ -3,11 +3,11 @@ MASK32 = 0xFFFF_FFFF
 CHANNELS = 16
 LANES = 2
 FIFO_DEPTH = 1024
-ENGINE_BUILT = 0
-REACQUIRE_BUILT = 0
 
 ID_VALUE = 0x4447_4E01
-CAPABILITY_VALUE = CHANNELS | (LANES << 8) | (ENGINE_BUILT << 16)
+CAPABILITY_VALUE = CHANNELS | (LANES << 8)
+ENGINE_BUILT = 1 << 16
+REACQUIRE_BUILT = 1 << 17
 
 # global window
 ID = 0x000
@@ -218,17 +218,12 @@ def config_legal(value):
     return 4 <= spacing <= 16 and tp in LEGAL_TP and mode != 3
 
 
-def pullin_config_legal(value):
-    return REACQUIRE_BUILT or field(value, 17, 16) != FALLBACK_REACQUIRE
-
-
 def sync_config_legal(value):
     return field(value, 7, 0) != 0
 
 
 CHANNEL_LEGAL = {
     CONFIG: config_legal,
-    PULLIN_CONFIG: pullin_config_legal,
     SYNC_CONFIG: sync_config_legal,
 }
 

@@ -13,7 +13,7 @@ LOOK_AHEAD = 4
 
 RESET_VALUES = {
     regs.ID: 0x4447_4E01,
-    regs.CAPABILITY: 0x0001_0210,
+    regs.CAPABILITY: 0x0003_0210,
     regs.DATA_TAPS: 0x18ED_1B00,
     regs.PILOT_TAPS: 0x18ED_1B00,
     regs.CODE_LENGTH: 0x1FFE_27F6,
@@ -94,8 +94,8 @@ def test_illegal_values_are_not_written():
     assert not channel_write(dgn, 1, regs.COMMAND, regs.COMMAND_MODE)
     assert channel_read(dgn, 1, regs.CHANNEL_STATUS) == (0, False)
     assert dgn.records() == []
-    # fallback 2 needs the engine, and SYNC_CONFIG needs at least one window
-    assert channel_write(dgn, 1, regs.PULLIN_CONFIG, regs.make_pullin_config(fallback=2))
+    # every fallback is legal, and SYNC_CONFIG needs at least one window
+    assert not channel_write(dgn, 1, regs.PULLIN_CONFIG, regs.make_pullin_config(fallback=2))
     assert not channel_write(dgn, 1, regs.PULLIN_CONFIG, regs.make_pullin_config(
         fll_periods=255, costas_periods=255, fallback=3, tries=15))
     assert channel_read(dgn, 1, regs.PULLIN_CONFIG) == (0x0003_FFFF | 15 << 20, False)

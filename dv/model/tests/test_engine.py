@@ -582,7 +582,7 @@ def test_queue_of_fifteen_and_numbering():
 
 
 def test_registers():
-    assert Dgn(engine=True).read(regs.CAPABILITY) == (0x0001_0210, False)
+    assert Dgn(engine=True).read(regs.CAPABILITY) == (0x0003_0210, False)
     assert Dgn(engine=False).read(regs.CAPABILITY) == (0x0000_0210, False)
     with pytest.raises(NotBuiltError):
         Dgn(engine=False).read(eng.JOB_STATUS)
@@ -599,9 +599,9 @@ def test_registers():
         assert dgn.write(address, 1)
     assert dgn.write(eng.JOB_PUSH, 1, strobe=0x7)
     assert status(dgn) == 0
-    # fallback 2 stays refused while aided reacquisition is not built
-    assert dgn.write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
-    assert Dgn().write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
+    # fallback 2 is legal once aided reacquisition is built
+    assert not dgn.write(regs.channel_address(0, regs.PULLIN_CONFIG), 2 << 16)
+    assert dgn.read(regs.channel_address(0, regs.PULLIN_CONFIG)) == (2 << 16, False)
 
 
 def test_equal_energies_keep_the_earlier_cell():
