@@ -6,7 +6,7 @@ from .host import HostPort
 from .lane import CodeSetup
 from .regs import MASK32, field
 from .sequencer import STATE_IRQ, Channel, NotBuiltError
-from .engine import Engine
+from .engine import ChannelStop, Engine
 
 
 class SampleBlock:
@@ -54,7 +54,7 @@ class Dgn:
         self.front_regs = {offset: reset for offset, (_, reset) in regs.FRONT_STORAGE.items()}
         self.front = FrontEnd()
         self.host = HostPort()
-        self.channels = [Channel(c) for c in range(regs.CHANNELS)]
+        self.channels = [Channel(c, self.engine_built) for c in range(regs.CHANNELS)]
         self.engine = Engine() if self.engine_built else None
         self.next_position = 0
         self.next_period = 0
@@ -143,38 +143,59 @@ class Dgn:
         position = index % n
         period = (self.next_period + index // n) & MASK32
         block = SampleBlock(out_i, out_q, out_tic, position, period)
-        self.last_position = int(position[-1])
-        self.last_period = int(period[-1])
         self.processed += count
-        self._advance_counter()
-
         self._events = []
+        self._requests = []
         self._block = block
         self._code_nominal = self.globals[regs.CODE_NOMINAL]
+
+        # with the engine the block is taken a period at a time, so that a request, job
+        # end or handoff falls between the samples it meets
+        bounds = [0, count]
+        if self.engine is not None:
+            starts = np.nonzero(position == 0)[0]
+            bounds = [0] + [int(k) for k in starts if k] + [count]
+        for begin, end in zip(bounds[:-1], bounds[1:]):
+            self.last_position = int(position[end - 1])
+            self.last_period = int(period[end - 1])
+            self._process_part(block, begin, end)
+        self._advance_counter()
+        if len(block.tic_index):
+            self.host.set_irq(regs.IRQ_TIC_LATCHED)
+        self._block = None
+
+    def _process_part(self, block, begin, end):
+        position = block.position
+        period = block.period
         for channel in self.channels:
-            begin = 0
+            start = begin
             if channel.state == regs.ARMED:
-                hits = np.nonzero((position == channel.arm_position)
-                                  & ((period & 0xFFFF) == channel.arm_period))[0]
+                hits = np.nonzero((position[begin:end] == channel.arm_position)
+                                  & ((period[begin:end] & 0xFFFF) == channel.arm_period))[0]
                 if not len(hits):
                     continue
-                begin = int(hits[0])
-                for record, irq in channel.start(int(period[begin])):
-                    self._emit(begin, channel.index, record, irq)
+                start = begin + int(hits[0])
+                for record, irq in channel.start(int(period[start])):
+                    self._emit(start, channel.index, record, irq)
             if channel.state in regs.RUNNING and channel.lane is not None:
                 channel.lane.code = self.code_setup()
-                channel.lane.run(block, begin, count, self)
+                channel.lane.run(block, start, end, self)
 
         self._events.sort(key=lambda event: (event[0], event[1]))
         for _, _, record, irq in self._events:
             self._write_record(record, irq)
-        if self.engine is not None:
-            self._engine_events(self.engine.frames(out_i, out_q, position, period,
-                                                   self.code_setup()))
-        if len(block.tic_index):
-            self.host.set_irq(regs.IRQ_TIC_LATCHED)
         self._events = []
-        self._block = None
+        if self.engine is None:
+            return
+
+        requests, self._requests = self._requests, []
+        for k, request in sorted(requests, key=lambda item: item[0]):
+            self._engine_events(self.engine.request(request, int(period[k]),
+                                                    self.code_setup()))
+        self._engine_events(self.engine.frames(block.i[begin:end], block.q[begin:end],
+                                               position[begin:end], period[begin:end],
+                                               self.code_setup()))
+        self._engine_actions()
 
     def _advance_counter(self):
         n = self.period_samples()
@@ -194,6 +215,48 @@ class Dgn:
             else:
                 self._write_record(record, irq)
 
+    def _engine_actions(self):
+        """Carries out the handoffs and stops of ended jobs, dropping stale ones."""
+        while True:
+            actions = self.engine.take_actions()
+            if not actions:
+                return
+            for action in actions:
+                channel = self.channels[action.channel]
+                if action.generation != channel.generation:
+                    continue
+                if isinstance(action, ChannelStop):
+                    for record in channel.stop():
+                        self._write_record(record, STATE_IRQ)
+                else:
+                    for offset, value in action.registers(self.globals[regs.CODE_NOMINAL]):
+                        channel.regs[offset] = value
+                    self._handoff(channel, pullin=True)
+                self._retire(channel)
+
+    def _handoff(self, channel, pullin=False):
+        emitted, missed = channel.handoff(_Context(self), self.code_setup(), self.slow,
+                                          pullin=pullin)
+        for record in emitted:
+            self._write_record(record, STATE_IRQ)
+        if missed:
+            self.host.set_irq(regs.IRQ_MISSED_ARM)
+
+    def _retire(self, channel):
+        """Drops what the engine holds of a channel's older generations."""
+        if self.engine is not None:
+            self._engine_events(self.engine.retire(channel.index, channel.generation,
+                                                   self.code_setup()))
+            self._engine_actions()
+
+    def reacquisition_start(self, channel, period):
+        """The channel's next reacquisition job takes its first capture in the given period.
+
+        How soon the engine takes a request is the design's choice, so a case may place
+        the job where the design's timing puts it.
+        """
+        self.engine.first_capture(channel, period)
+
     def _write_record(self, record, irq=0):
         """Writes a record and sets the interrupt status bits of its event."""
         self._produced.append(record)
@@ -206,6 +269,9 @@ class Dgn:
         channel = lane.channel
         for record, irq in channel.epoch(dump, self._code_nominal):
             self._emit(k, channel.index, record, irq)
+        if channel.request is not None:
+            self._requests.append((k, channel.request))
+            channel.request = None
 
     def tic(self, lane, k, fields):
         channel = lane.channel
@@ -229,8 +295,10 @@ class Dgn:
         if addr < 0x200:
             return self._write_front(addr, data)
         if addr < regs.SEARCH_END:
-            error, events = self.engine.write(addr, data, self.code_setup())
+            generations = [channel.generation for channel in self.channels]
+            error, events = self.engine.write(addr, data, self.code_setup(), generations)
             self._engine_events(events)
+            self._engine_actions()
             return error
         if addr < regs.CHANNEL_BASE:
             return True
@@ -339,21 +407,17 @@ class Dgn:
         if offset == regs.COMMAND:
             command = data & 3
             if command == regs.COMMAND_HANDOFF:
-                emitted, missed = channel.handoff(_Context(self), self.code_setup(), self.slow)
-                for record in emitted:
-                    self._write_record(record, STATE_IRQ)
-                if missed:
-                    self.host.set_irq(regs.IRQ_MISSED_ARM)
-                return False
-            if command == regs.COMMAND_STOP:
+                self._handoff(channel)
+            elif command == regs.COMMAND_STOP:
                 for record in channel.stop():
                     self._write_record(record, STATE_IRQ)
-                return False
-            if command == regs.COMMAND_MODE:
+            elif command == regs.COMMAND_MODE:
                 for record, irq in channel.mode_change():
                     self._write_record(record, irq)
-                return False
-            return True
+            else:
+                return True
+            self._retire(channel)
+            return False
         if offset == regs.RATE_CODE:
             channel.rate_write(data)
             return False

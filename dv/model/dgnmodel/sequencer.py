@@ -1,15 +1,17 @@
 from . import records
+from .engine import Reacquisition
 from .lane import Lane, ModelError, SlowLane
 from .loop import DPI, PPI, Cn0, Cusum, LockDetector, LoopState, lock_hit
 from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CN0_CONFIG,
                    CODE_AIDING, CONFIG, CUSUM_DRIFT, CUSUM_THRESHOLD, FALLBACK_CODE_ONLY,
-                   FALLBACK_PULLIN, FALLBACK_STOP, FLL_COEF, IDLE, INIT_CARRIER_RATE,
+                   FALLBACK_PULLIN, FALLBACK_STOP, REACQUIRE, FLL_COEF, IDLE, INIT_CARRIER_RATE,
                    INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES, INIT_PILOT_STATES,
                    INIT_SECONDARY, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, LOCK_CONFIG, MASK32, NH_SYNC,
                    PULLIN, PULLIN_COEF0, PULLIN_COEF1, PULLIN_CONFIG, RATE_CARRIER, RUNNING,
                    STATUS_INTERVAL, SYNC_CONFIG, SYNC_THRESHOLD, TRACK, TRACK_CODE_ONLY,
                    Cn0Config, Config, LockConfig, PullinConfig, SyncConfig, config_legal, s32,
                    wrap32)
+from .code import split_pair
 from .sync import SecondarySearch
 
 STATE_IRQ = 1 << IRQ_STATE_CHANGE
@@ -35,8 +37,12 @@ class Component:
 
 class Channel:
 
-    def __init__(self, index):
+    def __init__(self, index, engine_built=True):
         self.index = index
+        self.engine_built = engine_built
+        self.request = None
+        self.requested = False
+        self.start_pullin = False
         self.regs = {offset: reset for offset, (_, reset) in CHANNEL_STORAGE.items()}
         self.state = IDLE
         self.generation = 0
@@ -101,11 +107,16 @@ class Channel:
 
     # host commands
 
-    def handoff(self, block, code_setup, slow):
-        """Carries out a handoff; returns the records it emits and the missed arm flag."""
+    def handoff(self, block, code_setup, slow, pullin=False):
+        """Carries out a handoff; returns the records it emits and the missed arm flag.
+
+        An automatic handoff sets pullin, which starts the channel in Pull-in whatever
+        START_PULLIN holds.
+        """
         if not config_legal(self.regs[CONFIG]):
             raise ModelError("a handoff with an illegal CONFIG")
         config = Config(self.regs[CONFIG])
+        self.start_pullin = pullin or config.start_pullin
 
         self.generation = (self.generation + 1) & 0xF
         self._drop_lane()
@@ -239,11 +250,14 @@ class Channel:
         if fallback == FALLBACK_CODE_ONLY:
             self.mode = TRACK_CODE_ONLY
             return self._enter(TRACK, period, *rates, irq)
-        raise NotBuiltError("aided reacquisition through the engine is not built")
+        if not self.engine_built:
+            raise NotBuiltError("aided reacquisition through the engine is not built")
+        self.requested = False
+        return self._enter(REACQUIRE, period, *rates, irq)
 
     def start(self, period):
         """The arm sample; returns (record, interrupt bits) pairs."""
-        if self.config.start_pullin:
+        if self.start_pullin:
             return self._enter_pullin(period, self.init_carrier, self.init_code)
         return self._enter(TRACK, period, self.init_carrier, self.init_code)
 
@@ -261,12 +275,26 @@ class Channel:
             if self.state == PULLIN:
                 self.half = dump
             return []
+        if self.state == REACQUIRE:
+            if not self.requested:
+                self._request(dump)
+            return []
         sums = [-s for s in dump.sums] if self.inverted else list(dump.sums)
         if self.state == PULLIN:
             return self._pullin(dump, sums, code_nominal)
         if self.state == NH_SYNC:
             return self._nh_sync(dump, sums, code_nominal)
         return self._track(dump, sums, code_nominal)
+
+    def _request(self, dump):
+        """The reacquisition request of the first full-period dump in Reacquire."""
+        code = self.lane.code
+        self.requested = True
+        self.request = Reacquisition(self.index, self.generation, dump.position, dump.period,
+                                     dump.pilot_index, code.sec_pilot_length, code.length,
+                                     s32(self.status_rates[0]),
+                                     split_pair(self.lane.data_states),
+                                     split_pair(self.lane.pilot_states))
 
     def _periodic(self, carrier_rate, code_rate, period):
         """Counts a loop job; a count at or past a lowered interval reports at once."""

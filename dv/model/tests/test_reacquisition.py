@@ -1,0 +1,449 @@
+from fractions import Fraction
+from math import floor
+
+import numpy as np
+
+from dgnmodel import Dgn, regs
+from dgnmodel import engine as eng
+from dgnmodel.regs import (make_config, make_lock_config, make_pullin_config,
+                           make_sync_config)
+from dgnmodel.signal import SAMPLE_RATE, Signal, generate, global_writes, handoff
+
+TWO32 = 1 << 32
+DATA_STATES = (0x1FFF, 0x0A51)
+PILOT_STATES = (0x1FFF, 0x1234)
+PILOT_CODE = (0b0110, 4)
+DONE = 1 << regs.IRQ_SEARCH_DONE
+REFUSED = 1 << regs.IRQ_JOB_REFUSED
+# the lane's wipe at phase 0 is (2, 1), 26.6 degrees, so a pilot at this phase is locked
+LOCKED_PHASE = 0.074
+
+
+def signed(value):
+    value %= TWO32
+    return value - TWO32 if value >= 1 << 31 else value
+
+
+class Scene:
+    """A channel tracking a strong signal, locked, that loses lock when the carrier
+    turns by a quarter cycle; its fallback is aided reacquisition."""
+
+    def __init__(self, length=64, channel=2, doppler=3000.0, threshold=1_000_000,
+                 config=eng.reacq_config(), seed=1):
+        self.dgn = Dgn()
+        self.length = length
+        self.samples = 4 * length
+        self.channel = channel
+        self.rng = np.random.default_rng(seed)
+        self.time = 0
+        self.turned = False
+        self.dumps = []
+        probe = self._signal(doppler, 0.0)
+        for address, data in global_writes(probe):
+            assert not self.dgn.write(address, data)
+        arm_sample = handoff(probe, self.samples).arm_sample
+        self.phase = LOCKED_PHASE - doppler * arm_sample / SAMPLE_RATE
+        self.satellite = self._signal(doppler, self.phase)
+        self.start = handoff(self.satellite, self.samples)
+        assert not self.dgn.write(eng.REACQ_THRESHOLD, threshold)
+        assert not self.dgn.write(eng.REACQ_CONFIG, config)
+        for offset, value in ((regs.LOCK_CONFIG, make_lock_config(2048, hits=2, misses=1)),
+                              (regs.PULLIN_CONFIG, make_pullin_config(2, 2, fallback=2)),
+                              (regs.SYNC_CONFIG, make_sync_config(windows=1)),
+                              (regs.STATUS_INTERVAL, 1)):
+            assert not self.write(offset, value)
+
+    def _signal(self, doppler, phase):
+        return Signal(DATA_STATES, PILOT_STATES, length=self.length, short_cycle=self.length,
+                      data_secondary=(0, 1), pilot_secondary=PILOT_CODE,
+                      code_phase=self.length / 2, doppler=doppler, carrier_phase=phase)
+
+    def write(self, offset, value, channel=None):
+        channel = self.channel if channel is None else channel
+        return self.dgn.write(regs.channel_address(channel, offset), value)
+
+    def read(self, offset, channel=None):
+        channel = self.channel if channel is None else channel
+        value, error = self.dgn.read(regs.channel_address(channel, offset))
+        assert not error
+        return value
+
+    def run(self, periods):
+        satellite = self.satellite
+        if self.turned:
+            satellite = self._signal(satellite.doppler, self.phase + 0.25)
+        count = periods * self.samples
+        i, q = generate(count, [satellite], start=self.time, amplitude=2.0, noise_sigma=1.5,
+                        seed=int(self.rng.integers(1 << 31)))
+        self.time += count
+        self.dgn.samples(i, q)
+
+    def hand_off(self):
+        """Starts the channel on the signal at period 1, and spies on its full dumps."""
+        self.run(1)
+        for address, data in self.start.writes(self.channel):
+            assert not self.dgn.write(address, data)
+        assert not self.write(regs.CONFIG, make_config(tp=1, loop=True, records=True))
+        assert not self.write(regs.COMMAND, regs.COMMAND_HANDOFF)
+        channel = self.dgn.channels[self.channel]
+        original = channel.epoch
+
+        def spy(dump, code_nominal):
+            if not dump.half:
+                self.dumps.append((dump, channel.state))
+            return original(dump, code_nominal)
+
+        channel.epoch = spy
+
+    def lose_lock(self, locked_periods=4):
+        """Runs locked, then turns the carrier; returns the period of the lost lock."""
+        self.hand_off()
+        self.run(locked_periods)
+        assert self.dgn.channels[self.channel].lock.locked
+        self.turned = True
+        self.run(2)
+        assert self.dgn.channels[self.channel].state == regs.REACQUIRE
+        return next(d.period for d, state in self.dumps if state == regs.REACQUIRE) - 1
+
+    def request_dump(self):
+        """The first full-period dump handled in Reacquire."""
+        return next(d for d, state in self.dumps if state == regs.REACQUIRE)
+
+    def records(self, record_type=None, source=None):
+        return [r for r in self.dgn.records()
+                if (record_type is None or r.type == record_type)
+                and (source is None or r.source == source)]
+
+
+def by(records, record_type, source):
+    return [r for r in records if r.type == record_type and r.source == source]
+
+
+def state_of(record):
+    return record.words[0] & 7
+
+
+def generation_of(record):
+    return record.words[0] >> 4 & 0xF
+
+
+def expected_request(dump, length, pilot_length, blocks):
+    """Reference period, NH phase, offset and block walk of a dump, worked out afresh."""
+    samples = 4 * length
+    next_sample = dump.position + 1
+    reference = dump.period + next_sample // samples
+    next_sample %= samples
+    offset = next_sample // 2
+    count = -(-2 * length // 64)
+    centre = floor(Fraction(offset, 64) + Fraction(1, 2))
+    walk = [(centre - blocks // 2 + k) % count for k in range(blocks)]
+    return reference % TWO32, (dump.pilot_index + 1) % pilot_length, offset, walk
+
+
+def expected_arm(offset, rate, last_period, reference, length):
+    doppler = signed(floor(Fraction(rate * 2 * length * 37347542, 1 << 31)))
+    arm_period = last_period + 4
+    t = (arm_period - reference) % TWO32
+    position = floor(offset + Fraction(1, 2) - Fraction(t * doppler, TWO32)) % (2 * length)
+    return (arm_period & 0xFFFF) << 16 | 2 * position
+
+
+# aided reacquisition
+
+def test_fallback_reacquires_and_hands_off_into_pull_in():
+    scene = Scene()
+    scene.lose_lock()
+    scene.run(16)
+    dgn = scene.dgn
+    records = dgn.records()
+    status = by(records, regs.RECORD_STATUS, scene.channel)
+    states = [(state_of(r), generation_of(r)) for r in status]
+    # Armed and Track of the host's handoff, the lost lock, Reacquire, then the automatic
+    # handoff through Armed into Pull-in
+    lost = [state for state, _ in states].index(regs.REACQUIRE) - 1
+    assert status[lost].words[0] & 0x1FF == 0x014 and status[lost - 2].words[0] & 0x100
+    assert states[lost + 1:lost + 4] == [(5, 2), (1, 3), (2, 3)]
+    reacquire, armed, pullin = status[lost + 1:lost + 4]
+    assert reacquire.words[0] >> 16 == status[lost].words[0] >> 16
+    assert reacquire.words[1:3] == status[lost].words[1:3]
+
+    # the request of the first full dump in Reacquire
+    dump = scene.request_dump()
+    (run,) = dgn.engine.finished_runs
+    job = run.job
+    reference, nh_phase, offset, walk = expected_request(dump, scene.length, 4, 2)
+    assert (job.reference, job.nh_phase, job.request.offset) == (reference, nh_phase, offset)
+    assert [block for _, block in run.groups[0]] == walk
+    carrier = signed(reacquire.words[1])
+    assert carrier == scene.start.carrier_rate != 0
+    assert job.rate(0) == 2 * carrier
+    assert (job.terms, job.coherent, job.replays, job.mode) == (1, 10, 2, 1)
+
+    # the peak record: SOURCE the channel, word 1 the generation, one group of K M captures
+    (record,) = by(records, regs.RECORD_PEAKS, scene.channel)
+    assert not by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)
+    assert record.words[0] == 0x10 | 2
+    assert record.words[1] == dump.period + 1
+    assert record.words[3] == 10
+    peak = record.words[4] & 0xFFFF
+    assert record.words[4] >> 16 == 0 and abs(peak - offset) <= 1
+
+    # the handoff's registers, read back
+    last_period = record.words[1] + 10 - 1
+    arm = expected_arm(peak, 2 * carrier, last_period, reference, scene.length)
+    code_rate = 0x4000_0000 + floor(Fraction(carrier * 37347542, TWO32))
+    assert scene.read(regs.INIT_CARRIER_RATE) == carrier % TWO32
+    assert scene.read(regs.INIT_CODE_RATE) == code_rate
+    assert scene.read(regs.INIT_CODE_PHASE) == 0
+    assert scene.read(regs.ARM_TIME) == arm
+    assert scene.read(regs.INIT_DATA_STATES) == DATA_STATES[0] | DATA_STATES[1] << 16
+    assert scene.read(regs.INIT_PILOT_STATES) == PILOT_STATES[0] | PILOT_STATES[1] << 16
+    assert scene.read(regs.INIT_SECONDARY) == (scene.start.data_index
+                                               | scene.start.pilot_index << 8)
+    assert scene.read(regs.CONFIG) == make_config(tp=1, loop=True, records=True)
+
+    # Armed with the new start rates, then Pull-in from the arm sample although
+    # START_PULLIN is clear
+    assert armed.words[1:3] == [carrier % TWO32, code_rate]
+    assert pullin.words[0] >> 16 == arm >> 16
+    assert pullin.words[1:3] == armed.words[1:3]
+    assert dgn.read(regs.IRQ_STATUS)[0] & DONE
+    assert not dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_MISSED_ARM
+
+    # nothing from the channel's loops while it coasts
+    quiet = range((reacquire.words[0] >> 16) + 1, arm >> 16)
+    assert not [r for r in by(records, regs.RECORD_CORRELATION, scene.channel)
+                if r.words[0] >> 16 in quiet]
+    coasting = [d for d, state in scene.dumps if state == regs.REACQUIRE]
+    assert len(coasting) >= 10
+
+
+def test_first_capture_of_a_reacquisition_job_can_be_set():
+    scene = Scene()
+    scene.hand_off()
+    scene.run(4)
+    # the first full dump in Reacquire falls in period 6, so the job is taken there
+    scene.dgn.reacquisition_start(scene.channel, 9)
+    scene.turned = True
+    scene.run(22)
+    assert scene.request_dump().period == 6
+    (record,) = scene.records(regs.RECORD_PEAKS, scene.channel)
+    assert record.words[1] == 9
+    assert scene.read(regs.ARM_TIME) >> 16 == 9 + 10 - 1 + 4
+
+
+def test_coherent_sums_and_walk_of_a_longer_job():
+    config = eng.reacq_config(blocks=3, terms=2, coherent=3, scale=1)
+    scene = Scene(length=100, config=config, threshold=200_000)
+    scene.lose_lock()
+    scene.run(12)
+    dump = scene.request_dump()
+    (run,) = scene.dgn.engine.finished_runs
+    reference, nh_phase, offset, walk = expected_request(dump, 100, 4, 3)
+    # 200 half chips in four blocks, the walk centred on the offset
+    assert [block for _, block in run.groups[0]] == walk
+    assert (run.job.reference, run.job.nh_phase) == (reference, nh_phase)
+    (record,) = scene.records(regs.RECORD_PEAKS, scene.channel)
+    assert record.words[3] == 6 and record.words[0] & 0x10
+    assert (run.job.terms, run.job.coherent, run.job.scale) == (2, 3, 1)
+
+
+def test_undetected_job_stops_the_channel():
+    scene = Scene(threshold=0xFFFF_FFFF)
+    scene.lose_lock()
+    scene.run(14)
+    records = scene.records()
+    (record,) = by(records, regs.RECORD_PEAKS, scene.channel)
+    assert record.words[0] == 2 and record.words[4:] == [0] * 8
+    status = by(records, regs.RECORD_STATUS, scene.channel)
+    assert [(state_of(r), generation_of(r)) for r in status[-2:]] == [(5, 2), (0, 3)]
+    idle = status[-1]
+    assert idle.masks[0] == 0xFFFF and idle.words[1:3] == status[-2].words[1:3]
+    assert scene.read(regs.CHANNEL_STATUS) & 0xFF == 0x30
+    assert scene.read(regs.ARM_TIME) == scene.start.arm_time
+    assert scene.dgn.read(regs.IRQ_STATUS)[0] & DONE
+
+
+def test_refused_job_stops_the_channel_without_a_record():
+    # at L = 16 the period budget allows four replays, so c = 5 is refused when taken
+    scene = Scene(length=16, config=eng.reacq_config(blocks=5))
+    scene.hand_off()
+    scene.run(4)
+    scene.turned = True
+    scene.run(16)
+    records = scene.records()
+    assert not [r for r in records if r.type == regs.RECORD_PEAKS]
+    status = by(records, regs.RECORD_STATUS, scene.channel)
+    assert [(state_of(r), generation_of(r)) for r in status[-2:]] == [(5, 2), (0, 3)]
+    irq = scene.dgn.read(regs.IRQ_STATUS)[0]
+    assert irq & REFUSED and not irq & DONE
+    assert scene.dgn.engine.run is None
+
+
+# generations
+
+def test_stop_in_reacquire_drops_the_running_job():
+    scene = Scene()
+    scene.lose_lock()
+    assert scene.dgn.engine.run is not None
+    status, _ = scene.dgn.read(eng.JOB_STATUS)
+    assert status == eng.STATUS_BUSY
+    assert not scene.write(regs.COMMAND, regs.COMMAND_STOP)
+    assert scene.dgn.engine.run is None
+    scene.run(14)
+    records = scene.records()
+    assert not [r for r in records if r.type == regs.RECORD_PEAKS]
+    assert not scene.dgn.read(regs.IRQ_STATUS)[0] & DONE
+    status = by(records, regs.RECORD_STATUS, scene.channel)
+    assert [(state_of(r), generation_of(r)) for r in status[-2:]] == [(5, 2), (0, 3)]
+    assert scene.read(regs.ARM_TIME) == scene.start.arm_time
+
+
+def test_mode_change_in_reacquire_drops_the_job():
+    scene = Scene()
+    scene.lose_lock()
+    assert not scene.write(regs.COMMAND, regs.COMMAND_MODE)
+    assert scene.dgn.engine.run is None
+    scene.run(14)
+    records = scene.records()
+    assert not [r for r in records if r.type == regs.RECORD_PEAKS]
+    status = by(records, regs.RECORD_STATUS, scene.channel)
+    # CONFIG has START_PULLIN clear, so the channel goes back to Track
+    assert [(state_of(r), generation_of(r)) for r in status
+            if state_of(r) in (1, 5) or r.masks[0] == 0xFFFF][-2:] == [(5, 2), (4, 3)]
+    assert scene.read(regs.CHANNEL_STATUS) & 0xFF == 0x34
+
+
+def test_request_goes_ahead_of_queued_host_jobs_and_survives_a_cancel():
+    scene = Scene()
+    dgn = scene.dgn
+    scene.hand_off()
+    scene.run(3)
+    # a host job captures periods 4 to 7, and two more wait behind it
+    for _ in range(3):
+        for address, data in eng.job_writes(block_count=2, replays=2, terms=4, threshold=0,
+                                            reference=4, data_states=DATA_STATES,
+                                            pilot_states=PILOT_STATES):
+            assert not dgn.write(address, data)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+    assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY | 2
+    scene.turned = True
+    scene.run(3)
+    assert scene.request_dump().period <= 6
+    assert dgn.engine.requests
+    scene.run(2)
+    # the channel's job took the engine as the host job ended, and the queue holds two
+    assert dgn.engine.run.job.source == scene.channel
+    assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY | 2
+    assert not dgn.write(eng.JOB_CANCEL, 0)
+    assert dgn.engine.run.job.source == scene.channel
+    assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY
+    scene.run(16)
+    records = dgn.records()
+    host = by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)
+    (channel,) = by(records, regs.RECORD_PEAKS, scene.channel)
+    assert [(r.words[0] & 0xF, r.words[1]) for r in host] == [(0, 4)]
+    assert channel.words[1] == 9
+    assert state_of(by(records, regs.RECORD_STATUS, scene.channel)[-1]) == regs.PULLIN
+
+    # job numbers count host pushes only
+    for address, data in eng.job_writes(block_count=1, replays=1, terms=1):
+        assert not dgn.write(address, data)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    scene.run(3)
+    (late,) = scene.records(regs.RECORD_PEAKS, eng.HOST_SOURCE)
+    assert late.words[0] & 0xF == 3
+
+
+def test_stop_drops_a_request_that_waits():
+    scene = Scene()
+    dgn = scene.dgn
+    scene.hand_off()
+    scene.run(3)
+    for address, data in eng.job_writes(block_count=2, replays=2, terms=6, threshold=0):
+        assert not dgn.write(address, data)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    scene.turned = True
+    scene.run(4)
+    assert dgn.engine.requests
+    assert not scene.write(regs.COMMAND, regs.COMMAND_STOP)
+    assert not dgn.engine.requests
+    scene.run(10)
+    records = dgn.records()
+    assert not by(records, regs.RECORD_PEAKS, scene.channel)
+    assert len(by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)) == 1
+    assert dgn.engine.run is None
+
+
+# automatic handoff of a host job
+
+def host_scene(auto=True, threshold=1_000_000, stop_after_push=False):
+    scene = Scene(channel=5, doppler=30000.0)
+    dgn = scene.dgn
+    scene.run(2)
+    # a period lasts 6.26 us, so bins 62 kHz apart are told apart; the signal is in bin 1
+    for address, data in eng.job_writes(first_bin=-32000, bin_count=3, bin_step=62000,
+                                        block_count=2, replays=6, terms=3, threshold=threshold,
+                                        reference=2, data_states=DATA_STATES,
+                                        pilot_states=PILOT_STATES, auto_handoff=auto,
+                                        channel=5):
+        assert not dgn.write(address, data)
+    assert not scene.write(regs.INIT_SECONDARY, 0x0203)
+    assert not dgn.write(eng.JOB_PUSH, 0)
+    if stop_after_push:
+        assert not scene.write(regs.COMMAND, regs.COMMAND_STOP)
+    scene.run(12)
+    return scene, scene.records()
+
+
+def test_host_job_hands_its_channel_off_from_the_best_peak():
+    scene, records = host_scene()
+    (record,) = by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)
+    assert record.words[0] == 0x10 and record.words[1] == 2 and record.words[3] == 3
+    best_bin = record.words[4] >> 16
+    offset = record.words[4] & 0xFFFF
+    assert best_bin == 1
+    rate = signed(floor(Fraction((-32000 + 62000 * best_bin) * 53740, 256)))
+    carrier = floor(Fraction(rate, 2))
+    arm = expected_arm(offset, rate, record.words[1] + 3 - 1, 2, scene.length)
+    assert scene.read(regs.INIT_CARRIER_RATE) == carrier % TWO32
+    assert scene.read(regs.INIT_CODE_RATE) == (0x4000_0000
+                                               + floor(Fraction(carrier * 37347542, TWO32)))
+    assert scene.read(regs.INIT_CODE_PHASE) == 0
+    assert scene.read(regs.ARM_TIME) == arm
+    assert scene.read(regs.INIT_SECONDARY) == 0x0203
+    assert scene.read(regs.CONFIG) == regs.CONFIG_RESET
+    status = by(records, regs.RECORD_STATUS, 5)
+    assert [(state_of(r), generation_of(r)) for r in status[:2]] == [(1, 1), (2, 1)]
+    assert status[1].words[0] >> 16 == arm >> 16
+
+
+def test_host_handoff_is_dropped_after_a_generation_change():
+    scene, records = host_scene(stop_after_push=True)
+    assert len(by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)) == 1
+    assert not by(records, regs.RECORD_STATUS, 5)
+    assert scene.read(regs.ARM_TIME) == 0 and scene.read(regs.INIT_CARRIER_RATE) == 0
+    assert scene.read(regs.CHANNEL_STATUS) == 0x10
+
+
+def test_host_job_without_detection_or_auto_handoff_hands_nothing_off():
+    for auto, threshold in ((True, 0xFFFF_FFFF), (False, 1_000_000)):
+        scene, records = host_scene(auto=auto, threshold=threshold)
+        (record,) = by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)
+        assert bool(record.words[0] & 0x10) == (threshold != 0xFFFF_FFFF)
+        assert not by(records, regs.RECORD_STATUS, 5)
+        assert scene.read(regs.CHANNEL_STATUS) == 0
+
+
+def test_late_handoff_misses_its_arm_and_a_stale_one_is_dropped():
+    scene = Scene(channel=7)
+    dgn = scene.dgn
+    scene.run(6)
+    past = eng.Handoff(7, 0, 0, 10, 0, 0, scene.length, DATA_STATES, PILOT_STATES)
+    stale = eng.Handoff(7, 5, 0, 10, 20, 0, scene.length, DATA_STATES, PILOT_STATES)
+    dgn.engine.actions += [past, stale]
+    dgn._engine_actions()
+    status = by(dgn.records(), regs.RECORD_STATUS, 7)
+    assert [r.words[0] & 0x2FF for r in status] == [0x11, 0x210]
+    assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_MISSED_ARM
+    assert scene.read(regs.ARM_TIME) == 4 << 16 | 20
