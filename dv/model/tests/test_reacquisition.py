@@ -29,8 +29,8 @@ class Scene:
     turns by a quarter cycle; its fallback is aided reacquisition."""
 
     def __init__(self, length=64, channel=2, doppler=3000.0, threshold=1_000_000,
-                 config=eng.reacq_config(), seed=1):
-        self.dgn = Dgn()
+                 config=eng.reacq_config(), seed=1, slow=False):
+        self.dgn = Dgn(slow=slow)
         self.length = length
         self.samples = 4 * length
         self.channel = channel
@@ -216,6 +216,18 @@ def test_fallback_reacquires_and_hands_off_into_pull_in():
                 if r.words[0] >> 16 in quiet]
     coasting = [d for d, state in scene.dumps if state == regs.REACQUIRE]
     assert len(coasting) >= 10
+
+
+def test_fast_path_matches_reference_through_reacquisition():
+    lines = []
+    for slow in (False, True):
+        scene = Scene(slow=slow, config=eng.reacq_config(blocks=1, terms=2, coherent=4))
+        scene.lose_lock()
+        scene.run(16)
+        lines.append([r.expect_line() for r in scene.dgn.records()])
+    assert lines[0] == lines[1]
+    states = {int(line.split()[3][7], 16) & 7 for line in lines[0] if line[0] == "4"}
+    assert states == {1, 2, 3, 4, 5}
 
 
 def test_first_capture_of_a_reacquisition_job_can_be_set():
