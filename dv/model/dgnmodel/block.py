@@ -223,7 +223,7 @@ class Dgn:
                 return
             for action in actions:
                 channel = self.channels[action.channel]
-                if action.generation != channel.generation:
+                if action.advances != channel.advances:
                     continue
                 if isinstance(action, ChannelStop):
                     for record in channel.stop():
@@ -243,9 +243,10 @@ class Dgn:
             self.host.set_irq(regs.IRQ_MISSED_ARM)
 
     def _retire(self, channel):
-        """Drops what the engine holds of a channel's older generations."""
+        """Drops what the engine holds of a channel from before its latest generation
+        advance."""
         if self.engine is not None:
-            self._engine_events(self.engine.retire(channel.index, channel.generation,
+            self._engine_events(self.engine.retire(channel.index, channel.advances,
                                                    self.code_setup()))
             self._engine_actions()
 
@@ -295,7 +296,7 @@ class Dgn:
         if addr < 0x200:
             return self._write_front(addr, data)
         if addr < regs.SEARCH_END:
-            generations = [channel.generation for channel in self.channels]
+            generations = [(channel.generation, channel.advances) for channel in self.channels]
             error, events = self.engine.write(addr, data, self.code_setup(), generations)
             self._engine_events(events)
             self._engine_actions()

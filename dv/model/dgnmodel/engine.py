@@ -6,7 +6,7 @@ from numpy.lib.stride_tricks import sliding_window_view
 from .code import chip_values, split_pair
 from .lane import ModelError
 from .records import Record
-from .regs import (ARM_TIME, INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE,
+from .regs import (ARM_TIME, CHANNELS, INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE,
                    INIT_DATA_STATES, INIT_PILOT_STATES, IRQ_JOB_REFUSED, IRQ_SEARCH_DONE, MASK32,
                    RECORD_PEAKS, field, s32)
 
@@ -66,7 +66,7 @@ RATE_SCALE = 53740
 CODE_PER_CARRIER = 37347542
 
 # an automatic handoff arms this many periods after the job's last capture
-ARM_LEAD = 4
+ARM_LEAD = 8
 
 # carrier table of the tracking channel, state = phase[31:29]
 COSINE = np.array([2, 1, -1, -2, -2, -1, 1, 2], dtype=np.int64)
@@ -223,7 +223,7 @@ def handoff_code_rate(carrier_rate, code_nominal):
 
 
 def handoff_arm_time(offset, doppler, last_period, reference, length):
-    """ARM_TIME of a handoff: the offset projected to period p_last + 4, in samples."""
+    """ARM_TIME of a handoff: the offset projected to period p_last + 8, in samples."""
     arm_period = (last_period + ARM_LEAD) & MASK32
     t = (arm_period - reference) & MASK32
     position = projected_offset(offset, t, doppler) % (2 * length)
@@ -234,9 +234,10 @@ class Handoff:
     """An automatic handoff formed from a job's best peak, before the sequencer takes it."""
 
     def __init__(self, channel, generation, rate, offset, last_period, reference, length,
-                 data_states, pilot_states):
+                 data_states, pilot_states, advances=None):
         self.channel = channel
         self.generation = generation
+        self.advances = advances
         self.carrier_rate = handoff_carrier_rate(rate)
         self.arm_time = handoff_arm_time(offset, code_doppler(rate, length), last_period,
                                          reference, length)
@@ -258,9 +259,10 @@ class Handoff:
 class ChannelStop:
     """A channel's reacquisition job that ended undetected."""
 
-    def __init__(self, channel, generation):
+    def __init__(self, channel, generation, advances=None):
         self.channel = channel
         self.generation = generation
+        self.advances = advances
 
 
 # aided reacquisition
@@ -269,7 +271,7 @@ class Reacquisition:
     """A channel's request for a pilot reacquisition job, formed from a full-period dump."""
 
     def __init__(self, channel, generation, position, period, pilot_index, pilot_length,
-                 length, carrier_rate, data_states, pilot_states):
+                 length, carrier_rate, data_states, pilot_states, advances=None):
         following = position + 1
         reference = period
         if following == 4 * length:
@@ -277,6 +279,7 @@ class Reacquisition:
             reference = period + 1
         self.channel = channel
         self.generation = generation
+        self.advances = advances
         self.reference = reference & MASK32
         self.nh_phase = (pilot_index + 1) % pilot_length
         self.offset = following // 2
@@ -284,10 +287,15 @@ class Reacquisition:
         self.rate = s32(2 * carrier_rate)
         self.data_states = data_states
         self.pilot_states = pilot_states
+        self.first_block = None
+        self.block_count = None
 
-    def first_block(self, blocks, length):
-        """First of the c blocks centred on the replica's offset, modulo B."""
-        return ((self.offset + BLOCK // 2) // BLOCK - blocks // 2) % code_blocks(length)
+    def window(self, blocks, length):
+        """R = min(c, B) blocks from the signed k0 that centres them on o, with c and L as
+        the request is formed."""
+        self.block_count = min(blocks, code_blocks(length))
+        self.first_block = (self.offset + BLOCK // 2 - BLOCK // 2 * self.block_count) // BLOCK
+        return self
 
 
 class Job:
@@ -321,28 +329,30 @@ class Job:
         self.reference = staged[JOB_REFERENCE]
         self.handoff_channel = None
         self.generation = None
+        self.advances = None
         if control & AUTO_HANDOFF:
             self.handoff_channel = field(control, 11, 8)
             if generations is not None:
-                self.generation = generations[self.handoff_channel]
+                self.generation, self.advances = generations[self.handoff_channel]
 
     @classmethod
-    def reacquisition(cls, request, config, threshold, length):
-        """The job of a channel's request, with the REACQ registers as the engine takes it."""
+    def reacquisition(cls, request, config, threshold):
+        """The job of a channel's request, with K, M, scale and threshold as the engine
+        takes it."""
         job = cls.__new__(cls)
-        blocks = field(config, 3, 0)
         job.request = request
         job.source = request.channel
         job.number = None
         job.generation = request.generation
+        job.advances = request.advances
         job.handoff_channel = request.channel
         job.fixed_rate = request.rate
         job.first_bin = 0
         job.bin_count = 1
         job.bin_step = 0
-        job.first_block = request.first_block(blocks, length)
-        job.block_count = blocks
-        job.replays = blocks
+        job.first_block = request.first_block
+        job.block_count = request.block_count
+        job.replays = request.block_count
         job.terms = field(config, 15, 8)
         job.coherent = field(config, 22, 16)
         job.threshold = threshold
@@ -379,10 +389,10 @@ class Job:
             return self.fixed_rate
         return bin_rate(self.frequency(bin_index))
 
-    def pairs(self, length):
-        """(bin, block) pairs bin by bin, the block walk wrapping from B - 1 to 0."""
-        blocks = code_blocks(length)
-        return [(b, (self.first_block + k) % blocks) for b in range(self.bin_count)
+    def pairs(self):
+        """(bin, block) pairs bin by bin; a reacquisition job's blocks may lie past either
+        end of the code."""
+        return [(b, self.first_block + k) for b in range(self.bin_count)
                 for k in range(self.block_count)]
 
 
@@ -403,7 +413,7 @@ class Run:
         self.first_period = first_period & MASK32
         self.coherent = job.coherent
         self.group_periods = job.terms * self.coherent
-        pairs = job.pairs(code.length)
+        pairs = job.pairs()
         self.groups = [pairs[k:k + job.replays] for k in range(0, len(pairs), job.replays)]
         self.group = 0
         self.energy = None
@@ -474,12 +484,15 @@ class Run:
         return "group"
 
     def _cells(self, pairs):
-        """Cells in the order they leave the accumulator: pair slot, then tap 0 to 63."""
-        double = 2 * self.code.length
+        """Cells in the order they leave the accumulator: pair slot, then tap 0 to 63.
+
+        A cell 2L or more above the job's first cell is a duplicate.
+        """
+        end = BLOCK * self.job.first_block + 2 * self.code.length
         for slot, (bin_index, block) in enumerate(pairs):
             for tap in range(TAPS):
                 offset = BLOCK * block + TAPS - 1 - tap
-                if offset >= double:
+                if offset >= end:
                     continue
                 energy = int(self.energy[slot, TAPS - 1 - tap])
                 self.floor_sum += energy
@@ -516,8 +529,9 @@ class Run:
             floor,
             self.captures,
         ]
+        double = 2 * self.code.length
         for energy, bin_index, offset in self.peaks:
-            words += [bin_index << 16 | offset, energy]
+            words += [bin_index << 16 | offset % double, energy]
         words += [0] * (12 - len(words))
         return Record(RECORD_PEAKS, job.source, words)
 
@@ -530,12 +544,12 @@ class Run:
         if not self.peaks:
             if job.request is None:
                 return None
-            return ChannelStop(job.source, job.generation)
+            return ChannelStop(job.source, job.generation, job.advances)
         _, bin_index, offset = self.peaks[0]
         last_period = self.last_group_first_period + self.group_periods - 1
-        return Handoff(job.handoff_channel, job.generation, job.rate(bin_index), offset,
-                       last_period, job.reference, self.code.length, job.data_states,
-                       job.pilot_states)
+        return Handoff(job.handoff_channel, job.generation, job.rate(bin_index),
+                       offset % (2 * self.code.length), last_period, job.reference,
+                       self.code.length, job.data_states, job.pilot_states, job.advances)
 
 
 class Engine:
@@ -548,6 +562,8 @@ class Engine:
         self.reacq_threshold = 0
         self.queue = deque()
         self.requests = deque()
+        self.last_served = CHANNELS - 1
+        self.channel_taken = False
         self.first_captures = {}
         self.actions = []
         self.pushes = 0
@@ -571,7 +587,8 @@ class Engine:
     def write(self, addr, data, code, generations=None):
         """Returns (error, events); an event is (record or None, interrupt bits).
 
-        generations holds every channel's generation, which a push with auto handoff keeps.
+        generations holds every channel's generation and advance count, which a push with
+        auto handoff keeps.
         """
         events = []
         if addr in STAGING:
@@ -642,22 +659,23 @@ class Engine:
     def request(self, request, period, code):
         """A channel's reacquisition request, formed in the given period; returns events."""
         events = []
-        self.requests.append(request)
+        self.requests.append(request.window(field(self.reacq_config, 3, 0), code.length))
         if self.run is None:
             self._start_next(period, code, events)
         return events
 
-    def retire(self, channel, generation, code):
-        """Drops the requests and the job of a channel formed with another generation.
+    def retire(self, channel, advances, code):
+        """Drops the requests and the job of a channel formed before its latest generation
+        advance.
 
         The job stops without a record, and the next one starts as after a cancel.
         """
         events = []
         self.requests = deque(r for r in self.requests
-                              if r.channel != channel or r.generation == generation)
+                              if r.channel != channel or r.advances == advances)
         run = self.run
         if (run is not None and run.job.request is not None and run.job.source == channel
-                and run.job.generation != generation):
+                and run.job.advances != advances):
             self.run = None
             self._start_next(self.last_period, code, events)
         return events
@@ -666,26 +684,42 @@ class Engine:
         """Sets the period of the first capture of the channel's next reacquisition job."""
         self.first_captures[channel] = period & MASK32
 
+    def _next_request(self):
+        """The waiting request first in rotation after the channel served last."""
+        request = min(self.requests,
+                      key=lambda r: (r.channel - self.last_served - 1) % CHANNELS)
+        self.requests.remove(request)
+        self.last_served = request.channel
+        return request
+
     def _start_next(self, period, code, events):
-        """Starts the next job in the given period, a channel's request ahead of the queue."""
-        while self.run is None and self.requests:
-            request = self.requests.popleft()
-            job = Job.reacquisition(request, self.reacq_config, self.reacq_threshold,
-                                    code.length)
-            if job.refused(code.length):
-                events.append((None, 1 << IRQ_JOB_REFUSED))
-                self.actions.append(ChannelStop(request.channel, request.generation))
-                continue
-            first = self.first_captures.pop(request.channel, None)
-            if first is not None and (first - period - 1) & MASK32 >= 1 << 31:
-                raise ModelError("a reacquisition job's first capture before it is taken")
-            self.run = Run(job, period, code, first)
-        if self.run is not None or not self.queue:
-            return
-        job = self.queue.popleft()
-        if code_key(code) != job.key:
-            raise ModelError("code registers written while a search job is queued")
-        self.run = Run(job, period, code)
+        """Starts the next job in the given period.
+
+        A channel's request goes ahead of the queue, but a host job waiting at its head
+        goes after at most one channel job.
+        """
+        while self.run is None:
+            if self.requests and not (self.queue and self.channel_taken):
+                self.channel_taken = True
+                request = self._next_request()
+                job = Job.reacquisition(request, self.reacq_config, self.reacq_threshold)
+                if job.refused(code.length):
+                    events.append((None, 1 << IRQ_JOB_REFUSED))
+                    self.actions.append(ChannelStop(request.channel, request.generation,
+                                                    request.advances))
+                    continue
+                first = self.first_captures.pop(request.channel, None)
+                if first is not None and (first - period - 1) & MASK32 >= 1 << 31:
+                    raise ModelError("a reacquisition job's first capture before it is taken")
+                self.run = Run(job, period, code, first)
+            elif self.queue:
+                self.channel_taken = False
+                job = self.queue.popleft()
+                if code_key(code) != job.key:
+                    raise ModelError("code registers written while a search job is queued")
+                self.run = Run(job, period, code)
+            else:
+                return
 
     # sample side
 

@@ -4,7 +4,7 @@ from .lane import Lane, ModelError, SlowLane
 from .loop import DPI, PPI, Cn0, Cusum, LockDetector, LoopState, lock_hit
 from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CN0_CONFIG,
                    CODE_AIDING, CONFIG, CUSUM_DRIFT, CUSUM_THRESHOLD, FALLBACK_CODE_ONLY,
-                   FALLBACK_PULLIN, FALLBACK_STOP, REACQUIRE, FLL_COEF, IDLE, INIT_CARRIER_RATE,
+                   FALLBACK_PULLIN, FALLBACK_REACQUIRE, FALLBACK_STOP, REACQUIRE, FLL_COEF, IDLE, INIT_CARRIER_RATE,
                    INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES, INIT_PILOT_STATES,
                    INIT_SECONDARY, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, LOCK_CONFIG, MASK32, NH_SYNC,
                    PULLIN, PULLIN_COEF0, PULLIN_COEF1, PULLIN_CONFIG, RATE_CARRIER, RUNNING,
@@ -46,6 +46,7 @@ class Channel:
         self.regs = {offset: reset for offset, (_, reset) in CHANNEL_STORAGE.items()}
         self.state = IDLE
         self.generation = 0
+        self.advances = 0
         self.missed_arm = False
         self.loop_late = False
         self.loop = LoopState()
@@ -81,6 +82,11 @@ class Channel:
         self.inverted = False
         self.pilot_synced = False
         self.data_synced = False
+
+    def _advance(self):
+        """Advances the generation; advances counts every one, so a wrap is never missed."""
+        self.generation = (self.generation + 1) & 0xF
+        self.advances += 1
 
     def status_word(self):
         return (self.state | self.generation << 4 | int(self.lock.locked) << 8
@@ -118,7 +124,7 @@ class Channel:
         config = Config(self.regs[CONFIG])
         self.start_pullin = pullin or config.start_pullin
 
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         self._drop_lane()
         self.clear_interval()
         self.clear_sync()
@@ -157,7 +163,7 @@ class Channel:
         return emitted, False
 
     def stop(self):
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         emitted = []
         self.lock.locked = False
         self.lock.clear_runs()
@@ -201,7 +207,7 @@ class Channel:
 
     def _restart(self):
         """What a fallback and a mode change clear; returns LOCK_IRQ when lock was set."""
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         self.lane.generation = self.generation
         self.lane.next_data_index = None
         self.lane.next_pilot_index = None
@@ -239,6 +245,9 @@ class Channel:
     def _fallback(self, period):
         """Loss of lock or failed synchronization at the job of a dump."""
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
+        if fallback == FALLBACK_REACQUIRE and not self.pilot_synced:
+            # without a synchronized pilot the job would have no valid NH phase
+            fallback = FALLBACK_PULLIN
         rates = self.pending_rates()
         irq = self._restart()
         if fallback == FALLBACK_STOP:
@@ -293,8 +302,8 @@ class Channel:
         self.request = Reacquisition(self.index, self.generation, dump.position, dump.period,
                                      dump.pilot_index, code.sec_pilot_length, code.length,
                                      s32(self.status_rates[0]),
-                                     split_pair(self.lane.data_states),
-                                     split_pair(self.lane.pilot_states))
+                                     split_pair(self.regs[INIT_DATA_STATES]),
+                                     split_pair(self.regs[INIT_PILOT_STATES]), self.advances)
 
     def _periodic(self, carrier_rate, code_rate, period):
         """Counts a loop job; a count at or past a lowered interval reports at once."""

@@ -1,10 +1,12 @@
 from fractions import Fraction
 from math import ceil, floor
 
+import numpy as np
 import pytest
 
 from dgnmodel import Dgn, regs
 from dgnmodel import engine as eng
+from dgnmodel.lane import CodeSetup
 
 TWO32 = 1 << 32
 
@@ -50,49 +52,79 @@ def test_dump_on_the_last_sample_refers_to_the_next_period():
     assert (wrapped.reference, wrapped.offset) == (0, 0)
 
 
-def test_first_block_is_centred_and_wraps():
-    # L = 1,023: 2,046 half chips in B = 32 blocks, the last one partly past the code end
+def test_window_is_centred_on_the_offset():
+    # L = 1,023: 2,046 half chips in B = 32 blocks; blocks are signed and not wrapped
     length = 1023
     assert eng.code_blocks(length) == 32 == ceil(Fraction(2 * length, 64))
     assert eng.code_blocks(40) == 2 and eng.code_blocks(16) == 1 and eng.code_blocks(10230) == 320
     cases = [
-        # (offset, c, first block)
-        (0, 1, 0), (31, 1, 0), (32, 1, 1), (95, 2, 0), (96, 2, 1),
-        (0, 9, 28), (100, 3, 1), (2045, 3, 31), (2016, 2, 31), (1990, 4, 29),
+        # (L, offset, c, first block, R)
+        (1023, 0, 1, 0, 1), (1023, 40, 1, 0, 1), (1023, 63, 1, 0, 1), (1023, 64, 1, 1, 1),
+        (1023, 1, 2, -1, 2), (1023, 31, 2, -1, 2), (1023, 32, 2, 0, 2), (1023, 95, 2, 0, 2),
+        (1023, 100, 3, 0, 3), (1023, 2045, 3, 30, 3), (1023, 2045, 2, 31, 2),
+        (1023, 0, 9, -4, 9), (1023, 2045, 9, 27, 9),
+        (16, 0, 2, 0, 1), (16, 31, 9, 0, 1), (40, 10, 9, -1, 2), (40, 79, 2, 0, 2),
     ]
-    for offset, blocks, first in cases:
-        made = request(2 * offset, 5, length)
+    for length, offset, blocks, first, count in cases:
+        made = request(2 * offset, 5, length).window(blocks, length)
         assert made.offset == offset
-        assert made.first_block(blocks, length) == first, (offset, blocks)
+        assert (made.first_block, made.block_count) == (first, count), (length, offset, blocks)
 
 
 @pytest.mark.parametrize("length", [16, 40, 100, 1023])
-def test_block_walk_is_centred_on_the_nearest_block_start(length):
-    # block c // 2 of the walk starts at the block start nearest the offset, ties upward
+def test_window_middle_is_within_half_a_block_of_the_offset(length):
     blocks_in_code = ceil(Fraction(2 * length, 64))
     for blocks in range(1, 10):
         for offset in range(2 * length):
-            made = request(2 * offset, 5, length)
-            job = eng.Job.reacquisition(made, eng.reacq_config(blocks=blocks), 0, length)
-            walk = [block for _, block in job.pairs(length)]
-            nearest = floor(Fraction(offset, 64) + Fraction(1, 2))
-            assert len(walk) == blocks
-            assert walk[blocks // 2] == nearest % blocks_in_code
-            assert all((b - a) % blocks_in_code == 1 % blocks_in_code
-                       for a, b in zip(walk, walk[1:]))
+            made = request(2 * offset, 5, length).window(blocks, length)
+            job = eng.Job.reacquisition(made, eng.reacq_config(blocks=blocks), 0)
+            walk = [block for _, block in job.pairs()]
+            count = min(blocks, blocks_in_code)
+            assert walk == list(range(walk[0], walk[0] + count))
+            middle = 32 * (walk[0] + walk[-1] + 1)
+            assert middle - 32 <= offset < middle + 32
+            assert job.replays == count and not job.refused(length)
+
+
+def test_start_of_a_block_before_the_code_keeps_its_wrap():
+    # block -1 starts 64 half chips before pair 0, in the code period before the reference,
+    # so its NH index is one more than the job's NH phase
+    length = 1023
+    made = eng.Request(None, 0, length, -1, 19, 20, rate=0)
+    assert (made.start, made.address, made.wraps, made.nh_index) == (-64, 1982, -1, 0)
+    late = eng.Request(None, 3, length, 32, 5, 20, rate=0)
+    assert (late.start, late.address, late.wraps, late.nh_index) == (2048, 2, 1, 7)
 
 
 def test_reacquisition_job_fields():
-    made = request(5000, 99, 1023, pilot_index=7, carrier_rate=-123457)
-    config = eng.reacq_config(blocks=5, terms=3, coherent=20, scale=6)
-    job = eng.Job.reacquisition(made, config, 0x1234_5678, 1023)
-    assert (job.replays, job.block_count, job.bin_count) == (5, 5, 1)
+    made = request(5000, 99, 1023, pilot_index=7, carrier_rate=-123457).window(5, 1023)
+    config = eng.reacq_config(blocks=1, terms=3, coherent=20, scale=6)
+    job = eng.Job.reacquisition(made, config, 0x1234_5678)
+    # c at the request, K, M, scale and threshold at the take
+    assert (job.replays, job.block_count, job.bin_count, job.first_block) == (5, 5, 1, 37)
     assert (job.terms, job.coherent, job.scale, job.threshold) == (3, 20, 6, 0x1234_5678)
     assert job.mode == eng.MODE_PILOT and job.stop_on_detection
     assert (job.reference, job.nh_phase, job.source, job.generation) == (99, 8, 3, 7)
     assert job.rate(0) == -246914
     assert (job.data_states, job.pilot_states) == ((1, 2), (3, 4))
     assert not job.refused(1023)
+    # five blocks fit the budget at L = 1,023 but not once L is 16
+    assert job.refused(16)
+
+
+def test_job_refused_at_the_take_stops_its_channel():
+    engine = eng.Engine()
+    short = CodeSetup(0, 0, 16, 16, 0, 1, 0, 1)
+    waiting = request(5000, 99, 1023).window(5, 1023)
+    waiting.advances = 4
+    engine.requests.append(waiting)
+    events = []
+    engine._start_next(100, short, events)
+    assert events == [(None, 1 << regs.IRQ_JOB_REFUSED)]
+    assert engine.run is None and engine.status() == 0
+    (stop,) = engine.take_actions()
+    assert isinstance(stop, eng.ChannelStop)
+    assert (stop.channel, stop.generation, stop.advances) == (3, 7, 4)
 
 
 # host bins and handoff values
@@ -143,8 +175,8 @@ def test_arm_position_across_the_capture_boundary(frequency, offset):
     rate = exact_rate(frequency)
     doppler = exact_doppler(rate, length)
     reference = TWO32 - 1824
-    last = 172
-    arm_period = last + 4
+    last = 168
+    arm_period = last + 8
     t = (arm_period - reference) % TWO32
     assert t == 2000
     position = exact_position(offset, t, doppler, length)
@@ -159,9 +191,9 @@ def test_arm_position_across_the_capture_boundary(frequency, offset):
 
 def test_arm_period_keeps_its_low_sixteen_bits():
     arm = eng.handoff_arm_time(10, 0, 0x0003_FFFE, 0x0003_FFF0, 100)
-    assert arm == 0x0002_0000 | 20
+    assert arm == 0x0006_0000 | 20
     arm = eng.handoff_arm_time(10, 0, TWO32 - 2, TWO32 - 3, 100)
-    assert arm == 2 << 16 | 20
+    assert arm == 6 << 16 | 20
 
 
 def test_handoff_registers_from_a_peak():
@@ -175,7 +207,7 @@ def test_handoff_registers_from_a_peak():
         regs.INIT_CARRIER_RATE: carrier % TWO32,
         regs.INIT_CODE_RATE: 0x4000_0000 + floor(Fraction(carrier * 37347542, TWO32)),
         regs.INIT_CODE_PHASE: 0,
-        regs.ARM_TIME: 64 << 16 | 2 * exact_position(1500, 24, doppler, length),
+        regs.ARM_TIME: 68 << 16 | 2 * exact_position(1500, 28, doppler, length),
         regs.INIT_DATA_STATES: 0x0123_1FFF,
         regs.INIT_PILOT_STATES: 0x0456_1FFF,
     }
@@ -204,13 +236,30 @@ def test_reacq_registers():
     assert dgn.read(eng.REACQ_CONFIG) == (0x000A_0102, False)
 
 
-def test_host_block_walk_wraps_modulo_b():
-    # L = 40: 80 half chips in two blocks, so blocks 1, 0, 1 follow block 0
-    staged = dict.fromkeys(eng.STAGING, 0)
-    for address, data in eng.job_writes(bin_count=2, first_block=1, block_count=3):
-        staged[address] = data
-    job = eng.Job(staged, 0)
-    assert job.pairs(40) == [(0, 1), (0, 0), (0, 1), (1, 1), (1, 0), (1, 1)]
-    # a first block past the code end is taken modulo B too
-    staged[eng.JOB_BLOCKS] = 5 | 2 << 16
-    assert eng.Job(staged, 0).pairs(40) == [(0, 1), (0, 0), (1, 1), (1, 0)]
+def test_cells_count_from_the_first_cell():
+    # L = 40: 80 half chips; a job from block 1 keeps cells 64 to 143 and reports them
+    # modulo 80, and one from block 0 keeps cells 0 to 79 as before
+    rng = np.random.default_rng(5)
+    for first_block, kept in ((1, list(range(64, 80)) + list(range(64))), (0, range(80))):
+        dgn = Dgn()
+        assert not dgn.write(regs.CODE_LENGTH, 40 | 40 << 16)
+        for address, data in eng.job_writes(first_block=first_block, block_count=3,
+                                            replays=3, threshold=0):
+            assert not dgn.write(address, data)
+        assert not dgn.write(eng.JOB_PUSH, 0)
+        dgn.samples(rng.integers(-8, 8, 4 * 160), rng.integers(-8, 8, 4 * 160))
+        (run,) = dgn.engine.finished_runs
+        assert run.floor_count == 80
+        # in the order cells leave the accumulator, so the earliest of equal energies wins
+        energies = {}
+        for slot, (_, block) in enumerate(run.groups[0]):
+            for offset in reversed(range(64)):
+                cell = 64 * block + offset
+                if cell < 64 * first_block + 80:
+                    energies[cell % 80] = int(run.energy[slot][offset])
+        assert sorted(energies) == sorted(kept)
+        (record,) = [r for r in dgn.records() if r.type == regs.RECORD_PEAKS]
+        best = max(energies.items(), key=lambda item: item[1])
+        assert record.words[4] & 0xFFFF == best[0]
+        assert record.words[5] == best[1]
+        assert record.words[2] == sum(energies.values()) // 80

@@ -5,6 +5,7 @@ import numpy as np
 
 from dgnmodel import Dgn, regs
 from dgnmodel import engine as eng
+from dgnmodel.lane import CodeSetup
 from dgnmodel.regs import (make_config, make_lock_config, make_pullin_config,
                            make_sync_config)
 from dgnmodel.signal import SAMPLE_RATE, Signal, generate, global_writes, handoff
@@ -25,8 +26,8 @@ def signed(value):
 
 
 class Scene:
-    """A channel tracking a strong signal, locked, that loses lock when the carrier
-    turns by a quarter cycle; its fallback is aided reacquisition."""
+    """A channel that synchronizes to a strong signal, tracks it and locks, and loses lock
+    when the carrier turns by a quarter cycle; its fallback is aided reacquisition."""
 
     def __init__(self, length=64, channel=2, doppler=3000.0, threshold=1_000_000,
                  config=eng.reacq_config(), seed=1, slow=False):
@@ -48,7 +49,7 @@ class Scene:
         assert not self.dgn.write(eng.REACQ_THRESHOLD, threshold)
         assert not self.dgn.write(eng.REACQ_CONFIG, config)
         for offset, value in ((regs.LOCK_CONFIG, make_lock_config(2048, hits=2, misses=1)),
-                              (regs.PULLIN_CONFIG, make_pullin_config(2, 2, fallback=2)),
+                              (regs.PULLIN_CONFIG, make_pullin_config(1, 1, fallback=2)),
                               (regs.SYNC_CONFIG, make_sync_config(windows=1)),
                               (regs.STATUS_INTERVAL, 1)):
             assert not self.write(offset, value)
@@ -78,12 +79,13 @@ class Scene:
         self.time += count
         self.dgn.samples(i, q)
 
-    def hand_off(self):
+    def hand_off(self, start_pullin=True):
         """Starts the channel on the signal at period 1, and spies on its full dumps."""
         self.run(1)
         for address, data in self.start.writes(self.channel):
             assert not self.dgn.write(address, data)
-        assert not self.write(regs.CONFIG, make_config(tp=1, loop=True, records=True))
+        assert not self.write(regs.CONFIG, make_config(tp=1, loop=True, records=True,
+                                                       start_pullin=start_pullin))
         assert not self.write(regs.COMMAND, regs.COMMAND_HANDOFF)
         channel = self.dgn.channels[self.channel]
         original = channel.epoch
@@ -95,15 +97,25 @@ class Scene:
 
         channel.epoch = spy
 
-    def lose_lock(self, locked_periods=4):
-        """Runs locked, then turns the carrier; returns the period of the lost lock."""
+    def lock(self):
+        """Runs to the end of the period in which the channel locks; returns that period."""
+        channel = self.dgn.channels[self.channel]
+        for _ in range(40):
+            self.run(1)
+            if channel.lock.locked:
+                assert channel.state == regs.TRACK
+                return self.time // self.samples - 1
+        raise AssertionError("the channel never locked")
+
+    def lose_lock(self):
+        """Locks, then turns the carrier until the channel is in Reacquire."""
         self.hand_off()
-        self.run(locked_periods)
-        assert self.dgn.channels[self.channel].lock.locked
+        self.lock()
+        assert self.dgn.channels[self.channel].pilot_synced
+        self.run(1)
         self.turned = True
         self.run(2)
         assert self.dgn.channels[self.channel].state == regs.REACQUIRE
-        return next(d.period for d, state in self.dumps if state == regs.REACQUIRE) - 1
 
     def request_dump(self):
         """The first full-period dump handled in Reacquire."""
@@ -134,15 +146,15 @@ def expected_request(dump, length, pilot_length, blocks):
     reference = dump.period + next_sample // samples
     next_sample %= samples
     offset = next_sample // 2
-    count = -(-2 * length // 64)
-    centre = floor(Fraction(offset, 64) + Fraction(1, 2))
-    walk = [(centre - blocks // 2 + k) % count for k in range(blocks)]
+    count = min(blocks, -(-2 * length // 64))
+    first = floor(Fraction(offset + 32 - 32 * count, 64))
+    walk = list(range(first, first + count))
     return reference % TWO32, (dump.pilot_index + 1) % pilot_length, offset, walk
 
 
 def expected_arm(offset, rate, last_period, reference, length):
     doppler = signed(floor(Fraction(rate * 2 * length * 37347542, 1 << 31)))
-    arm_period = last_period + 4
+    arm_period = last_period + 8
     t = (arm_period - reference) % TWO32
     position = floor(offset + Fraction(1, 2) - Fraction(t * doppler, TWO32)) % (2 * length)
     return (arm_period & 0xFFFF) << 16 | 2 * position
@@ -153,7 +165,7 @@ def expected_arm(offset, rate, last_period, reference, length):
 def test_fallback_reacquires_and_hands_off_into_pull_in():
     scene = Scene()
     scene.lose_lock()
-    scene.run(16)
+    scene.run(24)
     dgn = scene.dgn
     records = dgn.records()
     status = by(records, regs.RECORD_STATUS, scene.channel)
@@ -200,10 +212,10 @@ def test_fallback_reacquires_and_hands_off_into_pull_in():
     assert scene.read(regs.INIT_PILOT_STATES) == PILOT_STATES[0] | PILOT_STATES[1] << 16
     assert scene.read(regs.INIT_SECONDARY) == (scene.start.data_index
                                                | scene.start.pilot_index << 8)
-    assert scene.read(regs.CONFIG) == make_config(tp=1, loop=True, records=True)
+    assert scene.read(regs.CONFIG) == make_config(tp=1, loop=True, records=True,
+                                                  start_pullin=True)
 
-    # Armed with the new start rates, then Pull-in from the arm sample although
-    # START_PULLIN is clear
+    # Armed with the new start rates, then Pull-in from the arm sample
     assert armed.words[1:3] == [carrier % TWO32, code_rate]
     assert pullin.words[0] >> 16 == arm >> 16
     assert pullin.words[1:3] == armed.words[1:3]
@@ -233,15 +245,30 @@ def test_fast_path_matches_reference_through_reacquisition():
 def test_first_capture_of_a_reacquisition_job_can_be_set():
     scene = Scene()
     scene.hand_off()
-    scene.run(4)
-    # the first full dump in Reacquire falls in period 6, so the job is taken there
-    scene.dgn.reacquisition_start(scene.channel, 9)
+    first = scene.lock() + 8
+    scene.dgn.reacquisition_start(scene.channel, first)
+    scene.run(1)
     scene.turned = True
-    scene.run(22)
-    assert scene.request_dump().period == 6
+    scene.run(30)
+    assert scene.request_dump().period < first - 1
     (record,) = scene.records(regs.RECORD_PEAKS, scene.channel)
-    assert record.words[1] == 9
-    assert scene.read(regs.ARM_TIME) >> 16 == 9 + 10 - 1 + 4
+    assert record.words[1] == first
+    assert scene.read(regs.ARM_TIME) >> 16 == first + 10 - 1 + 8
+
+
+def test_without_a_synchronized_pilot_fallback_2_pulls_in_again():
+    scene = Scene()
+    scene.hand_off(start_pullin=False)
+    scene.lock()
+    assert not scene.read(regs.CHANNEL_STATUS) & 1 << 12
+    scene.run(1)
+    scene.turned = True
+    scene.run(3)
+    status = scene.records(regs.RECORD_STATUS, scene.channel)
+    assert regs.REACQUIRE not in [state_of(r) for r in status]
+    lost = [k for k, r in enumerate(status) if r.words[0] & 0x1FF == 0x014][-1]
+    assert state_of(status[lost + 1]) == regs.PULLIN
+    assert not scene.dgn.engine.requests and scene.dgn.engine.run is None
 
 
 def test_coherent_sums_and_walk_of_a_longer_job():
@@ -276,20 +303,20 @@ def test_undetected_job_stops_the_channel():
     assert scene.dgn.read(regs.IRQ_STATUS)[0] & DONE
 
 
-def test_refused_job_stops_the_channel_without_a_record():
-    # at L = 16 the period budget allows four replays, so c = 5 is refused when taken
+def test_short_code_takes_one_block():
+    # at L = 16 there is one block, so c = 5 gives R = 1, which fits the period budget
     scene = Scene(length=16, config=eng.reacq_config(blocks=5))
-    scene.hand_off()
-    scene.run(4)
-    scene.turned = True
-    scene.run(16)
+    scene.lose_lock()
+    scene.run(30)
+    (run,) = scene.dgn.engine.finished_runs
+    assert run.groups == [[(0, 0)]] and run.job.replays == 1
     records = scene.records()
-    assert not [r for r in records if r.type == regs.RECORD_PEAKS]
+    (record,) = by(records, regs.RECORD_PEAKS, scene.channel)
+    assert record.words[0] == 0x12 and record.words[4] & 0xFFFF < 32
+    assert not scene.dgn.read(regs.IRQ_STATUS)[0] & REFUSED
     status = by(records, regs.RECORD_STATUS, scene.channel)
-    assert [(state_of(r), generation_of(r)) for r in status[-2:]] == [(5, 2), (0, 3)]
-    irq = scene.dgn.read(regs.IRQ_STATUS)[0]
-    assert irq & REFUSED and not irq & DONE
-    assert scene.dgn.engine.run is None
+    states = [(state_of(r), generation_of(r)) for r in status]
+    assert states[states.index((5, 2)):][:3] == [(5, 2), (1, 3), (2, 3)]
 
 
 # generations
@@ -320,48 +347,51 @@ def test_mode_change_in_reacquire_drops_the_job():
     records = scene.records()
     assert not [r for r in records if r.type == regs.RECORD_PEAKS]
     status = by(records, regs.RECORD_STATUS, scene.channel)
-    # CONFIG has START_PULLIN clear, so the channel goes back to Track
-    assert [(state_of(r), generation_of(r)) for r in status
-            if state_of(r) in (1, 5) or r.masks[0] == 0xFFFF][-2:] == [(5, 2), (4, 3)]
-    assert scene.read(regs.CHANNEL_STATUS) & 0xFF == 0x34
+    # CONFIG has START_PULLIN set, so the channel goes to Pull-in
+    states = [(state_of(r), generation_of(r)) for r in status]
+    assert states[states.index((5, 2)):][:2] == [(5, 2), (2, 3)]
+
+
+def push_host_job(dgn, terms, reference=0):
+    for address, data in eng.job_writes(block_count=2, replays=2, terms=terms, threshold=0,
+                                        reference=reference, data_states=DATA_STATES,
+                                        pilot_states=PILOT_STATES):
+        assert not dgn.write(address, data)
+    assert not dgn.write(eng.JOB_PUSH, 0)
 
 
 def test_request_goes_ahead_of_queued_host_jobs_and_survives_a_cancel():
     scene = Scene()
     dgn = scene.dgn
     scene.hand_off()
-    scene.run(3)
-    # a host job captures periods 4 to 7, and two more wait behind it
+    locked = scene.lock()
+    # a host job captures the eight periods after the lock, and two more wait behind it
     for _ in range(3):
-        for address, data in eng.job_writes(block_count=2, replays=2, terms=4, threshold=0,
-                                            reference=4, data_states=DATA_STATES,
-                                            pilot_states=PILOT_STATES):
-            assert not dgn.write(address, data)
-        assert not dgn.write(eng.JOB_PUSH, 0)
+        push_host_job(dgn, 8)
     assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY | 2
+    scene.run(1)
     scene.turned = True
     scene.run(3)
-    assert scene.request_dump().period <= 6
+    assert scene.dgn.channels[scene.channel].state == regs.REACQUIRE
     assert dgn.engine.requests
-    scene.run(2)
+    scene.run(5)
     # the channel's job took the engine as the host job ended, and the queue holds two
     assert dgn.engine.run.job.source == scene.channel
     assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY | 2
     assert not dgn.write(eng.JOB_CANCEL, 0)
     assert dgn.engine.run.job.source == scene.channel
     assert dgn.read(eng.JOB_STATUS)[0] == eng.STATUS_BUSY
-    scene.run(16)
+    scene.run(24)
     records = dgn.records()
     host = by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)
     (channel,) = by(records, regs.RECORD_PEAKS, scene.channel)
-    assert [(r.words[0] & 0xF, r.words[1]) for r in host] == [(0, 4)]
-    assert channel.words[1] == 9
-    assert state_of(by(records, regs.RECORD_STATUS, scene.channel)[-1]) == regs.PULLIN
+    assert [(r.words[0] & 0xF, r.words[1]) for r in host] == [(0, locked + 1)]
+    assert channel.words[1] == locked + 10
+    states = [state_of(r) for r in by(records, regs.RECORD_STATUS, scene.channel)]
+    assert states[states.index(regs.REACQUIRE):][:3] == [5, 1, 2]
 
     # job numbers count host pushes only
-    for address, data in eng.job_writes(block_count=1, replays=1, terms=1):
-        assert not dgn.write(address, data)
-    assert not dgn.write(eng.JOB_PUSH, 0)
+    push_host_job(dgn, 1)
     scene.run(3)
     (late,) = scene.records(regs.RECORD_PEAKS, eng.HOST_SOURCE)
     assert late.words[0] & 0xF == 3
@@ -371,12 +401,11 @@ def test_stop_drops_a_request_that_waits():
     scene = Scene()
     dgn = scene.dgn
     scene.hand_off()
-    scene.run(3)
-    for address, data in eng.job_writes(block_count=2, replays=2, terms=6, threshold=0):
-        assert not dgn.write(address, data)
-    assert not dgn.write(eng.JOB_PUSH, 0)
+    scene.lock()
+    push_host_job(dgn, 10)
+    scene.run(1)
     scene.turned = True
-    scene.run(4)
+    scene.run(3)
     assert dgn.engine.requests
     assert not scene.write(regs.COMMAND, regs.COMMAND_STOP)
     assert not dgn.engine.requests
@@ -387,9 +416,44 @@ def test_stop_drops_a_request_that_waits():
     assert dgn.engine.run is None
 
 
+def waiting_request(channel, period=7):
+    made = eng.Reacquisition(channel, 1, 100, period, 0, 20, 1023, 0, (1, 1), (1, 1), 0)
+    return made
+
+
+def test_channels_in_rotation_and_the_queue_head_after_one_channel_job():
+    engine = eng.Engine()
+    code = CodeSetup(0, 0, 1023, 1023, 0, 1, 0, 20)
+    generations = [(0, 0)] * regs.CHANNELS
+
+    def push():
+        for address, data in eng.job_writes(block_count=1, replays=1, terms=50):
+            assert not engine.write(address, data, code, generations)[0]
+        assert not engine.write(eng.JOB_PUSH, 0, code, generations)[0]
+
+    def next_job():
+        engine.run = None
+        engine._start_next(10, code, [])
+        job = engine.run.job
+        return job.number if job.request is None else "c%d" % job.source
+
+    push()
+    push()
+    for channel in (9, 3):
+        engine.request(waiting_request(channel), 7, code)
+    # channel 3 follows channel 15 in rotation, and host job 1 waited at the head
+    assert [next_job(), next_job(), next_job()] == ["c3", 1, "c9"]
+    for channel in (3, 12):
+        engine.request(waiting_request(channel), 8, code)
+    push()
+    push()
+    # host job 2 waited at the head while channel 9's job ran
+    assert [next_job(), next_job(), next_job(), next_job()] == [2, "c12", 3, "c3"]
+
+
 # automatic handoff of a host job
 
-def host_scene(auto=True, threshold=1_000_000, stop_after_push=False):
+def host_scene(auto=True, threshold=1_000_000, stops=0):
     scene = Scene(channel=5, doppler=30000.0)
     dgn = scene.dgn
     scene.run(2)
@@ -402,7 +466,7 @@ def host_scene(auto=True, threshold=1_000_000, stop_after_push=False):
         assert not dgn.write(address, data)
     assert not scene.write(regs.INIT_SECONDARY, 0x0203)
     assert not dgn.write(eng.JOB_PUSH, 0)
-    if stop_after_push:
+    for _ in range(stops):
         assert not scene.write(regs.COMMAND, regs.COMMAND_STOP)
     scene.run(12)
     return scene, scene.records()
@@ -430,12 +494,14 @@ def test_host_job_hands_its_channel_off_from_the_best_peak():
     assert status[1].words[0] >> 16 == arm >> 16
 
 
-def test_host_handoff_is_dropped_after_a_generation_change():
-    scene, records = host_scene(stop_after_push=True)
-    assert len(by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)) == 1
-    assert not by(records, regs.RECORD_STATUS, 5)
-    assert scene.read(regs.ARM_TIME) == 0 and scene.read(regs.INIT_CARRIER_RATE) == 0
-    assert scene.read(regs.CHANNEL_STATUS) == 0x10
+def test_host_handoff_is_dropped_after_any_generation_advance():
+    # sixteen stops bring the 4-bit generation back to its value at the push
+    for stops, status in ((1, 0x10), (16, 0)):
+        scene, records = host_scene(stops=stops)
+        assert len(by(records, regs.RECORD_PEAKS, eng.HOST_SOURCE)) == 1
+        assert not by(records, regs.RECORD_STATUS, 5)
+        assert scene.read(regs.ARM_TIME) == 0 and scene.read(regs.INIT_CARRIER_RATE) == 0
+        assert scene.read(regs.CHANNEL_STATUS) == status
 
 
 def test_host_job_without_detection_or_auto_handoff_hands_nothing_off():
@@ -450,12 +516,13 @@ def test_host_job_without_detection_or_auto_handoff_hands_nothing_off():
 def test_late_handoff_misses_its_arm_and_a_stale_one_is_dropped():
     scene = Scene(channel=7)
     dgn = scene.dgn
-    scene.run(6)
-    past = eng.Handoff(7, 0, 0, 10, 0, 0, scene.length, DATA_STATES, PILOT_STATES)
-    stale = eng.Handoff(7, 5, 0, 10, 20, 0, scene.length, DATA_STATES, PILOT_STATES)
+    scene.run(12)
+    # armed in period 8, which has passed
+    past = eng.Handoff(7, 0, 0, 10, 0, 0, scene.length, DATA_STATES, PILOT_STATES, 0)
+    stale = eng.Handoff(7, 0, 0, 10, 20, 0, scene.length, DATA_STATES, PILOT_STATES, 16)
     dgn.engine.actions += [past, stale]
     dgn._engine_actions()
     status = by(dgn.records(), regs.RECORD_STATUS, 7)
     assert [r.words[0] & 0x2FF for r in status] == [0x11, 0x210]
     assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_MISSED_ARM
-    assert scene.read(regs.ARM_TIME) == 4 << 16 | 20
+    assert scene.read(regs.ARM_TIME) == 8 << 16 | 20
