@@ -271,6 +271,23 @@ def test_without_a_synchronized_pilot_fallback_2_pulls_in_again():
     assert not scene.dgn.engine.requests and scene.dgn.engine.run is None
 
 
+def test_job_takes_the_lfsr_states_at_the_request():
+    scene = Scene(threshold=0xFFFF_FFFF)
+    scene.hand_off()
+    scene.lock()
+    # staged while the channel tracks, so the request takes them
+    assert not scene.write(regs.INIT_DATA_STATES, 0x0777_1FFF)
+    scene.run(1)
+    scene.turned = True
+    scene.run(3)
+    assert scene.dgn.engine.run is not None
+    assert not scene.write(regs.INIT_PILOT_STATES, 0x0555_1FFF)
+    scene.run(14)
+    (run,) = scene.dgn.engine.finished_runs
+    assert run.job.data_states == (0x1FFF, 0x0777)
+    assert run.job.pilot_states == PILOT_STATES
+
+
 def test_coherent_sums_and_walk_of_a_longer_job():
     config = eng.reacq_config(blocks=3, terms=2, coherent=3, scale=1)
     scene = Scene(length=100, config=config, threshold=200_000)
