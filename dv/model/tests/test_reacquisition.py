@@ -30,8 +30,9 @@ class Scene:
     when the carrier turns by a quarter cycle; its fallback is aided reacquisition."""
 
     def __init__(self, length=64, channel=2, doppler=3000.0, threshold=1_000_000,
-                 config=eng.reacq_config(), seed=1, slow=False):
+                 config=eng.reacq_config(), seed=1, slow=False, code_phase=None):
         self.dgn = Dgn(slow=slow)
+        self.code_phase = length / 2 if code_phase is None else code_phase
         self.length = length
         self.samples = 4 * length
         self.channel = channel
@@ -57,7 +58,7 @@ class Scene:
     def _signal(self, doppler, phase):
         return Signal(DATA_STATES, PILOT_STATES, length=self.length, short_cycle=self.length,
                       data_secondary=(0, 1), pilot_secondary=PILOT_CODE,
-                      code_phase=self.length / 2, doppler=doppler, carrier_phase=phase)
+                      code_phase=self.code_phase, doppler=doppler, carrier_phase=phase)
 
     def write(self, offset, value, channel=None):
         channel = self.channel if channel is None else channel
@@ -84,6 +85,8 @@ class Scene:
         self.run(1)
         for address, data in self.start.writes(self.channel):
             assert not self.dgn.write(address, data)
+        # the chip's fraction is left out, so the replica lags the signal by it
+        assert not self.write(regs.INIT_CODE_PHASE, 0)
         assert not self.write(regs.CONFIG, make_config(tp=1, loop=True, records=True,
                                                        start_pullin=start_pullin))
         assert not self.write(regs.COMMAND, regs.COMMAND_HANDOFF)
@@ -286,6 +289,25 @@ def test_job_takes_the_lfsr_states_at_the_request():
     (run,) = scene.dgn.engine.finished_runs
     assert run.job.data_states == (0x1FFF, 0x0777)
     assert run.job.pilot_states == PILOT_STATES
+
+
+def test_window_across_the_code_end_keeps_the_nh_index():
+    # the lane's epochs fall on the last sample of a period, so o = 0 in period P + 1, and
+    # the signal leads the replica by one half chip, at pair 2L - 1 of the capture before
+    scene = Scene(code_phase=0.5)
+    scene.lose_lock()
+    scene.run(24)
+    dump = scene.request_dump()
+    assert dump.position == 4 * scene.length - 1
+    (run,) = scene.dgn.engine.finished_runs
+    assert (run.job.reference, run.job.request.offset) == (dump.period + 1, 0)
+    assert run.groups == [[(0, -1), (0, 0)]]
+    (record,) = scene.records(regs.RECORD_PEAKS, scene.channel)
+    assert record.words[4] == 2 * scene.length - 1
+    # the cell before pair 0, wiped with the NH chip of the period before, is the best, and
+    # the cell at 0 the second
+    assert record.words[6] == 0 and record.words[7] < record.words[5]
+    assert scene.read(regs.ARM_TIME) & 0xFFFF == 2 * (2 * scene.length - 1)
 
 
 def test_coherent_sums_and_walk_of_a_longer_job():
