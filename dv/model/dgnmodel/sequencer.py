@@ -245,8 +245,8 @@ class Channel:
     def _fallback(self, period):
         """Loss of lock or failed synchronization at the job of a dump."""
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
-        if fallback == FALLBACK_REACQUIRE and not self.pilot_synced:
-            # without a synchronized pilot the job would have no valid NH phase
+        if fallback == FALLBACK_REACQUIRE and self.state == NH_SYNC:
+            # a failed NH sync leaves no valid pilot index for the job
             fallback = FALLBACK_PULLIN
         rates = self.pending_rates()
         irq = self._restart()

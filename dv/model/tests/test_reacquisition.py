@@ -30,9 +30,10 @@ class Scene:
     when the carrier turns by a quarter cycle; its fallback is aided reacquisition."""
 
     def __init__(self, length=64, channel=2, doppler=3000.0, threshold=1_000_000,
-                 config=eng.reacq_config(), seed=1, slow=False, code_phase=None):
+                 config=eng.reacq_config(), seed=1, slow=False, code_phase=None, symbols=None):
         self.dgn = Dgn(slow=slow)
         self.code_phase = length / 2 if code_phase is None else code_phase
+        self.symbols = symbols
         self.length = length
         self.samples = 4 * length
         self.channel = channel
@@ -58,7 +59,8 @@ class Scene:
     def _signal(self, doppler, phase):
         return Signal(DATA_STATES, PILOT_STATES, length=self.length, short_cycle=self.length,
                       data_secondary=(0, 1), pilot_secondary=PILOT_CODE,
-                      code_phase=self.code_phase, doppler=doppler, carrier_phase=phase)
+                      code_phase=self.code_phase, doppler=doppler, carrier_phase=phase,
+                      symbols=self.symbols)
 
     def write(self, offset, value, channel=None):
         channel = self.channel if channel is None else channel
@@ -259,18 +261,41 @@ def test_first_capture_of_a_reacquisition_job_can_be_set():
     assert scene.read(regs.ARM_TIME) >> 16 == first + 10 - 1 + 8
 
 
-def test_without_a_synchronized_pilot_fallback_2_pulls_in_again():
+def test_track_without_nh_sync_takes_fallback_2():
     scene = Scene()
     scene.hand_off(start_pullin=False)
     scene.lock()
+    # handed off straight into Track, the pilot index is the host's INIT_SECONDARY
     assert not scene.read(regs.CHANNEL_STATUS) & 1 << 12
     scene.run(1)
     scene.turned = True
     scene.run(3)
     status = scene.records(regs.RECORD_STATUS, scene.channel)
-    assert regs.REACQUIRE not in [state_of(r) for r in status]
+    assert regs.PULLIN not in [state_of(r) for r in status]
     lost = [k for k, r in enumerate(status) if r.words[0] & 0x1FF == 0x014][-1]
-    assert state_of(status[lost + 1]) == regs.PULLIN
+    assert state_of(status[lost + 1]) == regs.REACQUIRE
+    assert scene.dgn.engine.run is not None or scene.dgn.engine.requests
+
+
+def test_failed_nh_sync_takes_fallback_0_for_2():
+    # no data, so the data search fails its eight tries after the pilot is accepted
+    scene = Scene(symbols=[0])
+    assert not scene.write(regs.SYNC_THRESHOLD, 1_000_000)
+    assert not scene.write(regs.PULLIN_CONFIG, make_pullin_config(1, 1, fallback=2, tries=8))
+    scene.hand_off()
+    synced = False
+    for _ in range(30):
+        scene.run(1)
+        channel = scene.dgn.channels[scene.channel]
+        if channel.state == regs.NH_SYNC:
+            synced = synced or bool(scene.read(regs.CHANNEL_STATUS) & 1 << 12)
+        elif synced:
+            break
+    assert synced
+    states = [state_of(r) for r in scene.records(regs.RECORD_STATUS, scene.channel)]
+    changes = [s for k, s in enumerate(states) if k == 0 or s != states[k - 1]]
+    assert changes == [regs.ARMED, regs.PULLIN, regs.NH_SYNC, regs.PULLIN]
+    assert regs.REACQUIRE not in states and regs.TRACK not in states
     assert not scene.dgn.engine.requests and scene.dgn.engine.run is None
 
 
