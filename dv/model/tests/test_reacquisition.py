@@ -461,6 +461,54 @@ def test_request_goes_ahead_of_queued_host_jobs_and_survives_a_cancel():
     assert late.words[0] & 0xF == 3
 
 
+def test_request_keeps_c_and_the_take_reads_k_m_scale_and_threshold():
+    scene = Scene()
+    dgn = scene.dgn
+    scene.hand_off()
+    scene.lock()
+    push_host_job(dgn, 8)
+    scene.run(1)
+    scene.turned = True
+    scene.run(3)
+    assert dgn.engine.requests and dgn.engine.run.job.request is None
+    # written while the request waits behind the host job
+    assert not dgn.write(eng.REACQ_CONFIG, eng.reacq_config(blocks=1, terms=3, coherent=5,
+                                                            scale=2))
+    assert not dgn.write(eng.REACQ_THRESHOLD, 12345)
+    scene.run(5)
+    job = dgn.engine.run.job
+    assert job.source == scene.channel
+    # c = 2 at the request and B = 128 / 64 = 2 at L = 64
+    assert (job.replays, job.block_count) == (2, 2)
+    assert (job.terms, job.coherent, job.scale, job.threshold) == (3, 5, 2, 12345)
+
+
+def test_rotation_starts_at_channel_0_after_a_core_reset():
+    dgn = Dgn()
+    code = CodeSetup(0, 0, 1023, 1023, 0, 1, 0, 20)
+
+    def served(channels):
+        engine = dgn.engine
+        # a busy engine holds the requests until they are taken one by one
+        engine.run = object()
+        for channel in channels:
+            engine.request(waiting_request(channel), 7, code)
+        order = []
+        while engine.requests:
+            engine.run = None
+            engine._start_next(10, code, [])
+            order.append(engine.run.job.source)
+        engine.run = None
+        return order
+
+    assert served([15, 1]) == [1, 15]
+    assert served([14]) == [14]
+    assert served([15, 1]) == [15, 1]
+    assert served([14]) == [14]
+    dgn.core_reset()
+    assert served([15, 1]) == [1, 15]
+
+
 def test_stop_drops_a_request_that_waits():
     scene = Scene()
     dgn = scene.dgn
