@@ -86,7 +86,7 @@ core_clk has a period of 2.444 ns and fe_clk exactly ten times that. The
 phase of fe_clk is drawn from the seed, and it is kept off every core_clk
 edge, so no driven input changes on a sampling edge. Both resets fall 0.6 ns
 into the run, so that asynchronous resets see an edge. fe_rst_n is released
-after four fe_clk cycles and core_rst_n four cycles later, so the core never
+after eight fe_clk cycles and core_rst_n eight cycles later, so the core never
 sees a front-end reset of its own at start-up. Stream line 0 is driven eight
 fe_clk cycles after that. Samples are counted from this core reset.
 

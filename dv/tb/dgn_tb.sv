@@ -10,7 +10,7 @@ module dgn_tb;
   localparam int ACCESS_LIMIT = 64;
   localparam int RESET_SYNC_EDGES = 3;
   localparam int ERROR_LIMIT = 20;
-  localparam int RESET_LINES = 4;
+  localparam int RESET_LINES = 8;
   localparam int START_LINES = 8;
   localparam longint SETTLE_LINES = 16;
   localparam int POLL_PAUSE = 16;
