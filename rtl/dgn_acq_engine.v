@@ -3,35 +3,35 @@
 module dgn_acq_engine #(
     parameter CHANNELS = `DGN_CHANNELS
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         s_frame_valid,
-    input  wire [    `DGN_SAMPLE_W-1:0] s_frame_i,
-    input  wire [    `DGN_SAMPLE_W-1:0] s_frame_q,
-    input  wire                         s_frame_tic,
-    input  wire [  `DGN_POSITION_W-1:0] s_frame_position,
-    input  wire [    `DGN_PERIOD_W-1:0] s_frame_period,
-    input  wire [      `DGN_LFSR_W-1:0] data_taps_a,
-    input  wire [      `DGN_LFSR_W-1:0] data_taps_b,
-    input  wire [      `DGN_LFSR_W-1:0] pilot_taps_a,
-    input  wire [      `DGN_LFSR_W-1:0] pilot_taps_b,
-    input  wire [      `DGN_CHIP_W-1:0] code_length,
-    input  wire [      `DGN_CHIP_W-1:0] short_cycle,
-    input  wire [       `DGN_SEC_W-1:0] sec_pilot,
-    input  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
-    input  wire [      `DGN_RATE_W-1:0] code_nominal,
-    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           s_frame_valid,
+    input wire [      `DGN_SAMPLE_W-1:0] s_frame_i,
+    input wire [      `DGN_SAMPLE_W-1:0] s_frame_q,
+    input wire                           s_frame_tic,
+    input wire [    `DGN_POSITION_W-1:0] s_frame_position,
+    input wire [      `DGN_PERIOD_W-1:0] s_frame_period,
+    input wire [        `DGN_LFSR_W-1:0] data_taps_a,
+    input wire [        `DGN_LFSR_W-1:0] data_taps_b,
+    input wire [        `DGN_LFSR_W-1:0] pilot_taps_a,
+    input wire [        `DGN_LFSR_W-1:0] pilot_taps_b,
+    input wire [        `DGN_CHIP_W-1:0] code_length,
+    input wire [        `DGN_CHIP_W-1:0] short_cycle,
+    input wire [         `DGN_SEC_W-1:0] sec_pilot,
+    input wire [  `DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+    input wire [        `DGN_RATE_W-1:0] code_nominal,
+    input wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
-    input  wire                          s_reacq_valid,
-    output wire                          s_reacq_ready,
-    input  wire [    `DGN_CHANNEL_W-1:0] s_reacq_channel,
-    input  wire [        `DGN_GEN_W-1:0] s_reacq_generation,
-    input  wire [       `DGN_RATE_W-1:0] s_reacq_carrier_rate,
-    input  wire [   `DGN_POSITION_W-1:0] s_reacq_position,
+    input  wire                         s_reacq_valid,
+    output wire                         s_reacq_ready,
+    input  wire [   `DGN_CHANNEL_W-1:0] s_reacq_channel,
+    input  wire [       `DGN_GEN_W-1:0] s_reacq_generation,
+    input  wire [      `DGN_RATE_W-1:0] s_reacq_carrier_rate,
+    input  wire [  `DGN_POSITION_W-1:0] s_reacq_position,
     input  wire [`DGN_PERIOD_LOW_W-1:0] s_reacq_period,
-    input  wire [  `DGN_SEC_INDEX_W-1:0] s_reacq_pilot_index,
-    input  wire [     2*`DGN_LFSR_W-1:0] s_reacq_data_states,
-    input  wire [     2*`DGN_LFSR_W-1:0] s_reacq_pilot_states,
+    input  wire [ `DGN_SEC_INDEX_W-1:0] s_reacq_pilot_index,
+    input  wire [    2*`DGN_LFSR_W-1:0] s_reacq_data_states,
+    input  wire [    2*`DGN_LFSR_W-1:0] s_reacq_pilot_states,
 
     output wire                       m_handoff_valid,
     input  wire                       m_handoff_ready,
@@ -44,38 +44,26 @@ module dgn_acq_engine #(
     output wire [  2*`DGN_LFSR_W-1:0] m_handoff_data_states,
     output wire [  2*`DGN_LFSR_W-1:0] m_handoff_pilot_states,
 
-    input  wire                         s_cfg_valid,
-    input  wire                         s_cfg_write,
-    input  wire [      `DGN_ADDR_W-1:0] s_cfg_addr,
-    input  wire [      `DGN_DATA_W-1:0] s_cfg_wdata,
-    output wire                         s_cfg_ack,
-    output wire                         s_cfg_error,
-    output wire [      `DGN_DATA_W-1:0] s_cfg_rdata,
-    output wire                         m_rec_valid,
-    input  wire                         m_rec_ready,
-    output wire [      `DGN_DATA_W-1:0] m_rec_data,
-    output wire                         m_rec_last,
-    output wire                         search_done_event,
-    output wire                         search_skip_event,
-    output wire                         job_refused_event
+    input  wire                   s_cfg_valid,
+    input  wire                   s_cfg_write,
+    input  wire [`DGN_ADDR_W-1:0] s_cfg_addr,
+    input  wire [`DGN_DATA_W-1:0] s_cfg_wdata,
+    output wire                   s_cfg_ack,
+    output wire                   s_cfg_error,
+    output wire [`DGN_DATA_W-1:0] s_cfg_rdata,
+    output wire                   m_rec_valid,
+    input  wire                   m_rec_ready,
+    output wire [`DGN_DATA_W-1:0] m_rec_data,
+    output wire                   m_rec_last,
+    output wire                   search_done_event,
+    output wire                   search_skip_event,
+    output wire                   job_refused_event
 );
 
   localparam ADDRESS_W = 15;
   localparam PAIR_W = 5;
   localparam TAG_W = 20;
   localparam ENERGY_W = 32;
-
-  // sequencer link, not yet driven
-  assign s_reacq_ready = 1'b0;
-  assign m_handoff_valid = 1'b0;
-  assign m_handoff_channel = {`DGN_CHANNEL_W{1'b0}};
-  assign m_handoff_generation = {`DGN_GEN_W{1'b0}};
-  assign m_handoff_detected = 1'b0;
-  assign m_handoff_carrier_rate = {`DGN_RATE_W{1'b0}};
-  assign m_handoff_code_rate = {`DGN_RATE_W{1'b0}};
-  assign m_handoff_arm_time = {`DGN_ARM_TIME_W{1'b0}};
-  assign m_handoff_data_states = {2 * `DGN_LFSR_W{1'b0}};
-  assign m_handoff_pilot_states = {2 * `DGN_LFSR_W{1'b0}};
 
   // job queue and registers
   wire [                 4:0] capture_threshold;
@@ -84,10 +72,16 @@ module dgn_acq_engine #(
   wire                        skip_seen;
   wire                        refused;
   wire                        job_start;
+  wire                        job_reacq;
+  wire                        reacq_refused;
+  wire                        job_handoff;
+  wire [  `DGN_CHANNEL_W-1:0] job_channel;
+  wire [      `DGN_GEN_W-1:0] job_generation;
+  wire [     `DGN_RATE_W-1:0] job_rate;
   wire [                15:0] job_first_bin;
   wire [                 7:0] job_bin_count;
   wire [                15:0] job_bin_step;
-  wire [                 9:0] job_first_block;
+  wire [                10:0] job_first_block;
   wire [                 9:0] job_block_count;
   wire [                 4:0] job_pairs;
   wire [                 7:0] job_terms;
@@ -102,128 +96,178 @@ module dgn_acq_engine #(
   wire [   `DGN_PERIOD_W-1:0] job_reference;
   wire [                 3:0] job_number;
 
-  dgn_acq_jobs u_jobs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_cfg_valid      (s_cfg_valid),
-      .s_cfg_write      (s_cfg_write),
-      .s_cfg_addr       (s_cfg_addr),
-      .s_cfg_wdata      (s_cfg_wdata),
-      .s_cfg_ack        (s_cfg_ack),
-      .s_cfg_error      (s_cfg_error),
-      .s_cfg_rdata      (s_cfg_rdata),
-      .capture_threshold(capture_threshold),
-      .cancel           (cancel),
-      .code_length      (code_length),
-      .busy             (busy),
-      .skip_seen        (skip_seen),
-      .refused_event    (refused),
-      .job_start        (job_start),
-      .job_first_bin    (job_first_bin),
-      .job_bin_count    (job_bin_count),
-      .job_bin_step     (job_bin_step),
-      .job_first_block  (job_first_block),
-      .job_block_count  (job_block_count),
-      .job_pairs        (job_pairs),
-      .job_terms        (job_terms),
-      .job_coherent     (job_coherent),
-      .job_threshold    (job_threshold),
-      .job_mode         (job_mode),
-      .job_stop_enable  (job_stop_enable),
-      .job_nh_phase     (job_nh_phase),
-      .job_scale        (job_scale),
-      .job_data_states  (job_data_states),
-      .job_pilot_states (job_pilot_states),
-      .job_reference    (job_reference),
-      .job_number       (job_number)
+  dgn_acq_jobs #(
+      .CHANNELS(CHANNELS)
+  ) u_jobs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .channel_generation  (channel_generation),
+      .s_reacq_valid       (s_reacq_valid),
+      .s_reacq_ready       (s_reacq_ready),
+      .s_reacq_channel     (s_reacq_channel),
+      .s_reacq_generation  (s_reacq_generation),
+      .s_reacq_carrier_rate(s_reacq_carrier_rate),
+      .s_reacq_position    (s_reacq_position),
+      .s_reacq_period      (s_reacq_period),
+      .s_reacq_pilot_index (s_reacq_pilot_index),
+      .s_reacq_data_states (s_reacq_data_states),
+      .s_reacq_pilot_states(s_reacq_pilot_states),
+      .job_reacq           (job_reacq),
+      .reacq_refused       (reacq_refused),
+      .job_handoff         (job_handoff),
+      .job_channel         (job_channel),
+      .job_generation      (job_generation),
+      .job_rate            (job_rate),
+      .s_cfg_valid         (s_cfg_valid),
+      .s_cfg_write         (s_cfg_write),
+      .s_cfg_addr          (s_cfg_addr),
+      .s_cfg_wdata         (s_cfg_wdata),
+      .s_cfg_ack           (s_cfg_ack),
+      .s_cfg_error         (s_cfg_error),
+      .s_cfg_rdata         (s_cfg_rdata),
+      .capture_threshold   (capture_threshold),
+      .cancel              (cancel),
+      .code_length         (code_length),
+      .busy                (busy),
+      .skip_seen           (skip_seen),
+      .refused_event       (refused),
+      .job_start           (job_start),
+      .job_first_bin       (job_first_bin),
+      .job_bin_count       (job_bin_count),
+      .job_bin_step        (job_bin_step),
+      .job_first_block     (job_first_block),
+      .job_block_count     (job_block_count),
+      .job_pairs           (job_pairs),
+      .job_terms           (job_terms),
+      .job_coherent        (job_coherent),
+      .job_threshold       (job_threshold),
+      .job_mode            (job_mode),
+      .job_stop_enable     (job_stop_enable),
+      .job_nh_phase        (job_nh_phase),
+      .job_scale           (job_scale),
+      .job_data_states     (job_data_states),
+      .job_pilot_states    (job_pilot_states),
+      .job_reference       (job_reference),
+      .job_number          (job_number)
   );
 
   // scheduler
-  wire                     stop;
-  wire                     done;
-  wire                     done_cancelled;
-  wire                     record_done;
-  wire [`DGN_PERIOD_W-1:0] schedule_count;
-  wire [`DGN_PERIOD_W-1:0] captures;
-  wire [`DGN_PERIOD_W-1:0] group_period;
-  wire                     replay_valid;
-  wire                     replay_ready;
-  wire [`DGN_PERIOD_W-1:0] replay_period;
-  wire [       PAIR_W-1:0] replay_pair;
-  wire                     replay_first_term;
-  wire                     replay_last_term;
-  wire                     replay_block_first;
-  wire                     replay_block_last;
-  wire                     replay_coherent;
-  wire                     replay_pilot_only;
-  wire [              3:0] replay_scale;
-  wire [        TAG_W-1:0] replay_tag;
-  wire [    ADDRESS_W-1:0] replay_address;
-  wire [  `DGN_RATE_W-1:0] replay_rate;
-  wire [ `DGN_PHASE_W-1:0] replay_phase;
-  wire [              2:0] replay_sec;
-  wire [2*`DGN_LFSR_W-1:0] replay_data_states;
-  wire [2*`DGN_LFSR_W-1:0] replay_pilot_states;
-  wire                     skip_event;
-  wire                     core_idle;
+  wire                      stop;
+  wire                      withdraw;
+  wire                      reacq;
+  wire [`DGN_CHANNEL_W-1:0] channel;
+  wire                      detected;
+  wire [               7:0] best_bin;
+  wire [              15:0] best_offset;
+  wire                      done;
+  wire                      done_cancelled;
+  wire                      record_done;
+  wire [ `DGN_PERIOD_W-1:0] schedule_count;
+  wire [ `DGN_PERIOD_W-1:0] captures;
+  wire [ `DGN_PERIOD_W-1:0] group_period;
+  wire                      replay_valid;
+  wire                      replay_ready;
+  wire [ `DGN_PERIOD_W-1:0] replay_period;
+  wire [        PAIR_W-1:0] replay_pair;
+  wire                      replay_first_term;
+  wire                      replay_last_term;
+  wire                      replay_block_first;
+  wire                      replay_block_last;
+  wire                      replay_coherent;
+  wire                      replay_pilot_only;
+  wire [               3:0] replay_scale;
+  wire [         TAG_W-1:0] replay_tag;
+  wire [     ADDRESS_W-1:0] replay_address;
+  wire [   `DGN_RATE_W-1:0] replay_rate;
+  wire [  `DGN_PHASE_W-1:0] replay_phase;
+  wire [               2:0] replay_sec;
+  wire [ 2*`DGN_LFSR_W-1:0] replay_data_states;
+  wire [ 2*`DGN_LFSR_W-1:0] replay_pilot_states;
+  wire                      skip_event;
+  wire                      core_idle;
 
   dgn_acq_sched #(
       .ADDRESS_W(ADDRESS_W),
       .PAIR_W   (PAIR_W),
-      .TAG_W    (TAG_W)
+      .TAG_W    (TAG_W),
+      .CHANNELS (CHANNELS)
   ) u_sched (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .code_length          (code_length),
-      .sec_pilot            (sec_pilot),
-      .sec_pilot_length     (sec_pilot_length),
-      .s_frame_valid        (s_frame_valid),
-      .s_frame_period       (s_frame_period),
-      .job_start            (job_start),
-      .job_first_bin        (job_first_bin),
-      .job_bin_count        (job_bin_count),
-      .job_bin_step         (job_bin_step),
-      .job_first_block      (job_first_block),
-      .job_block_count      (job_block_count),
-      .job_pairs            (job_pairs),
-      .job_terms            (job_terms),
-      .job_coherent         (job_coherent),
-      .job_mode             (job_mode),
-      .job_nh_phase         (job_nh_phase),
-      .job_reference        (job_reference),
-      .job_scale            (job_scale),
-      .job_data_states      (job_data_states),
-      .job_pilot_states     (job_pilot_states),
-      .cancel               (cancel),
-      .stop                 (stop),
-      .busy                 (busy),
-      .skip_seen_event      (skip_seen),
-      .done_event           (done),
-      .done_cancelled       (done_cancelled),
-      .record_done          (record_done),
-      .schedule_count       (schedule_count),
-      .captures             (captures),
-      .group_period         (group_period),
-      .m_replay_valid       (replay_valid),
-      .m_replay_ready       (replay_ready),
-      .m_replay_period      (replay_period),
-      .m_replay_pair        (replay_pair),
-      .m_replay_first_term  (replay_first_term),
-      .m_replay_last_term   (replay_last_term),
-      .m_replay_block_first (replay_block_first),
-      .m_replay_block_last  (replay_block_last),
-      .m_replay_coherent    (replay_coherent),
-      .m_replay_pilot_only  (replay_pilot_only),
-      .m_replay_scale       (replay_scale),
-      .m_replay_data_states (replay_data_states),
-      .m_replay_pilot_states(replay_pilot_states),
-      .m_replay_tag         (replay_tag),
-      .m_replay_address     (replay_address),
-      .m_replay_rate        (replay_rate),
-      .m_replay_phase       (replay_phase),
-      .m_replay_sec         (replay_sec),
-      .skip_event           (skip_event),
-      .core_idle            (core_idle)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .code_nominal          (code_nominal),
+      .channel_generation    (channel_generation),
+      .job_reacq             (job_reacq),
+      .reacq_refused         (reacq_refused),
+      .job_handoff           (job_handoff),
+      .job_channel           (job_channel),
+      .job_generation        (job_generation),
+      .job_rate              (job_rate),
+      .withdraw              (withdraw),
+      .reacq                 (reacq),
+      .channel               (channel),
+      .detected              (detected),
+      .best_bin              (best_bin),
+      .best_offset           (best_offset),
+      .m_handoff_valid       (m_handoff_valid),
+      .m_handoff_ready       (m_handoff_ready),
+      .m_handoff_channel     (m_handoff_channel),
+      .m_handoff_generation  (m_handoff_generation),
+      .m_handoff_detected    (m_handoff_detected),
+      .m_handoff_carrier_rate(m_handoff_carrier_rate),
+      .m_handoff_code_rate   (m_handoff_code_rate),
+      .m_handoff_arm_time    (m_handoff_arm_time),
+      .m_handoff_data_states (m_handoff_data_states),
+      .m_handoff_pilot_states(m_handoff_pilot_states),
+      .code_length           (code_length),
+      .sec_pilot             (sec_pilot),
+      .sec_pilot_length      (sec_pilot_length),
+      .s_frame_valid         (s_frame_valid),
+      .s_frame_period        (s_frame_period),
+      .job_start             (job_start),
+      .job_first_bin         (job_first_bin),
+      .job_bin_count         (job_bin_count),
+      .job_bin_step          (job_bin_step),
+      .job_first_block       (job_first_block),
+      .job_block_count       (job_block_count),
+      .job_pairs             (job_pairs),
+      .job_terms             (job_terms),
+      .job_coherent          (job_coherent),
+      .job_mode              (job_mode),
+      .job_nh_phase          (job_nh_phase),
+      .job_reference         (job_reference),
+      .job_scale             (job_scale),
+      .job_data_states       (job_data_states),
+      .job_pilot_states      (job_pilot_states),
+      .cancel                (cancel),
+      .stop                  (stop),
+      .busy                  (busy),
+      .skip_seen_event       (skip_seen),
+      .done_event            (done),
+      .done_cancelled        (done_cancelled),
+      .record_done           (record_done),
+      .schedule_count        (schedule_count),
+      .captures              (captures),
+      .group_period          (group_period),
+      .m_replay_valid        (replay_valid),
+      .m_replay_ready        (replay_ready),
+      .m_replay_period       (replay_period),
+      .m_replay_pair         (replay_pair),
+      .m_replay_first_term   (replay_first_term),
+      .m_replay_last_term    (replay_last_term),
+      .m_replay_block_first  (replay_block_first),
+      .m_replay_block_last   (replay_block_last),
+      .m_replay_coherent     (replay_coherent),
+      .m_replay_pilot_only   (replay_pilot_only),
+      .m_replay_scale        (replay_scale),
+      .m_replay_data_states  (replay_data_states),
+      .m_replay_pilot_states (replay_pilot_states),
+      .m_replay_tag          (replay_tag),
+      .m_replay_address      (replay_address),
+      .m_replay_rate         (replay_rate),
+      .m_replay_phase        (replay_phase),
+      .m_replay_sec          (replay_sec),
+      .skip_event            (skip_event),
+      .core_idle             (core_idle)
   );
 
   // datapath
@@ -286,7 +330,9 @@ module dgn_acq_engine #(
       .m_cell_last          (cell_last)
   );
 
-  // peak list and record
+  // peak list and record, a channel's job under the channel's own source
+  wire [4:0] record_source = reacq ? {1'b0, channel} : `DGN_SOURCE_HOST_JOB;
+
   dgn_acq_peaks #(
       .TAG_W   (TAG_W),
       .ENERGY_W(ENERGY_W)
@@ -298,7 +344,11 @@ module dgn_acq_engine #(
       .job_threshold  (job_threshold),
       .job_stop_enable(job_stop_enable),
       .job_number     (job_number),
-      .cancel         (cancel),
+      .source         (record_source),
+      .cancel         (withdraw),
+      .detected       (detected),
+      .best_bin       (best_bin),
+      .best_offset    (best_offset),
       .running        (busy),
       .s_cell_valid   (cell_valid),
       .s_cell_offset  (cell_offset),

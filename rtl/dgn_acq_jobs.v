@@ -1,39 +1,58 @@
 `include "dgn_defs.vh"
 
-module dgn_acq_jobs (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        s_cfg_valid,
-    input  wire                        s_cfg_write,
-    input  wire [     `DGN_ADDR_W-1:0] s_cfg_addr,
-    input  wire [     `DGN_DATA_W-1:0] s_cfg_wdata,
-    output reg                         s_cfg_ack,
-    output reg                         s_cfg_error,
-    output reg  [     `DGN_DATA_W-1:0] s_cfg_rdata,
-    output reg  [                 4:0] capture_threshold,
-    output reg                         cancel,
-    input  wire [     `DGN_CHIP_W-1:0] code_length,
-    input  wire                        busy,
-    input  wire                        skip_seen,
-    output reg                         refused_event,
-    output wire                        job_start,
-    output wire [                15:0] job_first_bin,
-    output wire [                 7:0] job_bin_count,
-    output wire [                15:0] job_bin_step,
-    output wire [                 9:0] job_first_block,
-    output wire [                 9:0] job_block_count,
-    output wire [                 4:0] job_pairs,
-    output wire [                 7:0] job_terms,
-    output wire [                 6:0] job_coherent,
-    output wire [                31:0] job_threshold,
-    output wire [                 1:0] job_mode,
-    output wire                        job_stop_enable,
-    output wire [`DGN_SEC_INDEX_W-1:0] job_nh_phase,
-    output wire [                 3:0] job_scale,
-    output wire [   2*`DGN_LFSR_W-1:0] job_data_states,
-    output wire [   2*`DGN_LFSR_W-1:0] job_pilot_states,
-    output wire [   `DGN_PERIOD_W-1:0] job_reference,
-    output wire [                 3:0] job_number
+module dgn_acq_jobs #(
+    parameter CHANNELS = `DGN_CHANNELS
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           s_cfg_valid,
+    input  wire                           s_cfg_write,
+    input  wire [        `DGN_ADDR_W-1:0] s_cfg_addr,
+    input  wire [        `DGN_DATA_W-1:0] s_cfg_wdata,
+    output reg                            s_cfg_ack,
+    output reg                            s_cfg_error,
+    output reg  [        `DGN_DATA_W-1:0] s_cfg_rdata,
+    output reg  [                    4:0] capture_threshold,
+    output reg                            cancel,
+    input  wire [        `DGN_CHIP_W-1:0] code_length,
+    input  wire                           busy,
+    input  wire                           skip_seen,
+    output reg                            refused_event,
+    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input  wire                           s_reacq_valid,
+    output wire                           s_reacq_ready,
+    input  wire [     `DGN_CHANNEL_W-1:0] s_reacq_channel,
+    input  wire [         `DGN_GEN_W-1:0] s_reacq_generation,
+    input  wire [        `DGN_RATE_W-1:0] s_reacq_carrier_rate,
+    input  wire [    `DGN_POSITION_W-1:0] s_reacq_position,
+    input  wire [  `DGN_PERIOD_LOW_W-1:0] s_reacq_period,
+    input  wire [   `DGN_SEC_INDEX_W-1:0] s_reacq_pilot_index,
+    input  wire [      2*`DGN_LFSR_W-1:0] s_reacq_data_states,
+    input  wire [      2*`DGN_LFSR_W-1:0] s_reacq_pilot_states,
+    output wire                           job_start,
+    output wire                           job_reacq,
+    output wire                           reacq_refused,
+    output wire                           job_handoff,
+    output wire [     `DGN_CHANNEL_W-1:0] job_channel,
+    output wire [         `DGN_GEN_W-1:0] job_generation,
+    output wire [        `DGN_RATE_W-1:0] job_rate,
+    output wire [                   15:0] job_first_bin,
+    output wire [                    7:0] job_bin_count,
+    output wire [                   15:0] job_bin_step,
+    output wire [                   10:0] job_first_block,
+    output wire [                    9:0] job_block_count,
+    output wire [                    4:0] job_pairs,
+    output wire [                    7:0] job_terms,
+    output wire [                    6:0] job_coherent,
+    output wire [                   31:0] job_threshold,
+    output wire [                    1:0] job_mode,
+    output wire                           job_stop_enable,
+    output wire [   `DGN_SEC_INDEX_W-1:0] job_nh_phase,
+    output wire [                    3:0] job_scale,
+    output wire [      2*`DGN_LFSR_W-1:0] job_data_states,
+    output wire [      2*`DGN_LFSR_W-1:0] job_pilot_states,
+    output wire [      `DGN_PERIOD_W-1:0] job_reference,
+    output wire [                    3:0] job_number
 );
 
   // register offsets within the search window
@@ -50,6 +69,8 @@ module dgn_acq_jobs (
   localparam [7:0] OFFSET_PUSH = 8'h30;
   localparam [7:0] OFFSET_CANCEL = 8'h34;
   localparam [7:0] OFFSET_STATUS = 8'h38;
+  localparam [7:0] OFFSET_REACQ_CONFIG = 8'h40;
+  localparam [7:0] OFFSET_REACQ_THRESHOLD = 8'h44;
   localparam [4:0] CAPTURE_RESET = 5'd4;
 
   // packed job row
@@ -63,15 +84,19 @@ module dgn_acq_jobs (
   localparam AT_PILOT = 155;
   localparam AT_REFERENCE = 181;
   localparam AT_NUMBER = 213;
-  localparam JOB_W = 217;
+  localparam AT_GENERATION = 217;
+  localparam JOB_W = 221;
 
-  // rows 0 to 15 hold the queue, row 16 the staging registers
+  // rows 0 to 15 hold the queue, row 16 the staging registers and row 17
+  // the reacquisition settings in the fields of the job they form
   localparam ROW_W = 5;
   localparam [ROW_W-1:0] ROW_STAGING = 5'd16;
+  localparam [ROW_W-1:0] ROW_REACQ = 5'd17;
   localparam [3:0] LEVEL_FULL = 4'd15;
   localparam [4:0] MAX_PAIRS = 5'd19;
   localparam [6:0] MAX_COHERENT = 7'd100;
   localparam [4:0] MAX_COHERENT_PAIRS = 5'd9;
+  localparam [3:0] MAX_REACQ_BLOCKS = 4'd9;
 
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_READ_WAIT = 4'd1;
@@ -82,6 +107,9 @@ module dgn_acq_jobs (
   localparam [3:0] STATE_START_WAIT = 4'd6;
   localparam [3:0] STATE_START = 4'd7;
   localparam [3:0] STATE_COPY = 4'd8;
+  localparam [3:0] STATE_INIT = 4'd9;
+  localparam [3:0] STATE_REACQ_WAIT = 4'd10;
+  localparam [3:0] STATE_REACQ = 4'd11;
 
   reg  [      3:0] state_reg;
   reg  [      3:0] head_reg;
@@ -91,6 +119,7 @@ module dgn_acq_jobs (
   reg              skip_seen_reg;
   reg              refused_seen_reg;
   reg  [      7:0] offset_reg;
+  reg              reacq_current_reg;
 
   // the write data is sampled every clock, a staging write uses it in the clock after the take
   reg  [     31:0] wdata_reg;
@@ -130,8 +159,22 @@ module dgn_acq_jobs (
   wire hit_push = window && (offset == OFFSET_PUSH);
   wire hit_cancel = window && (offset == OFFSET_CANCEL);
   wire hit_status = window && (offset == OFFSET_STATUS);
+  wire hit_reacq = window && ((offset == OFFSET_REACQ_CONFIG) || (offset == OFFSET_REACQ_THRESHOLD));
   wire full = (level_reg == LEVEL_FULL);
-  wire launch = !take && (state_reg == STATE_IDLE) && !busy && !cancel && (level_reg != 4'd0);
+
+  // a channel's request goes ahead of the queue
+  wire idle = !take && (state_reg == STATE_IDLE) && !busy && !cancel;
+  wire reacq_launch = idle && s_reacq_valid;
+  wire launch = idle && !s_reacq_valid && (level_reg != 4'd0);
+
+  // reacquisition settings in range
+  wire [3:0] written_blocks = s_cfg_wdata[3:0];
+  wire [7:0] written_terms = s_cfg_wdata[15:8];
+  wire [6:0] written_coherent = s_cfg_wdata[22:16];
+  wire reacq_legal = (offset == OFFSET_REACQ_THRESHOLD) ||
+      ((written_blocks != 4'd0) && (written_blocks <= MAX_REACQ_BLOCKS) &&
+      (written_terms != 8'd0) && (written_coherent != 7'd0) &&
+      (written_coherent <= MAX_COHERENT));
 
 
   // staging register as read back
@@ -164,15 +207,30 @@ module dgn_acq_jobs (
       };
       OFFSET_DATA: staged_value = {3'd0, row_data[AT_DATA+13+:13], 3'd0, row_data[AT_DATA+:13]};
       OFFSET_PILOT: staged_value = {3'd0, row_data[AT_PILOT+13+:13], 3'd0, row_data[AT_PILOT+:13]};
+      OFFSET_REACQ_CONFIG:
+      staged_value = {
+        4'd0,
+        row_data[AT_CONTROL+13+:4],
+        1'b0,
+        row_data[AT_COUNTS+13+:7],
+        row_data[AT_COUNTS+5+:8],
+        4'd0,
+        row_data[AT_COUNTS+:4]
+      };
+      OFFSET_REACQ_THRESHOLD: staged_value = row_data[AT_THRESHOLD+:32];
       default: staged_value = row_data[AT_REFERENCE+:32];
     endcase
   end
 
   // a register write places its value in every field of the row, and the
   // mask picks the one field it belongs to; a push copies the staging row one
-  // register a clock through the same path, the job number with the last
+  // register a clock through the same path, the job number and the channel's
+  // generation with the last
   wire [`DGN_DATA_W-1:0] w = copy_reg ? staged_value : wdata_reg;
+  wire [`DGN_CHANNEL_W-1:0] staged_channel = row_data[AT_CONTROL+4+:4];
+  wire [`DGN_GEN_W-1:0] staged_generation = channel_generation[staged_channel*`DGN_GEN_W+:`DGN_GEN_W];
   wire [JOB_W-1:0] field_data = {
+    staged_generation,
     number_reg,
     w,
     w[28:16],
@@ -207,6 +265,12 @@ module dgn_acq_jobs (
       OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
       OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
       OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
+      OFFSET_REACQ_CONFIG: begin
+        field_mask[AT_COUNTS+:4] = {4{1'b1}};
+        field_mask[AT_COUNTS+5+:15] = {15{1'b1}};
+        field_mask[AT_CONTROL+13+:4] = {4{1'b1}};
+      end
+      OFFSET_REACQ_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
       default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
     endcase
   end
@@ -214,10 +278,13 @@ module dgn_acq_jobs (
   wire copy_last = copy_reg && (offset_reg == OFFSET_REFERENCE);
 
   assign write_data = field_data;
-  assign write_mask = {copy_last ? 4'hF : 4'h0, field_mask};
+  assign write_mask = {copy_last ? 8'hFF : 8'h00, field_mask};
 
-  // checks of the staged job at its push
-  wire [4:0] staged_pairs = row_data[AT_COUNTS+:5];
+  // checks of the staged job at its push, and of a channel's job at its take
+  // with R = c from row 17
+  wire reacq_take = (state_reg == STATE_REACQ);
+  wire [3:0] reacq_blocks = row_data[AT_COUNTS+:4];
+  wire [4:0] staged_pairs = reacq_take ? {1'b0, reacq_blocks} : row_data[AT_COUNTS+:5];
   wire [7:0] staged_terms = row_data[AT_COUNTS+5+:8];
   wire [6:0] staged_coherent = row_data[AT_COUNTS+13+:7];
   wire [7:0] staged_bins = row_data[AT_BINS+16+:8];
@@ -253,20 +320,24 @@ module dgn_acq_jobs (
     endcase
   end
 
+  wire fits = (code_length >= length_least);
   wire coherent_many = (staged_coherent > 7'd1);
   wire staged_legal = (staged_pairs != 5'd0) && (staged_pairs <= MAX_PAIRS) &&
-      (code_length >= length_least) && (staged_terms != 8'd0) && (staged_bins != 8'd0) &&
+      fits && (staged_terms != 8'd0) && (staged_bins != 8'd0) &&
       (staged_blocks != 10'd0) && !staged_mode[1] && (staged_coherent != 7'd0) &&
       !(coherent_many && !staged_mode[0]) && (staged_coherent <= MAX_COHERENT) &&
       !(coherent_many && staged_pairs > MAX_COHERENT_PAIRS);
 
-  wire error = s_cfg_write ? !(staged || hit_capture || (hit_push && !full) || hit_cancel) :
-      !(staged || hit_capture || hit_status);
+  wire error = s_cfg_write ?
+      !(staged || hit_capture || (hit_push && !full) || hit_cancel || (hit_reacq && reacq_legal)) :
+      !(staged || hit_capture || hit_status || hit_reacq);
   wire [`DGN_DATA_W-1:0] status = {21'd0, refused_seen_reg, skip_seen_reg, busy, 4'd0, level_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= STATE_IDLE;
+      // row 17 takes its reset values through the write port, REACQ_CONFIG
+      // while reset lasts and REACQ_THRESHOLD in the clock after
+      state_reg         <= STATE_INIT;
       head_reg          <= 4'd0;
       tail_reg          <= 4'd0;
       level_reg         <= 4'd0;
@@ -279,13 +350,14 @@ module dgn_acq_jobs (
       s_cfg_ack         <= 1'b0;
       s_cfg_error       <= 1'b0;
       s_cfg_rdata       <= {`DGN_DATA_W{1'b0}};
-      offset_reg        <= 8'd0;
-      wdata_reg         <= 32'd0;
+      offset_reg        <= OFFSET_REACQ_CONFIG;
+      wdata_reg         <= `DGN_REACQ_CONFIG_RESET;
       read_enable_reg   <= 1'b0;
       read_row_reg      <= ROW_STAGING;
-      write_enable_reg  <= 1'b0;
-      write_row_reg     <= ROW_STAGING;
+      write_enable_reg  <= 1'b1;
+      write_row_reg     <= ROW_REACQ;
       copy_reg          <= 1'b0;
+      reacq_current_reg <= 1'b0;
     end else begin
       s_cfg_ack        <= 1'b0;
       s_cfg_error      <= 1'b0;
@@ -298,13 +370,20 @@ module dgn_acq_jobs (
       if (skip_seen) skip_seen_reg <= 1'b1;
 
       case (state_reg)
+        STATE_INIT: begin
+          wdata_reg        <= 32'd0;
+          offset_reg       <= OFFSET_REACQ_THRESHOLD;
+          write_enable_reg <= 1'b1;
+          state_reg        <= STATE_IDLE;
+        end
+
         STATE_IDLE: begin
           copy_reg <= 1'b0;
           if (take) begin
             offset_reg <= offset;
-            if (staged && !s_cfg_write) begin
+            if ((staged || hit_reacq) && !s_cfg_write) begin
               read_enable_reg <= 1'b1;
-              read_row_reg    <= ROW_STAGING;
+              read_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
               state_reg       <= STATE_READ_WAIT;
             end else if (hit_push && s_cfg_write && !full) begin
               read_enable_reg <= 1'b1;
@@ -313,9 +392,9 @@ module dgn_acq_jobs (
             end else begin
               s_cfg_ack   <= 1'b1;
               s_cfg_error <= error;
-              if (staged && s_cfg_write) begin
+              if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) begin
                 write_enable_reg <= 1'b1;
-                write_row_reg    <= ROW_STAGING;
+                write_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
               end
               if (!s_cfg_write && hit_capture) s_cfg_rdata <= {27'd0, capture_threshold};
               if (!s_cfg_write && hit_status) s_cfg_rdata <= status;
@@ -328,11 +407,29 @@ module dgn_acq_jobs (
                 refused_seen_reg <= 1'b0;
               end
             end
+          end else if (reacq_launch) begin
+            read_enable_reg <= 1'b1;
+            read_row_reg    <= ROW_REACQ;
+            state_reg       <= STATE_REACQ_WAIT;
           end else if (launch) begin
             read_enable_reg <= 1'b1;
             read_row_reg    <= {1'b0, head_reg};
             state_reg       <= STATE_START_WAIT;
           end
+        end
+
+        STATE_REACQ_WAIT: begin
+          reacq_current_reg <= s_reacq_valid && (s_reacq_generation == reacq_current);
+          state_reg         <= STATE_REACQ;
+        end
+
+        // the request is taken here, with the settings of row 17 on the read port
+        STATE_REACQ: begin
+          if (reacq_refused) begin
+            refused_event    <= 1'b1;
+            refused_seen_reg <= 1'b1;
+          end
+          state_reg <= STATE_IDLE;
         end
 
         STATE_READ_WAIT: state_reg <= STATE_READ;
@@ -389,24 +486,48 @@ module dgn_acq_jobs (
     end
   end
 
+  // channel request: dropped when its generation is old, refused by the
+  // period budget for R = c, and otherwise started at once
+  wire [`DGN_GEN_W-1:0] reacq_current = channel_generation[s_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
+  wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
+
+  assign s_reacq_ready = reacq_take;
+  assign reacq_refused = reacq_taken && !fits;
+
+  // block around the replica, floor((o + 32) / 64) - floor(c / 2) with
+  // o = floor((p + 1) / 2), and o = 0 in the next period when p + 1 = N
+  wire [`DGN_POSITION_W-1:0] last_position = {code_length, 2'b00} - 1'b1;
+  wire reacq_next = (s_reacq_position == last_position);
+  wire [`DGN_POSITION_W:0] rounded_position = {1'b0, s_reacq_position} + 17'd65;
+  wire [9:0] near_block = reacq_next ? 10'd0 : rounded_position[16:7];
+  wire [6:0] unused_rounded = rounded_position[6:0];
+  wire [10:0] reacq_first_block = {1'b0, near_block} - {8'd0, reacq_blocks[3:1]};
+
   // the job leaves the queue as it is read
-  assign job_start        = (state_reg == STATE_START);
-  assign job_first_bin    = row_data[AT_BINS+:16];
-  assign job_bin_count    = row_data[AT_BINS+16+:8];
-  assign job_bin_step     = row_data[AT_STEP+:16];
-  assign job_first_block  = row_data[AT_BLOCKS+:10];
-  assign job_block_count  = row_data[AT_BLOCKS+10+:10];
-  assign job_pairs        = row_data[AT_COUNTS+:5];
-  assign job_terms        = row_data[AT_COUNTS+5+:8];
-  assign job_coherent     = row_data[AT_COUNTS+13+:7];
-  assign job_threshold    = row_data[AT_THRESHOLD+:32];
-  assign job_mode         = row_data[AT_CONTROL+:2];
-  assign job_stop_enable  = row_data[AT_CONTROL+2];
-  assign job_nh_phase     = row_data[AT_CONTROL+8+:5];
-  assign job_scale        = row_data[AT_CONTROL+13+:4];
-  assign job_data_states  = row_data[AT_DATA+:26];
-  assign job_pilot_states = row_data[AT_PILOT+:26];
-  assign job_reference    = row_data[AT_REFERENCE+:32];
-  assign job_number       = row_data[AT_NUMBER+:4];
+  assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
+  assign job_reacq = reacq_take;
+  assign job_handoff = reacq_take || row_data[AT_CONTROL+3];
+  assign job_channel = reacq_take ? s_reacq_channel : row_data[AT_CONTROL+4+:4];
+  assign job_generation = reacq_take ? s_reacq_generation : row_data[AT_GENERATION+:4];
+  assign job_rate = {s_reacq_carrier_rate[`DGN_RATE_W-2:0], 1'b0};
+  wire unused_rate_top = s_reacq_carrier_rate[`DGN_RATE_W-1];
+  assign job_first_bin = row_data[AT_BINS+:16];
+  assign job_bin_count = reacq_take ? 8'd1 : row_data[AT_BINS+16+:8];
+  assign job_bin_step = row_data[AT_STEP+:16];
+  assign job_first_block = reacq_take ? reacq_first_block : {1'b0, row_data[AT_BLOCKS+:10]};
+  assign job_block_count = reacq_take ? {6'd0, reacq_blocks} : row_data[AT_BLOCKS+10+:10];
+  assign job_pairs = staged_pairs;
+  assign job_terms = row_data[AT_COUNTS+5+:8];
+  assign job_coherent = row_data[AT_COUNTS+13+:7];
+  assign job_threshold = row_data[AT_THRESHOLD+:32];
+  assign job_mode = reacq_take ? 2'd1 : row_data[AT_CONTROL+:2];
+  assign job_stop_enable = reacq_take || row_data[AT_CONTROL+2];
+  assign job_nh_phase = reacq_take ? s_reacq_pilot_index + 1'b1 : row_data[AT_CONTROL+8+:5];
+  assign job_scale = row_data[AT_CONTROL+13+:4];
+  assign job_data_states = reacq_take ? s_reacq_data_states : row_data[AT_DATA+:26];
+  assign job_pilot_states = reacq_take ? s_reacq_pilot_states : row_data[AT_PILOT+:26];
+  assign job_reference = reacq_take ? {16'd0, s_reacq_period + reacq_next} :
+      row_data[AT_REFERENCE+:32];
+  assign job_number = reacq_take ? s_reacq_generation : row_data[AT_NUMBER+:4];
 
 endmodule

@@ -11,6 +11,7 @@ module dgn_acq_peaks #(
     input  wire [             31:0] job_threshold,
     input  wire                     job_stop_enable,
     input  wire [              3:0] job_number,
+    input  wire [              4:0] source,
     input  wire                     cancel,
     input  wire                     running,
     input  wire                     s_cell_valid,
@@ -19,6 +20,9 @@ module dgn_acq_peaks #(
     input  wire [     ENERGY_W-1:0] s_cell_energy,
     input  wire                     s_cell_last,
     output reg                      stop,
+    output wire                     detected,
+    output wire [              7:0] best_bin,
+    output wire [             15:0] best_offset,
     input  wire                     record_start,
     input  wire [`DGN_PERIOD_W-1:0] group_period,
     input  wire [`DGN_PERIOD_W-1:0] captures,
@@ -65,7 +69,7 @@ module dgn_acq_peaks #(
   wire [2:0] rank = {2'b00, keeps[0]} + {2'b00, keeps[1]} + {2'b00, keeps[2]} + {2'b00, keeps[3]};
   wire enter = take && (s_cell_energy > threshold_reg) && !rank[2];
   wire [1:0] free_slot = slot_reg[PEAKS-1];
-  wire detected = |full_reg;
+  assign detected = |full_reg;
 
   // entries hold data only, an empty slot is known by its full bit
   always @(posedge clk) begin
@@ -74,6 +78,9 @@ module dgn_acq_peaks #(
       place_reg[free_slot]  <= {s_cell_tag[17:10], offset};
     end
   end
+
+  assign best_bin    = place_reg[slot_reg[0]][23:16];
+  assign best_offset = place_reg[slot_reg[0]][15:0];
 
   // noise floor sum and count
   reg     [       31:0] sum_low_reg;
@@ -194,10 +201,7 @@ module dgn_acq_peaks #(
 
   always @(*) begin
     case (word_reg)
-      4'd0:
-      word = {
-        `DGN_RECORD_PEAKS, `DGN_SOURCE_HOST_JOB, `DGN_LENGTH_PEAKS, {`DGN_PERIOD_LOW_W{1'b0}}
-      };
+      4'd0: word = {`DGN_RECORD_PEAKS, source, `DGN_LENGTH_PEAKS, {`DGN_PERIOD_LOW_W{1'b0}}};
       4'd1: word = {27'd0, detected, number_reg};
       4'd2: word = group_period;
       4'd3: word = sum_low_reg;

@@ -3,60 +3,85 @@
 module dgn_acq_sched #(
     parameter ADDRESS_W = 15,
     parameter PAIR_W    = 5,
-    parameter TAG_W     = 20
+    parameter TAG_W     = 20,
+    parameter CHANNELS  = `DGN_CHANNELS
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [      `DGN_CHIP_W-1:0] code_length,
-    input  wire [       `DGN_SEC_W-1:0] sec_pilot,
-    input  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
-    input  wire                         s_frame_valid,
-    input  wire [    `DGN_PERIOD_W-1:0] s_frame_period,
-    input  wire                         job_start,
-    input  wire [                 15:0] job_first_bin,
-    input  wire [                  7:0] job_bin_count,
-    input  wire [                 15:0] job_bin_step,
-    input  wire [                  9:0] job_first_block,
-    input  wire [                  9:0] job_block_count,
-    input  wire [                  4:0] job_pairs,
-    input  wire [                  7:0] job_terms,
-    input  wire [                  6:0] job_coherent,
-    input  wire [                  1:0] job_mode,
-    input  wire [ `DGN_SEC_INDEX_W-1:0] job_nh_phase,
-    input  wire [    `DGN_PERIOD_W-1:0] job_reference,
-    input  wire [                  3:0] job_scale,
-    input  wire [    2*`DGN_LFSR_W-1:0] job_data_states,
-    input  wire [    2*`DGN_LFSR_W-1:0] job_pilot_states,
-    input  wire                         cancel,
-    input  wire                         stop,
-    output wire                         busy,
-    output reg                          skip_seen_event,
-    output reg                          done_event,
-    output reg                          done_cancelled,
-    input  wire                         record_done,
-    output reg  [    `DGN_PERIOD_W-1:0] schedule_count,
-    output reg  [    `DGN_PERIOD_W-1:0] captures,
-    output reg  [    `DGN_PERIOD_W-1:0] group_period,
-    output wire                         m_replay_valid,
-    input  wire                         m_replay_ready,
-    output wire [    `DGN_PERIOD_W-1:0] m_replay_period,
-    output wire [           PAIR_W-1:0] m_replay_pair,
-    output wire                         m_replay_first_term,
-    output wire                         m_replay_last_term,
-    output wire                         m_replay_block_first,
-    output wire                         m_replay_block_last,
-    output wire                         m_replay_coherent,
-    output wire                         m_replay_pilot_only,
-    output reg  [                  3:0] m_replay_scale,
-    output reg  [    2*`DGN_LFSR_W-1:0] m_replay_data_states,
-    output reg  [    2*`DGN_LFSR_W-1:0] m_replay_pilot_states,
-    output wire [            TAG_W-1:0] m_replay_tag,
-    output wire [        ADDRESS_W-1:0] m_replay_address,
-    output wire [      `DGN_RATE_W-1:0] m_replay_rate,
-    output wire [     `DGN_PHASE_W-1:0] m_replay_phase,
-    output reg  [                  2:0] m_replay_sec,
-    input  wire                         skip_event,
-    input  wire                         core_idle
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [        `DGN_CHIP_W-1:0] code_length,
+    input  wire [         `DGN_SEC_W-1:0] sec_pilot,
+    input  wire [  `DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+    input  wire                           s_frame_valid,
+    input  wire [      `DGN_PERIOD_W-1:0] s_frame_period,
+    input  wire [        `DGN_RATE_W-1:0] code_nominal,
+    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input  wire                           job_start,
+    input  wire                           job_reacq,
+    input  wire                           reacq_refused,
+    input  wire                           job_handoff,
+    input  wire [     `DGN_CHANNEL_W-1:0] job_channel,
+    input  wire [         `DGN_GEN_W-1:0] job_generation,
+    input  wire [        `DGN_RATE_W-1:0] job_rate,
+    input  wire [                   15:0] job_first_bin,
+    input  wire [                    7:0] job_bin_count,
+    input  wire [                   15:0] job_bin_step,
+    input  wire [                   10:0] job_first_block,
+    input  wire [                    9:0] job_block_count,
+    input  wire [                    4:0] job_pairs,
+    input  wire [                    7:0] job_terms,
+    input  wire [                    6:0] job_coherent,
+    input  wire [                    1:0] job_mode,
+    input  wire [   `DGN_SEC_INDEX_W-1:0] job_nh_phase,
+    input  wire [      `DGN_PERIOD_W-1:0] job_reference,
+    input  wire [                    3:0] job_scale,
+    input  wire [      2*`DGN_LFSR_W-1:0] job_data_states,
+    input  wire [      2*`DGN_LFSR_W-1:0] job_pilot_states,
+    input  wire                           cancel,
+    input  wire                           stop,
+    output wire                           withdraw,
+    output wire                           reacq,
+    output wire [     `DGN_CHANNEL_W-1:0] channel,
+    input  wire                           detected,
+    input  wire [                    7:0] best_bin,
+    input  wire [                   15:0] best_offset,
+    output wire                           busy,
+    output reg                            skip_seen_event,
+    output reg                            done_event,
+    output reg                            done_cancelled,
+    input  wire                           record_done,
+    output reg  [      `DGN_PERIOD_W-1:0] schedule_count,
+    output reg  [      `DGN_PERIOD_W-1:0] captures,
+    output reg  [      `DGN_PERIOD_W-1:0] group_period,
+    output wire                           m_replay_valid,
+    input  wire                           m_replay_ready,
+    output wire [      `DGN_PERIOD_W-1:0] m_replay_period,
+    output wire [             PAIR_W-1:0] m_replay_pair,
+    output wire                           m_replay_first_term,
+    output wire                           m_replay_last_term,
+    output wire                           m_replay_block_first,
+    output wire                           m_replay_block_last,
+    output wire                           m_replay_coherent,
+    output wire                           m_replay_pilot_only,
+    output reg  [                    3:0] m_replay_scale,
+    output reg  [      2*`DGN_LFSR_W-1:0] m_replay_data_states,
+    output reg  [      2*`DGN_LFSR_W-1:0] m_replay_pilot_states,
+    output wire [              TAG_W-1:0] m_replay_tag,
+    output wire [          ADDRESS_W-1:0] m_replay_address,
+    output wire [        `DGN_RATE_W-1:0] m_replay_rate,
+    output wire [       `DGN_PHASE_W-1:0] m_replay_phase,
+    output reg  [                    2:0] m_replay_sec,
+    input  wire                           skip_event,
+    input  wire                           core_idle,
+    output wire                           m_handoff_valid,
+    input  wire                           m_handoff_ready,
+    output wire [     `DGN_CHANNEL_W-1:0] m_handoff_channel,
+    output wire [         `DGN_GEN_W-1:0] m_handoff_generation,
+    output wire                           m_handoff_detected,
+    output wire [        `DGN_RATE_W-1:0] m_handoff_carrier_rate,
+    output wire [        `DGN_RATE_W-1:0] m_handoff_code_rate,
+    output wire [    `DGN_ARM_TIME_W-1:0] m_handoff_arm_time,
+    output wire [      2*`DGN_LFSR_W-1:0] m_handoff_data_states,
+    output wire [      2*`DGN_LFSR_W-1:0] m_handoff_pilot_states
 );
 
   localparam LO_W = 40;
@@ -66,6 +91,7 @@ module dgn_acq_sched #(
   localparam [31:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
   localparam [5:0] VALUE_STEPS = VALUE_W - 1;
   localparam [5:0] PERIOD_STEPS = 6'd32;
+  localparam [5:0] CODE_STEPS = 6'd26;
 
   // states
   localparam [4:0] STATE_IDLE = 5'd0;
@@ -87,6 +113,12 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_TAKEN = 5'd16;
   localparam [4:0] STATE_DRAIN = 5'd17;
   localparam [4:0] STATE_RECORD = 5'd18;
+  localparam [4:0] STATE_ARM = 5'd19;
+  localparam [4:0] STATE_ARM_LEAD = 5'd20;
+  localparam [4:0] STATE_CODE = 5'd21;
+  localparam [4:0] STATE_CODE_SUM = 5'd22;
+  localparam [4:0] STATE_CODE_DONE = 5'd23;
+  localparam [4:0] STATE_HANDOFF = 5'd24;
 
   reg [4:0] state_reg;
 
@@ -94,7 +126,6 @@ module dgn_acq_sched #(
   reg [15:0] first_bin_reg;
   reg [7:0] bin_count_reg;
   reg [15:0] bin_step_reg;
-  reg [9:0] first_block_reg;
   reg [9:0] block_count_reg;
   reg [4:0] pairs_reg;
   reg [7:0] terms_reg;
@@ -103,6 +134,16 @@ module dgn_acq_sched #(
   reg [`DGN_PERIOD_W-1:0] reference_reg;
   reg cancelled_reg;
   reg [6:0] coherent_reg;
+  reg [10:0] first_block_reg;
+
+  // channel job and handoff
+  reg reacq_reg;
+  reg handoff_reg;
+  reg handing_reg;
+  reg detected_reg;
+  reg stale_reg;
+  reg [`DGN_CHANNEL_W-1:0] channel_reg;
+  reg [`DGN_GEN_W-1:0] generation_reg;
 
   wire unused_mode = job_mode[1];
 
@@ -166,7 +207,21 @@ module dgn_acq_sched #(
   wire block_first = (capture_reg == 7'd0);
   wire block_last = (capture_reg == coherent_reg - 1'b1);
   wire final_capture = term_last && block_last;
-  wire [9:0] block_number = first_block_reg + block_reg;
+
+  // block numbers run modulo B = ceil(2L / 64)
+  reg [9:0] block_number_reg;
+  reg [9:0] group_number_reg;
+
+  wire [`DGN_CHIP_W:0] blocks_sum = {1'b0, code_length} + 15'd31;
+  wire [9:0] blocks_total = blocks_sum[`DGN_CHIP_W:5];
+  wire [4:0] unused_blocks_sum = blocks_sum[4:0];
+  wire [9:0] block_number = block_number_reg;
+  wire [9:0] block_following = block_number_reg + 1'b1;
+  wire [9:0] block_next = (block_following == blocks_total) ? 10'd0 : block_following;
+  wire [10:0] first_block_up = first_block_reg + {1'b0, blocks_total};
+  wire [10:0] first_block_down = first_block_reg - {1'b0, blocks_total};
+  wire first_block_low = first_block_reg[10];
+  wire first_block_high = !first_block_reg[10] && !first_block_down[10];
 
   // code start divided by 2L, the address the remainder and w the quotient modulo Lp
   reg [ADDRESS_W-1:0] remainder_reg;
@@ -194,6 +249,9 @@ module dgn_acq_sched #(
   wire [`DGN_SEC_LENGTH_W-1:0] index_second = (index_before == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : index_before - 1'b1;
 
+  // the start of block k, or the best peak's offset for a handoff
+  wire [15:0] start_offset = handing_reg ? best_offset : {block_number, 6'd0};
+
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
 
@@ -207,6 +265,11 @@ module dgn_acq_sched #(
   wire [LEAD_W-1:0] period_lead = frame_period_reg - period_reg[LEAD_W-1:0];
   wire period_open = !period_lead[LEAD_W-1];
   wire [LEAD_W-2:0] unused_period_lead = period_lead[LEAD_W-2:0];
+
+  // JOB_CANCEL leaves a channel's job alone
+  wire searching = (state_reg != STATE_IDLE) && !handing_reg && (state_reg != STATE_RECORD) &&
+      (state_reg != STATE_HANDOFF);
+  assign withdraw = searching && ((cancel && !reacq_reg) || stale_reg);
 
   reg [2:0] quiet_reg;
 
@@ -237,6 +300,16 @@ module dgn_acq_sched #(
     case (state_reg)
       STATE_IDLE: begin
         cancelled_reg <= 1'b0;
+        handing_reg   <= 1'b0;
+        if (job_start || reacq_refused) begin
+          reacq_reg      <= job_reacq;
+          handoff_reg    <= job_handoff;
+          channel_reg    <= job_channel;
+          generation_reg <= job_generation;
+          rate_reg       <= job_rate;
+          detected_reg   <= 1'b0;
+        end
+        if (reacq_refused) state_reg <= STATE_HANDOFF;
         if (job_start) begin
           first_bin_reg         <= job_first_bin;
           bin_count_reg         <= job_bin_count;
@@ -269,44 +342,62 @@ module dgn_acq_sched #(
         end
       end
 
-      // NH phase reduced below Lp
+      // NH phase reduced below Lp and the first block to 0 to B - 1
       STATE_PHASE_NH: begin
         if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
-        else state_reg <= STATE_FIRST;
+        if (first_block_low) first_block_reg <= first_block_up;
+        else if (first_block_high) first_block_reg <= first_block_down;
+        if (!({1'b0, nh_reg} >= {1'b0, pilot_length}) && !first_block_low && !first_block_high)
+          state_reg <= STATE_FIRST;
       end
 
-      // the first period follows the frame seen here
+      // the first period follows the frame seen here. A channel's reference
+      // is the latest period with its low bits, so one ahead of the frame is
+      // moved back in the next clock.
       STATE_FIRST: begin
         if (s_frame_valid) begin
           period_reg <= s_frame_period;
-          state_reg  <= STATE_GROUP;
+          if (reacq_reg) reference_reg[`DGN_PERIOD_W-1:16] <= s_frame_period[`DGN_PERIOD_W-1:16];
+          state_reg <= STATE_GROUP;
         end
       end
 
       STATE_GROUP: begin
-        bin_reg         <= 8'd0;
-        block_reg       <= 10'd0;
-        group_bin_reg   <= 8'd0;
-        group_block_reg <= 10'd0;
-        slot_reg        <= {PAIR_W{1'b0}};
-        committed_reg   <= {PAIR_W{1'b0}};
-        term_reg        <= 8'd0;
-        capture_reg     <= 7'd0;
-        period_reg      <= period_reg + 1'b1;
-        group_start_reg <= period_reg + 1'b1;
-        schedule_count  <= 32'd1;
-        group_period    <= period_reg + 1'b1;
-        captures        <= 32'd0;
-        state_reg       <= STATE_PAIR;
+        if (reacq_reg && elapsed[`DGN_PERIOD_W-1])
+          reference_reg[`DGN_PERIOD_W-1:16] <= reference_reg[`DGN_PERIOD_W-1:16] - 1'b1;
+        bin_reg          <= 8'd0;
+        block_number_reg <= first_block_reg[9:0];
+        group_number_reg <= first_block_reg[9:0];
+        block_reg        <= 10'd0;
+        group_bin_reg    <= 8'd0;
+        group_block_reg  <= 10'd0;
+        slot_reg         <= {PAIR_W{1'b0}};
+        committed_reg    <= {PAIR_W{1'b0}};
+        term_reg         <= 8'd0;
+        capture_reg      <= 7'd0;
+        period_reg       <= period_reg + 1'b1;
+        group_start_reg  <= period_reg + 1'b1;
+        schedule_count   <= 32'd1;
+        group_period     <= period_reg + 1'b1;
+        captures         <= 32'd0;
+        state_reg        <= STATE_PAIR;
       end
 
-      // bin values for every request
+      // bin values for every request, a channel's from its rate
       STATE_PAIR: begin
-        hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
-        lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
-        multiplicand_reg <= {16'd0, bin_step_reg};
-        count_reg        <= 6'd8;
-        state_reg        <= STATE_FREQUENCY;
+        if (reacq_reg) begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
+          multiplicand_reg <= rate_reg;
+          count_reg        <= 6'd15;
+          state_reg        <= STATE_CYCLES;
+        end else begin
+          hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
+          lo_reg           <= {{(LO_W - 8) {1'b0}}, bin_reg};
+          multiplicand_reg <= {16'd0, bin_step_reg};
+          count_reg        <= 6'd8;
+          state_reg        <= STATE_FREQUENCY;
+        end
       end
 
       // the product starts from the first bin, so it ends as first + b step
@@ -362,7 +453,7 @@ module dgn_acq_sched #(
       STATE_WRAP: begin
         if (count_reg == 6'd0) begin
           hi_reg <= {1'b0, elapsed};
-          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, block_number, 6'd0} -
+          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, start_offset} -
                 {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
                 {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
           elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
@@ -383,7 +474,7 @@ module dgn_acq_sched #(
             elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
                   index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
           end
-          if (count_done) state_reg <= STATE_INDEX;
+          if (count_done) state_reg <= handing_reg ? STATE_CODE : STATE_INDEX;
         end
       end
 
@@ -417,28 +508,32 @@ module dgn_acq_sched #(
         if (skip_event) begin
           skip_seen_event <= 1'b1;
           if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
-          bin_reg         <= group_bin_reg;
-          block_reg       <= group_block_reg;
-          slot_reg        <= {PAIR_W{1'b0}};
-          term_reg        <= 8'd0;
-          capture_reg     <= 7'd0;
-          period_reg      <= period_reg + 1'b1;
-          group_start_reg <= period_reg + 1'b1;
-          schedule_count  <= schedule_count + 1'b1;
-          state_reg       <= STATE_PAIR;
+          bin_reg          <= group_bin_reg;
+          block_reg        <= group_block_reg;
+          block_number_reg <= group_number_reg;
+          slot_reg         <= {PAIR_W{1'b0}};
+          term_reg         <= 8'd0;
+          capture_reg      <= 7'd0;
+          period_reg       <= period_reg + 1'b1;
+          group_start_reg  <= period_reg + 1'b1;
+          schedule_count   <= schedule_count + 1'b1;
+          state_reg        <= STATE_PAIR;
         end else if (!slot_last) begin
           slot_reg  <= slot_reg + 1'b1;
           state_reg <= STATE_PAIR;
           if (block_end) begin
-            block_reg <= 10'd0;
-            bin_reg   <= bin_reg + 1'b1;
+            block_reg        <= 10'd0;
+            block_number_reg <= first_block_reg[9:0];
+            bin_reg          <= bin_reg + 1'b1;
           end else begin
-            block_reg <= block_reg + 1'b1;
+            block_reg        <= block_reg + 1'b1;
+            block_number_reg <= block_next;
           end
         end else if (!final_capture) begin
-          bin_reg   <= group_bin_reg;
-          block_reg <= group_block_reg;
-          slot_reg  <= {PAIR_W{1'b0}};
+          bin_reg          <= group_bin_reg;
+          block_reg        <= group_block_reg;
+          block_number_reg <= group_number_reg;
+          slot_reg         <= {PAIR_W{1'b0}};
           if (block_last) begin
             term_reg    <= term_reg + 1'b1;
             capture_reg <= 7'd0;
@@ -452,14 +547,18 @@ module dgn_acq_sched #(
           state_reg <= STATE_DRAIN;
         end else begin
           if (block_end) begin
-            block_reg       <= 10'd0;
-            bin_reg         <= bin_reg + 1'b1;
-            group_block_reg <= 10'd0;
-            group_bin_reg   <= bin_reg + 1'b1;
+            block_reg        <= 10'd0;
+            block_number_reg <= first_block_reg[9:0];
+            bin_reg          <= bin_reg + 1'b1;
+            group_block_reg  <= 10'd0;
+            group_number_reg <= first_block_reg[9:0];
+            group_bin_reg    <= bin_reg + 1'b1;
           end else begin
-            block_reg       <= block_reg + 1'b1;
-            group_block_reg <= block_reg + 1'b1;
-            group_bin_reg   <= bin_reg;
+            block_reg        <= block_reg + 1'b1;
+            block_number_reg <= block_next;
+            group_block_reg  <= block_reg + 1'b1;
+            group_number_reg <= block_next;
+            group_bin_reg    <= bin_reg;
           end
           slot_reg        <= {PAIR_W{1'b0}};
           committed_reg   <= {PAIR_W{1'b0}};
@@ -481,23 +580,85 @@ module dgn_acq_sched #(
         end
       end
 
+      // a detected job hands off from its best peak, a channel's undetected
+      // one hands off undetected, and the rest end here
       STATE_RECORD: begin
-        if (record_done) state_reg <= STATE_IDLE;
+        if (record_done) begin
+          detected_reg <= detected;
+          if (handoff_reg && detected) begin
+            hi_reg           <= {1'b0, group_period};
+            lo_reg           <= {{(LO_W - 8) {1'b0}}, terms_reg};
+            multiplicand_reg <= {25'd0, coherent_reg};
+            count_reg        <= 6'd8;
+            bin_reg          <= best_bin;
+            handing_reg      <= 1'b1;
+            state_reg        <= STATE_ARM;
+          end else begin
+            state_reg <= reacq_reg ? STATE_HANDOFF : STATE_IDLE;
+          end
+        end
+      end
+
+      // arm period p_last + 4, with the word 2 period plus K M from the product
+      STATE_ARM: begin
+        if (count_reg == 6'd0) begin
+          period_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
+          count_reg  <= 6'd3;
+          state_reg  <= STATE_ARM_LEAD;
+        end
+      end
+
+      STATE_ARM_LEAD: begin
+        if (count_reg != 6'd0) period_reg <= period_reg + 1'b1;
+        else state_reg <= STATE_PAIR;
+      end
+
+      // code rate, CODE_NOMINAL plus (r x 37,347,542) >>> 32
+      STATE_CODE: begin
+        hi_reg           <= {HI_W{1'b0}};
+        lo_reg           <= {{(LO_W - 32) {1'b0}}, CODE_PER_CARRIER};
+        multiplicand_reg <= {rate_reg[31], rate_reg[31:1]};
+        count_reg        <= CODE_STEPS;
+        state_reg        <= STATE_CODE_SUM;
+      end
+
+      STATE_CODE_SUM: begin
+        if (count_reg == 6'd0) begin
+          hi_reg           <= {1'b0, code_nominal};
+          lo_reg           <= {{(LO_W - 1) {1'b0}}, 1'b1};
+          multiplicand_reg <= {{(32 - HI_W + 6) {hi_reg[HI_W-1]}}, hi_reg[HI_W-1:6]};
+          count_reg        <= 6'd1;
+          state_reg        <= STATE_CODE_DONE;
+        end
+      end
+
+      STATE_CODE_DONE: begin
+        if (count_reg == 6'd0) state_reg <= STATE_HANDOFF;
+      end
+
+      STATE_HANDOFF: begin
+        if (m_handoff_ready) state_reg <= STATE_IDLE;
       end
 
       default: state_reg <= STATE_IDLE;
     endcase
 
     // a cancel or a stop withdraws the request on offer and waits for the core
-    if ((cancel || stop) && state_reg != STATE_IDLE && state_reg != STATE_RECORD &&
-          !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
+    if ((withdraw || (stop && searching)) && !(state_reg == STATE_DRAIN && quiet_reg == 3'd7)) begin
       state_reg <= STATE_DRAIN;
-      if (cancel) cancelled_reg <= 1'b1;
+      if (withdraw) cancelled_reg <= 1'b1;
     end
+
+    // a channel's job goes stale when the channel's generation moves on
+    stale_reg <= !job_start && reacq_reg &&
+        (generation_reg != channel_generation[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]);
 
     if (!rst_n) begin
       state_reg       <= STATE_IDLE;
       cancelled_reg   <= 1'b0;
+      reacq_reg       <= 1'b0;
+      handing_reg     <= 1'b0;
+      stale_reg       <= 1'b0;
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
       done_cancelled  <= 1'b0;
@@ -506,6 +667,22 @@ module dgn_acq_sched #(
   end
 
   assign busy = (state_reg != STATE_IDLE);
+  assign reacq = reacq_reg;
+  assign channel = channel_reg;
+
+  // handoff values, held from the last arithmetic step
+  wire [HI_W:0] code_sum = {hi_reg, lo_reg[LO_W-1]};
+
+  assign m_handoff_valid = (state_reg == STATE_HANDOFF);
+  assign m_handoff_channel = channel_reg;
+  assign m_handoff_generation = generation_reg;
+  assign m_handoff_detected = detected_reg;
+  assign m_handoff_carrier_rate = {rate_reg[31], rate_reg[31:1]};
+  assign m_handoff_code_rate = code_sum[HI_W] ? 32'd0 : code_sum[HI_W-1] ? 32'hFFFF_FFFF :
+      code_sum[31:0];
+  assign m_handoff_arm_time = {period_reg[15:0], remainder_reg, 1'b0};
+  assign m_handoff_data_states = m_replay_data_states;
+  assign m_handoff_pilot_states = m_replay_pilot_states;
 
   assign m_replay_valid = (state_reg == STATE_OFFER);
   assign m_replay_period = period_reg;

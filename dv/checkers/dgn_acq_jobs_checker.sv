@@ -5,6 +5,10 @@ module dgn_acq_jobs_checker (
     input logic       cfg_ack,
     input logic [3:0] level,
     input logic       job_start,
+    input logic       job_reacq,
+    input logic       reacq_valid,
+    input logic       reacq_ready,
+    input logic       busy,
     input logic       pushing,
     input logic       accepted,
     input logic       refused
@@ -19,9 +23,9 @@ module dgn_acq_jobs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |=> !cfg_ack)
   else $error("dgn_acq_jobs: ack held for two clocks");
 
-  // a job leaves only a queue that holds one
+  // a host job leaves only a queue that holds one
   a_start_level :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> level != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) job_start && !job_reacq |-> level != 4'd0)
   else $error("dgn_acq_jobs: job started from an empty queue");
 
   // a refused push leaves the queue as it was and takes no row
@@ -33,6 +37,11 @@ module dgn_acq_jobs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pushing |=> refused == !$past(accepted))
   else $error("dgn_acq_jobs: refusal event does not match the verdict");
 
+  // a channel's request is taken only while no job runs or drains
+  a_reacq_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_valid && reacq_ready |-> !busy)
+  else $error("dgn_acq_jobs: channel request taken while a job runs");
+
   a_level_max :
   assert property (@(posedge clk) disable iff (!rst_n) level <= 4'd15)
   else $error("dgn_acq_jobs: queue level above 15");
@@ -40,13 +49,17 @@ module dgn_acq_jobs_checker (
 endmodule
 
 bind dgn_acq_jobs dgn_acq_jobs_checker u_acq_jobs_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .cfg_valid(s_cfg_valid),
-    .cfg_ack  (s_cfg_ack),
-    .level    (level_reg),
-    .job_start(job_start),
-    .pushing  (state_reg == STATE_PUSH),
-    .accepted (copy_reg),
-    .refused  (refused_event)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_valid  (s_cfg_valid),
+    .cfg_ack    (s_cfg_ack),
+    .level      (level_reg),
+    .job_start  (job_start),
+    .job_reacq  (job_reacq),
+    .reacq_valid(s_reacq_valid),
+    .reacq_ready(s_reacq_ready),
+    .busy       (busy),
+    .pushing    (state_reg == STATE_PUSH),
+    .accepted   (copy_reg),
+    .refused    (refused_event)
 );
