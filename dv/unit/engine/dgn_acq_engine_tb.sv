@@ -6,8 +6,14 @@ module dgn_acq_engine_tb;
   localparam int MAX_SAMPLES = 1 << 18;
   localparam int MAX_OPERATIONS = 256;
   localparam int RECORD_WORDS = 13;
+  localparam int MAX_RECORDS = 4;
   localparam int MAX_PERIODS = 64;
-  localparam int CONFIG_WORDS = 18;
+  localparam int CONFIG_WORDS = 24;
+  localparam int ACTION_WORDS = 12;
+  localparam int MAX_ACTIONS = 8;
+  localparam int HANDOFF_WORDS = 8;
+  localparam int MAX_HANDOFFS = 4;
+  localparam logic [31:0] BEFORE_FRAMES = 32'hFFFF_FFFF;
 
   logic clk;
   logic rst_n;
@@ -16,7 +22,9 @@ module dgn_acq_engine_tb;
   logic [7:0] sample_words[0:MAX_SAMPLES-1];
   logic [31:0] operation_words[0:6*MAX_OPERATIONS-1];
   logic [31:0] late_words[0:6*MAX_OPERATIONS-1];
-  logic [31:0] record_words[0:RECORD_WORDS-1];
+  logic [31:0] record_words[0:MAX_RECORDS*RECORD_WORDS-1];
+  logic [31:0] action_words[0:MAX_ACTIONS*ACTION_WORDS-1];
+  logic [31:0] handoff_words[0:MAX_HANDOFFS*HANDOFF_WORDS-1];
   logic [31:0] skip_words[0:7];
 
   int code_length;
@@ -30,6 +38,10 @@ module dgn_acq_engine_tb;
   int late_operations;
   int late_period;
   int refused_bit;
+  int period_base;
+  int records_expected;
+  int handoffs_expected;
+  int actions;
 
   // frame bus
   logic frame_valid;
@@ -56,6 +68,30 @@ module dgn_acq_engine_tb;
   logic search_skip_event;
   logic job_refused_event;
 
+  // channel requests and handoffs
+  logic [`DGN_RATE_W-1:0] code_nominal;
+  logic [`DGN_CHANNELS*`DGN_GEN_W-1:0] channel_generation;
+  logic reacq_valid;
+  logic reacq_ready;
+  logic [`DGN_CHANNEL_W-1:0] reacq_channel;
+  logic [`DGN_GEN_W-1:0] reacq_generation;
+  logic [`DGN_RATE_W-1:0] reacq_carrier_rate;
+  logic [`DGN_POSITION_W-1:0] reacq_position;
+  logic [`DGN_PERIOD_LOW_W-1:0] reacq_period;
+  logic [`DGN_SEC_INDEX_W-1:0] reacq_pilot_index;
+  logic [2*`DGN_LFSR_W-1:0] reacq_data_states;
+  logic [2*`DGN_LFSR_W-1:0] reacq_pilot_states;
+  logic handoff_valid;
+  logic handoff_ready;
+  logic [`DGN_CHANNEL_W-1:0] handoff_channel;
+  logic [`DGN_GEN_W-1:0] handoff_generation;
+  logic handoff_detected;
+  logic [`DGN_RATE_W-1:0] handoff_carrier_rate;
+  logic [`DGN_RATE_W-1:0] handoff_code_rate;
+  logic [`DGN_ARM_TIME_W-1:0] handoff_arm_time;
+  logic [2*`DGN_LFSR_W-1:0] handoff_data_states;
+  logic [2*`DGN_LFSR_W-1:0] handoff_pilot_states;
+
   dgn_acq_engine u_engine (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -73,6 +109,28 @@ module dgn_acq_engine_tb;
       .short_cycle      (config_words[1][`DGN_CHIP_W-1:0]),
       .sec_pilot        (config_words[6][`DGN_SEC_W-1:0]),
       .sec_pilot_length (config_words[7][`DGN_SEC_LENGTH_W-1:0]),
+      .code_nominal     (code_nominal),
+      .channel_generation(channel_generation),
+      .s_reacq_valid    (reacq_valid),
+      .s_reacq_ready    (reacq_ready),
+      .s_reacq_channel  (reacq_channel),
+      .s_reacq_generation(reacq_generation),
+      .s_reacq_carrier_rate(reacq_carrier_rate),
+      .s_reacq_position (reacq_position),
+      .s_reacq_period   (reacq_period),
+      .s_reacq_pilot_index(reacq_pilot_index),
+      .s_reacq_data_states(reacq_data_states),
+      .s_reacq_pilot_states(reacq_pilot_states),
+      .m_handoff_valid  (handoff_valid),
+      .m_handoff_ready  (handoff_ready),
+      .m_handoff_channel(handoff_channel),
+      .m_handoff_generation(handoff_generation),
+      .m_handoff_detected(handoff_detected),
+      .m_handoff_carrier_rate(handoff_carrier_rate),
+      .m_handoff_code_rate(handoff_code_rate),
+      .m_handoff_arm_time(handoff_arm_time),
+      .m_handoff_data_states(handoff_data_states),
+      .m_handoff_pilot_states(handoff_pilot_states),
       .s_cfg_valid      (cfg_valid),
       .s_cfg_write      (cfg_write),
       .s_cfg_addr       (cfg_addr),
@@ -151,7 +209,7 @@ module dgn_acq_engine_tb;
       frame_i        <= sample_words[sample][7:4];
       frame_q        <= sample_words[sample][3:0];
       frame_position <= sample % (4 * code_length);
-      frame_period   <= sample / (4 * code_length);
+      frame_period   <= period_base + sample / (4 * code_length);
       @(posedge clk);
       frame_valid <= 1'b0;
       repeat (FRAME_CLOCKS - 2) @(posedge clk);
@@ -162,7 +220,7 @@ module dgn_acq_engine_tb;
   // accesses in mid-run, from the first sample of their period
   task automatic run_late();
     if (late_operations == 0) return;
-    do @(posedge clk); while (!(frame_valid && frame_period == late_period &&
+    do @(posedge clk); while (!(frame_valid && frame_period == period_base + late_period &&
                                 frame_position == 0) && !frames_done);
     if (frames_done) fail("frames ended before the accesses in mid-run");
     else run_operations(1'b1);
@@ -192,8 +250,68 @@ module dgn_acq_engine_tb;
   int starts[0:MAX_PERIODS-1];
 
   always @(posedge clk) begin
-    if (u_engine.u_core.start && u_engine.replay_period < MAX_PERIODS)
-      starts[u_engine.replay_period]++;
+    if (u_engine.u_core.start && u_engine.replay_period - period_base < MAX_PERIODS)
+      starts[u_engine.replay_period-period_base]++;
+  end
+
+  // channel requests and generation changes at their frames; a request is
+  // held until it is taken
+  task automatic run_action(input int index);
+    automatic logic [31:0] word[0:ACTION_WORDS-1];
+    for (int field = 0; field < ACTION_WORDS; field++)
+    word[field] = action_words[ACTION_WORDS*index+field];
+    if (word[2] == 2) begin
+      channel_generation[word[3][3:0]*`DGN_GEN_W+:`DGN_GEN_W] = word[4][3:0];
+      return;
+    end
+    reacq_valid        <= 1'b1;
+    reacq_channel      <= word[3][3:0];
+    reacq_generation   <= word[4][3:0];
+    reacq_carrier_rate <= word[5];
+    reacq_position     <= word[6][15:0];
+    reacq_period       <= word[7][15:0];
+    reacq_pilot_index  <= word[8][4:0];
+    reacq_data_states  <= word[9][25:0];
+    reacq_pilot_states <= word[10][25:0];
+    do @(posedge clk); while (!reacq_ready);
+    reacq_valid <= 1'b0;
+  endtask
+
+  task automatic run_actions(input bit at_start);
+    for (int index = 0; index < actions; index++) begin
+      automatic logic [31:0] period = action_words[ACTION_WORDS*index];
+      automatic logic [31:0] position = action_words[ACTION_WORDS*index+1];
+      if ((period == BEFORE_FRAMES) != at_start) continue;
+      if (!at_start) begin
+        do @(posedge clk);
+        while (!(frame_valid && frame_period == period_base + period &&
+                 frame_position == position) && !frames_done);
+        if (frames_done) begin
+          fail($sformatf("frames ended before action %0d", index));
+          break;
+        end
+      end
+      run_action(index);
+    end
+  endtask
+
+  // handoffs with random back-pressure
+  logic [31:0] handed[$];
+  int handoffs;
+
+  always @(posedge clk) begin
+    handoff_ready <= ($urandom % 3) != 0;
+    if (handoff_valid && handoff_ready) begin
+      handoffs++;
+      handed.push_back({28'd0, handoff_channel});
+      handed.push_back({28'd0, handoff_generation});
+      handed.push_back({31'd0, handoff_detected});
+      handed.push_back(handoff_carrier_rate);
+      handed.push_back(handoff_code_rate);
+      handed.push_back(handoff_arm_time);
+      handed.push_back({6'd0, handoff_data_states});
+      handed.push_back({6'd0, handoff_pilot_states});
+    end
   end
 
   // records with random back-pressure
@@ -231,6 +349,8 @@ module dgn_acq_engine_tb;
     $readmemh({folder, "/late.hex"}, late_words);
     $readmemh({folder, "/record.hex"}, record_words);
     $readmemh({folder, "/skips.hex"}, skip_words);
+    $readmemh({folder, "/actions.hex"}, action_words);
+    $readmemh({folder, "/handoffs.hex"}, handoff_words);
     code_length      = config_words[0];
     periods          = config_words[8];
     operations       = config_words[9];
@@ -242,11 +362,17 @@ module dgn_acq_engine_tb;
     late_operations  = config_words[15];
     late_period      = config_words[16];
     refused_bit      = config_words[17];
+    period_base      = config_words[18];
+    records_expected = config_words[19];
+    handoffs_expected = config_words[20];
+    actions          = config_words[21];
+    code_nominal     = config_words[22];
 
     errors           = 0;
     offers           = 0;
     skip_index       = 0;
     records          = 0;
+    handoffs         = 0;
     skips_seen       = 0;
     refusals         = 0;
     done_seen        = 0;
@@ -261,18 +387,31 @@ module dgn_acq_engine_tb;
     cfg_write      = 1'b0;
     cfg_addr       = '0;
     cfg_wdata      = '0;
+    channel_generation = '0;
+    reacq_valid    = 1'b0;
+    reacq_channel  = '0;
+    reacq_generation = '0;
+    reacq_carrier_rate = '0;
+    reacq_position = '0;
+    reacq_period   = '0;
+    reacq_pilot_index = '0;
+    reacq_data_states = '0;
+    reacq_pilot_states = '0;
+    handoff_ready  = 1'b0;
     rst_n          = 1'b0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // every job is pushed and started before the first frame
+    // every host job is pushed and started before the first frame
+    run_actions(1'b1);
     run_operations(1'b0);
     repeat (400) @(posedge clk);
     fork
       run_frames();
       run_skips();
       run_late();
+      run_actions(1'b0);
     join
     repeat (2000) @(posedge clk);
 
@@ -285,14 +424,24 @@ module dgn_acq_engine_tb;
     access(1'b0, 12'h238, 32'd0, error, value);
     if (value[10:9] != 2'b00) fail("JOB_CANCEL left a seen bit set");
 
-    if (records != 1 || received.size() != RECORD_WORDS)
+    if (records != records_expected || received.size() != records_expected * RECORD_WORDS)
       fail($sformatf("%0d records, %0d words", records, received.size()));
     else
-      for (int word = 0; word < RECORD_WORDS; word++)
+      for (int word = 0; word < records_expected * RECORD_WORDS; word++)
       if (received[word] !== record_words[word])
         fail($sformatf("record word %0d: %h, expected %h", word, received[word],
                        record_words[word]));
-    if (done_seen != 1) fail($sformatf("%0d search done events", done_seen));
+    if (done_seen != records_expected) fail($sformatf("%0d search done events", done_seen));
+
+    // an undetected handoff carries only its channel and generation
+    if (handoffs != handoffs_expected)
+      fail($sformatf("%0d handoffs, expected %0d", handoffs, handoffs_expected));
+    else
+      for (int word = 0; word < handoffs_expected * HANDOFF_WORDS; word++)
+      if ((word % HANDOFF_WORDS < 3 || handoff_words[word-word%HANDOFF_WORDS+2][0]) &&
+          handed[word] !== handoff_words[word])
+        fail($sformatf("handoff %0d word %0d: %h, expected %h", word / HANDOFF_WORDS,
+                       word % HANDOFF_WORDS, handed[word], handoff_words[word]));
     if (skips_seen != skips_expected) fail($sformatf("%0d skips, expected %0d", skips_seen,
                                                       skips_expected));
     if (refusals != refused_expected) fail($sformatf("%0d refusals, expected %0d", refusals,
@@ -303,8 +452,8 @@ module dgn_acq_engine_tb;
     if (starts[period] != pairs)
       fail($sformatf("period %0d: %0d replays, expected %0d", period, starts[period], pairs));
 
-    $display("engine: %0d record words, %0d skips, %0d refusals, %0d window periods",
-             received.size(), skips_seen, refusals, window_periods);
+    $display("engine: %0d record words, %0d handoffs, %0d skips, %0d refusals, %0d window periods",
+             received.size(), handoffs, skips_seen, refusals, window_periods);
     if (errors == 0) $display("engine: 1 passed, 0 failed");
     else $display("engine: 0 passed, 1 failed (%0d errors)", errors);
     $finish;

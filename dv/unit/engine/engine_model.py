@@ -178,13 +178,24 @@ def job_refused(job, length):
 
 
 def bin_values(job, length, bin_number):
-    """Carrier rate, cycles per period (low 32 bits) and code Doppler of a bin."""
-    first = job["first_bin"] - (1 << 16) if job["first_bin"] >> 15 else job["first_bin"]
-    frequency = first + bin_number * job["bin_step"]
-    rate = signed32((frequency * CARRIER_PER_HERTZ) >> 8)
+    """Carrier rate, cycles per period (low 32 bits) and code Doppler of a bin.
+
+    A channel's reacquisition job has one bin at twice the channel's rate.
+    """
+    if "rate" in job:
+        rate = signed32(job["rate"])
+    else:
+        first = job["first_bin"] - (1 << 16) if job["first_bin"] >> 15 else job["first_bin"]
+        frequency = first + bin_number * job["bin_step"]
+        rate = signed32((frequency * CARRIER_PER_HERTZ) >> 8)
     cycles = (rate * 2 * length) & MASK32
     doppler = signed32((rate * 2 * length * CODE_PER_CARRIER) >> 31)
     return rate, cycles, doppler
+
+
+def block_count_of(length):
+    """B = ceil(2L / 64), the blocks of a code period; block numbers run modulo B."""
+    return (2 * length + 63) // 64
 
 
 def replay_start(job, length, pilot_length, sec_pilot, period, bin_number, block):
@@ -215,7 +226,8 @@ def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
     period, and cells of the restarted group's last capture whose slot
     already finished are marked ignored.
     """
-    pairs = [(b, (job["first_block"] + j) & 1023)
+    blocks = block_count_of(length)
+    pairs = [(b, (job["first_block"] + j) % blocks)
              for b in range(job["bin_count"]) for j in range(job["block_count"])]
     groups = [pairs[index:index + job["pairs"]] for index in range(0, len(pairs), job["pairs"])]
     requests = []
@@ -308,8 +320,12 @@ def job_cells(job, length, short_cycle, taps, captures, requests):
     return cells
 
 
-def peak_record(job, length, cells, group_info, number):
-    """The peak list record, header first, sequence field zero."""
+def peak_record(job, length, cells, group_info, number, source=31):
+    """The peak list record, header first, sequence field zero.
+
+    number is the host job number, or the generation for a channel's job,
+    whose source is the channel.
+    """
     peaks = []
     total = 0
     count = 0
@@ -328,7 +344,7 @@ def peak_record(job, length, cells, group_info, number):
             break
     info = group_info[stopped_group] if stopped_group is not None else group_info[-1]
     floor = total // count if count else 0
-    words = [(5 << 28) | (31 << 23) | (12 << 16),
+    words = [(5 << 28) | (source << 23) | (12 << 16),
              (int(bool(peaks)) << 4) | (number & 15), info["period"] & MASK32, floor,
              info["captures"]]
     for index in range(4):
@@ -338,3 +354,61 @@ def peak_record(job, length, cells, group_info, number):
         else:
             words.extend([0, 0])
     return words, stopped_group
+
+
+# aided reacquisition and automatic handoff
+
+REACQ_CONFIG_RESET = 0x000A0102
+REACQ_BLOCKS_MAX = 9
+ARM_LEAD = 4
+
+
+def reacq_config_legal(value):
+    blocks, terms, coherent = value & 15, (value >> 8) & 0xFF, (value >> 16) & 0x7F
+    return 1 <= blocks <= REACQ_BLOCKS_MAX and terms >= 1 and 1 <= coherent <= COHERENT_MAX
+
+
+def rebuild_period(low, latest):
+    """The latest period not after latest whose low 16 bits are low."""
+    return (latest - ((latest - low) & 0xFFFF)) & MASK32
+
+
+def reacq_job(request, config, threshold, length, pilot_length, latest):
+    """The pilot reacquisition job that a channel's request forms when it is taken.
+
+    request holds the channel's rate r, the dump's epoch position p, the low
+    bits of its period P, its pilot index n and the LFSR states; config is
+    REACQ_CONFIG and latest the frame period seen when the job sets up.
+    """
+    samples = 4 * length
+    period = rebuild_period(request["period"], latest)
+    if request["position"] + 1 == samples:
+        first, reference = 0, (period + 1) & MASK32
+    else:
+        first, reference = request["position"] + 1, period
+    offset = first // 2
+    blocks = config & 15
+    return {
+        "rate": (2 * request["rate"]) & MASK32, "first_bin": 0, "bin_count": 1, "bin_step": 0,
+        "first_block": ((offset + 32) // 64 - blocks // 2) % block_count_of(length),
+        "block_count": blocks, "pairs": blocks, "terms": (config >> 8) & 0xFF,
+        "coherent": (config >> 16) & 0x7F, "threshold": threshold, "mode": 1, "stop": 1,
+        "nh_phase": (request["pilot_index"] + 1) % max(pilot_length, 1),
+        "scale": (config >> 24) & 15, "data_states": request["data_states"],
+        "pilot_states": request["pilot_states"], "reference": reference,
+    }
+
+
+def handoff_words(job, length, record, code_nominal):
+    """Channel, generation, detected, then the values written at a detected handoff."""
+    place = record[5]
+    bin_number, offset = place >> 16, place & 0xFFFF
+    rate, _, doppler = bin_values(job, length, bin_number)
+    carrier = rate >> 1
+    code = code_nominal + ((carrier * CODE_PER_CARRIER) >> 32)
+    code = max(0, min(MASK32, code))
+    arm_period = (record[2] + job["terms"] * job["coherent"] - 1 + ARM_LEAD) & MASK32
+    elapsed = (arm_period - job["reference"]) & MASK32
+    arm = (((offset << 32) + (1 << 31) - elapsed * doppler) >> 32) % (2 * length)
+    return [carrier & MASK32, code, ((arm_period & 0xFFFF) << 16) | (2 * arm),
+            job["data_states"], job["pilot_states"]]

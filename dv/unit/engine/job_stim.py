@@ -14,11 +14,13 @@ JOB_BINS, JOB_BIN_STEP, JOB_BLOCKS, JOB_COUNTS = 0x200, 0x204, 0x208, 0x20C
 JOB_THRESHOLD, JOB_CONTROL, JOB_DATA_STATES, JOB_PILOT_STATES = 0x210, 0x214, 0x218, 0x21C
 JOB_REFERENCE, CAPTURE_THRESHOLD = 0x220, 0x224
 JOB_PUSH, JOB_CANCEL, JOB_STATUS = 0x230, 0x234, 0x238
+REACQ_CONFIG, REACQ_THRESHOLD = 0x240, 0x244
+CODE_NOMINAL = 0x40000000
 
 # case: code length, short cycle, job settings, offers to skip, and the pushes that come
 # before the job whose record is checked (extra), or the cancel in mid-run (cancel_at)
 BASE_CASE = dict(first_block=0, coherent=1, stop=0, skips=(), extra=None, signal=True,
-                 elapsed=0, cancel_at=None, first_bin=None, threshold="median")
+                 elapsed=0, cancel_at=None, first_bin=None, threshold="median", handoff=None)
 CASES = {
     "window": dict(length=1207, short=1100, pairs=19, terms=10, bins=19, blocks=3,
                    first_block=36, mode=0, scale=4, signal=False),
@@ -46,7 +48,26 @@ CASES = {
                  threshold="zero", signal=False, elapsed=8),
     "coherent": dict(length=64, short=45, pairs=3, terms=2, bins=2, blocks=2, mode=1,
                      scale=2, coherent=3, skips=(4, 21), elapsed=21),
+    # the block walk wraps from B - 1 to 0 and starts from 6 modulo B = 4, and
+    # the detected job hands channel 9 off with the generation of its push
+    "handoff": dict(length=100, short=77, pairs=3, terms=2, bins=2, blocks=3, first_block=6,
+                    mode=0, scale=2, stop=1, handoff=9, elapsed=7),
 }
+
+# channel request cases: code length, REACQ settings, the host job running
+# ahead (busy), and the frame period at the start (base)
+REACQ_CASES = {
+    # the dump ends period 0xFFFF at its last sample, so the job's reference
+    # is 0x10000 and the low period bits wrap before the take
+    "reacq": dict(length=64, short=50, config=0x01020203, base=0xFFFE),
+    "reacq-refused": dict(length=32, short=20, config=0x00010109, base=0),
+    "reacq-drop": dict(length=64, short=60, config=0x00010302, base=6),
+    # the request's period 0xFFFF is rebuilt from frames of period 0x10005
+    "reacq-busy": dict(length=64, short=41, config=0x00010202, base=0xFFFE),
+}
+ACTION_WORDS = 12
+BEFORE_FRAMES = 0xFFFFFFFF
+
 
 # one job breaking each refusal rule in turn, checked against the model's own rules
 RULE_BREAKS = [
@@ -73,8 +94,8 @@ def job_registers(job):
         (JOB_BLOCKS, job["first_block"] | (job["block_count"] << 16)),
         (JOB_COUNTS, job["pairs"] | (job["terms"] << 8) | (job["coherent"] << 16)),
         (JOB_THRESHOLD, job["threshold"]),
-        (JOB_CONTROL, job["mode"] | (job["stop"] << 4) | (job["nh_phase"] << 16)
-         | (job["scale"] << 24)),
+        (JOB_CONTROL, job["mode"] | (job["stop"] << 4) | (job.get("handoff", 0) << 5)
+         | (job.get("channel", 0) << 8) | (job["nh_phase"] << 16) | (job["scale"] << 24)),
         (JOB_DATA_STATES, (job["data_states"] & 0x1FFF) | ((job["data_states"] >> 13) << 16)),
         (JOB_PILOT_STATES, (job["pilot_states"] & 0x1FFF) | ((job["pilot_states"] >> 13) << 16)),
         (JOB_REFERENCE, job["reference"]),
@@ -134,12 +155,29 @@ def crossing_elapsed(job, length):
     return ((1 << 31) + doppler) // doppler
 
 
+def flat(entries):
+    return [field for entry in entries for field in entry]
+
+
+def write_files(folder, config, operations, late, records, skips, actions, handoffs):
+    write_hex(folder / "operations.hex", flat(operations))
+    write_hex(folder / "late.hex", flat(late) + [0] * 6)
+    write_hex(folder / "record.hex", flat(records) + [0])
+    write_hex(folder / "skips.hex", list(skips) + [0xFFFFFFFF])
+    write_hex(folder / "actions.hex", flat(actions) + [0] * ACTION_WORDS)
+    write_hex(folder / "handoffs.hex", flat(handoffs) + [0])
+    write_hex(folder / "config.hex", config + [len(records), len(handoffs), len(actions),
+                                               CODE_NOMINAL, 0])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path)
-    parser.add_argument("--case", choices=sorted(CASES), default="pilot")
+    parser.add_argument("--case", choices=sorted(CASES) + sorted(REACQ_CASES), default="pilot")
     parser.add_argument("--seed", type=int, default=1)
     arguments = parser.parse_args()
+    if arguments.case in REACQ_CASES:
+        return reacq_main(arguments)
     case = dict(BASE_CASE, **CASES[arguments.case])
 
     rng = random.Random(arguments.seed)
@@ -163,6 +201,12 @@ def main():
         "pilot_states": rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13),
         "reference": 0,
     }
+    actions = []
+    if case["handoff"] is not None:
+        # the generation changes after the push, and the handoff keeps the old one
+        job.update(handoff=1, channel=case["handoff"])
+        actions = [[BEFORE_FRAMES, 0, 2, case["handoff"], 5] + [0] * 7,
+                   [0, 3, 2, case["handoff"], 6] + [0] * 7]
     elapsed = case["elapsed"]
     if elapsed == "crossing":
         # the first term starts at zero, the second at -1
@@ -248,19 +292,178 @@ def main():
         ranked = sorted(energies, reverse=True)
         assert tied or ranked[3] == ranked[4], (peak_energies, ranked[:6])
 
-    def flat(entries):
-        return [field for entry in entries for field in entry]
-
-    write_hex(arguments.folder / "operations.hex", flat(operations))
-    write_hex(arguments.folder / "late.hex", flat(late) + [0] * 6)
-    write_hex(arguments.folder / "record.hex", record)
-    write_hex(arguments.folder / "skips.hex", list(case["skips"]) + [0xFFFFFFFF])
+    handoffs = []
+    if case["handoff"] is not None:
+        assert record[1] >> 4, "handoff case found nothing to detect"
+        handoffs = [[case["handoff"], 5, 1] + model.handoff_words(job, length, record,
+                                                                  CODE_NOMINAL)]
     window_periods = len(groups) * job["terms"] * job["coherent"] if arguments.case == "window" else 0
     refused_bit = int(refusals > 0)
-    write_hex(arguments.folder / "config.hex", [
+    write_files(arguments.folder, [
         length, case["short"], taps[0], taps[1], taps[2], taps[3], sec_pilot, pilot_length,
         periods, len(operations), len(case["skips"]), refusals, window_periods, job["pairs"],
-        first_period, len(late), case["cancel_at"] or 0, refused_bit])
+        first_period, len(late), case["cancel_at"] or 0, refused_bit, 0],
+        operations, late, [record], case["skips"], actions, handoffs)
+
+
+def reacq_registers(config):
+    """Reset values, refused settings, then the case's own with reserved bits set."""
+    readback = config & 0x0F7FFF0F
+    operations = [(0, REACQ_CONFIG, 0, 0, model.REACQ_CONFIG_RESET, MASK_ALL),
+                  (0, REACQ_THRESHOLD, 0, 0, 0, MASK_ALL)]
+    for illegal in (0x000A0100, 0x000A010A, 0x000A0002, 0x00000102, 0x00650102):
+        assert not model.reacq_config_legal(illegal)
+        operations.append((1, REACQ_CONFIG, illegal, 1, 0, 0))
+    operations += [(0, REACQ_CONFIG, 0, 0, model.REACQ_CONFIG_RESET, MASK_ALL),
+                   (1, REACQ_CONFIG, config | 0xF00000F0, 0, 0, 0),
+                   (0, REACQ_CONFIG, 0, 0, readback, MASK_ALL)]
+    return operations
+
+
+MASK_ALL = 0xFFFFFFFF
+
+
+def request_action(period, position, channel, generation, fields):
+    return [period, position, 1, channel, generation, fields["rate"], fields["position"],
+            fields["period"] & 0xFFFF, fields["pilot_index"], fields["data_states"],
+            fields["pilot_states"], 0]
+
+
+def reacq_main(arguments):
+    """A channel's request case: register accesses, requests, records and handoffs."""
+    kind = arguments.case
+    case = REACQ_CASES[kind]
+    rng = random.Random(arguments.seed)
+    generator = np.random.default_rng(arguments.seed)
+    length, base = case["length"], case["base"]
+    samples = 4 * length
+    taps = [rng.randrange(1, 1 << 13) | 1 for _ in range(4)]
+    pilot_length = rng.choice([10, 20, 7])
+    sec_pilot = rng.randrange(1 << pilot_length)
+    capture_threshold = rng.randint(2, 6)
+    states = rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13)
+    pilot_states = rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13)
+    offset = 0 if kind == "reacq" else rng.randrange(1, samples)
+    channel = rng.randrange(16)
+
+    def fields(dump_period):
+        return {"rate": rng.randrange(-30000, 30000) & model.MASK32,
+                "position": (offset - 1) % samples, "period": (base + dump_period) & model.MASK32,
+                "pilot_index": rng.randrange(pilot_length), "data_states": states,
+                "pilot_states": pilot_states}
+
+    # register accesses, timed actions, and the channel jobs that run to their end
+    # as (request fields, generation, REACQ_CONFIG, frame period at the set-up)
+    operations = [(1, CAPTURE_THRESHOLD, capture_threshold, 0, 0, 0)]
+    operations += reacq_registers(case["config"])
+    late, late_period, actions, runs, host = [], 0, [], [], None
+    refusals, handoffs = 0, []
+    if kind == "reacq":
+        request = fields(1)
+        actions.append(request_action(2, 0, channel, 0, request))
+        runs.append((request, 0, case["config"], 2))
+    elif kind == "reacq-refused":
+        first = fields(0)
+        assert not model.budget_fits(length, case["config"] & 15)
+        actions.append(request_action(1, 0, channel, 0, first))
+        handoffs.append([channel, 0, 0] + [0] * 5)
+        refusals = 1
+        config = 0x00020102
+        late = [(0, JOB_STATUS, 0, 0, 1 << 10, 1 << 10),
+                (1, REACQ_CONFIG, config, 0, 0, 0),
+                (1, REACQ_THRESHOLD, MASK_ALL, 0, 0, 0),
+                (0, REACQ_THRESHOLD, 0, 0, MASK_ALL, MASK_ALL)]
+        late_period = 2
+        request = fields(2)
+        actions.append(request_action(3, 0, channel, 0, request))
+        runs.append((request, 0, config, 3))
+    elif kind == "reacq-drop":
+        # dropped at the take, stopped while it runs, then one that ends
+        actions.append([BEFORE_FRAMES, 0, 2, channel, 2] + [0] * 7)
+        actions.append(request_action(1, 0, channel, 1, fields(0)))
+        actions.append(request_action(2, 0, channel, 2, fields(1)))
+        actions.append([4, 10, 2, channel, 3] + [0] * 7)
+        request = fields(6)
+        actions.append(request_action(7, 0, channel, 3, request))
+        runs.append((request, 3, case["config"], 7))
+    else:
+        # a host job runs with fifteen waiting when the request comes; the
+        # request goes first, and JOB_CANCEL empties the queue but leaves it
+        host = {"first_bin": rng.randrange(-2000, 2000) & 0xFFFF, "bin_count": 3,
+                "bin_step": 500, "first_block": 0, "block_count": 2, "pairs": 2, "terms": 2,
+                "coherent": 1, "threshold": 0, "mode": 0, "stop": 0,
+                "nh_phase": rng.randrange(32), "scale": 2, "data_states": states,
+                "pilot_states": pilot_states, "reference": (base + 1 - 4) & model.MASK32}
+        request = fields(1)
+        actions.append(request_action(2, 100, channel, 0, request))
+        late = [(1, JOB_CANCEL, 0, 0, 0, 0), (0, JOB_STATUS, 0, 0, 0x100, 0x10F)]
+        late_period = 9
+
+    # the host job, its end fixing when the channel's job sets up
+    host_requests = []
+    if host is not None:
+        host_requests, host_groups = model.schedule(host, length, pilot_length, sec_pilot,
+                                                    base + 1)
+        host_last = host_requests[-1]["period"] - base
+        runs.append((request, 0, case["config"], host_last + 1))
+
+    jobs = []
+    for fields_, generation, config, latest in runs:
+        job = model.reacq_job(fields_, config, 0, length, pilot_length, base + latest)
+        requests, groups = model.schedule(job, length, pilot_length, sec_pilot,
+                                          base + latest + 1)
+        jobs.append((fields_, generation, job, requests, groups))
+    last = max([request_["period"] - base for job_ in jobs for request_ in job_[3]] +
+               [request_["period"] - base for request_ in host_requests])
+    periods = last + 3
+
+    # samples: the channel's pilot code starting at the offset, plus noise
+    pilot_bits = model.chip_bits(length, case["short"], taps[2], taps[3], pilot_states & 0x1FFF,
+                                 pilot_states >> 13)
+    replica = np.roll(np.repeat(1 - 2 * pilot_bits, 4), offset)
+    total = periods * samples
+    signal = np.tile(replica, periods) * 2
+    frames_i = np.clip(generator.integers(-5, 6, total) + signal, -8, 7)
+    frames_q = np.clip(generator.integers(-5, 6, total) - signal, -8, 7)
+    write_hex(arguments.folder / "samples.hex",
+              [((int(i) & 15) << 4) | (int(q) & 15) for i, q in zip(frames_i, frames_q)], 2)
+    captures = {base + p: model.capture(frames_i[p * samples:(p + 1) * samples],
+                                        frames_q[p * samples:(p + 1) * samples], length,
+                                        capture_threshold)[0] for p in range(periods)}
+
+    records = []
+    if host is not None:
+        cells = model.job_cells(host, length, case["short"], taps, captures, host_requests)
+        energies = sorted(cell["energy"] for cell in cells)
+        host["threshold"] = energies[len(energies) // 2]
+        operations += push_operations(host)
+        operations += [(1, JOB_PUSH, 0, 0, 0, 0)] * QUEUE_DEPTH
+        operations += [(1, JOB_PUSH, 0, 1, 0, 0), (0, JOB_STATUS, 0, 0, 0x100 | QUEUE_DEPTH, 0x10F)]
+        records.append(model.peak_record(host, length, cells, host_groups, 0)[0])
+
+    # the detection threshold sits between the median cell and the strongest,
+    # except where the case wants no detection
+    for fields_, generation, job, requests, groups in jobs:
+        cells = model.job_cells(job, length, case["short"], taps, captures, requests)
+        energies = sorted(cell["energy"] for cell in cells)
+        if kind == "reacq-refused":
+            job["threshold"] = MASK_ALL
+        else:
+            job["threshold"] = (energies[len(energies) // 2] + energies[-1]) // 2
+            operations += [(1, REACQ_THRESHOLD, job["threshold"], 0, 0, 0),
+                           (0, REACQ_THRESHOLD, 0, 0, job["threshold"], MASK_ALL)]
+        record, _ = model.peak_record(job, length, cells, groups, generation, source=channel)
+        records.append(record)
+        detected = record[1] >> 4
+        assert detected == (kind != "reacq-refused"), kind
+        handoffs.append([channel, generation, detected] +
+                        (model.handoff_words(job, length, record, CODE_NOMINAL) if detected
+                         else [0] * 5))
+
+    write_files(arguments.folder, [
+        length, case["short"], taps[0], taps[1], taps[2], taps[3], sec_pilot, pilot_length,
+        periods, len(operations), 0, refusals, 0, 0, 1, len(late), late_period,
+        int(refusals > 0), base], operations, late, records, (), actions, handoffs)
 
 
 if __name__ == "__main__":
