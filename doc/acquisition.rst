@@ -184,7 +184,10 @@ Scheduler
 
 dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
 the first block to the last, and packs R pairs into a group across bin
-boundaries. Pair slot s of a group accumulates in pair slot s of the
+boundaries. Block numbers run modulo B = ceil(2L / 64), the blocks of one
+code period. The first block is brought below B at the job's set-up, one
+subtraction of B a clock, and the walk goes from block B - 1 to block 0,
+so a block count above B visits blocks again. Pair slot s of a group accumulates in pair slot s of the
 accumulator memory. A term is K consecutive captures, and a group is
 replayed on the K M captures of its M terms, every pair of the group once
 a capture. The next group starts with the period after the group's last
@@ -243,6 +246,10 @@ CODE_LENGTH at the push:
 The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
 the check compares L with a table of 19 lengths instead of forming the
 product.
+
+A channel's job is checked when it is taken, with R = c and L at that
+moment. The register ranges of REACQ_CONFIG leave only the period budget
+to fail, which the same table decides.
 
 A refused push still completes without an error and takes a job number,
 because job numbers count every push since reset, modulo 16. The job is
@@ -359,7 +366,8 @@ specification with these contents:
 ======  ===============================================================
 Word    Contents
 ======  ===============================================================
-1       [3:0] job number (pushes since reset, modulo 16), [4] detected
+1       [3:0] job number (host pushes since reset, modulo 16) or the
+        generation of a channel's job, [4] detected
 2       first period of the last group taken into the list, the period
         of its first capture after any restart
 3       noise floor
@@ -371,15 +379,23 @@ Job queue and registers
 -----------------------
 
 dgn_acq_jobs answers the 0x200 window of the configuration bus within four
-clocks, and a push that passes its checks within 13. The staging registers and up to 15 queued jobs are kept in a
-32-row register file (dgn_ram_1r1w, rows 0 to 15 the queue, row 16 the
-staging registers), which is built from macros. Reserved bits are not
+clocks, and a push that passes its checks within 13. The staging registers, up to 15 queued jobs and the
+reacquisition settings are kept in a 32-row register file (dgn_ram_1r1w,
+rows 0 to 15 the queue, row 16 the staging registers, row 17
+REACQ_CONFIG and REACQ_THRESHOLD), which is built from macros. Row 17
+holds its settings in the fields of the job they form: c in the R field,
+M, K, the scale shift and the threshold in their own fields. A queue row
+also holds the generation of the channel named in JOB_CONTROL[11:8],
+read from channel_generation while the push copies the row. Reserved bits are not
 stored and read as zero. Every control of the register file comes from a
 flop, and the write data passes only a field select, so the bus decode
 never reaches the macro pins. A register write places its value in every
 field of the row and the mask picks its own field. A push reads row 16
 once and copies it one register a clock through the same path, with the
-job number written beside the last register.
+job number and the generation written beside the last register. Row 17
+takes its reset values through the write port, REACQ_CONFIG while reset
+is asserted and REACQ_THRESHOLD in the first clock after it, so the first
+access after a reset is answered one clock later than others.
 
 ==================  ===================================================================
 Access              Outcome
@@ -387,9 +403,12 @@ Access              Outcome
 staging write       the row 16 field is written under its mask
 JOB_PUSH            row 16 is checked, and copied behind the queue with the job number
                     when it passes; an error when 15 jobs wait
-JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and the
-                    running job stops as on detection, without a record or
-                    search_done_event
+JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and a
+                    running host job stops as on detection, without a record or
+                    search_done_event; a channel's job runs on
+REACQ_CONFIG        row 17 is written when c, M and K are in range, and otherwise
+                    the write is an error and changes nothing
+REACQ_THRESHOLD     row 17 threshold field
 CAPTURE_THRESHOLD   a flop, reset 4, used by the capture from the next pair
 JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] a skip and
                     [10] a refusal since reset or the last JOB_CANCEL
@@ -403,15 +422,80 @@ writes its cells and every first spill writes its tap sums, nothing of a
 cancelled or stopped job is read by a later one. A cancel
 that meets the record of a finishing job lets the record complete.
 
-Sequencer jobs
-~~~~~~~~~~~~~~
+Channel jobs and handoffs
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Sequencer jobs and auto handoff are not built. The channel and auto
-handoff fields are stored and read back but have no effect. The intended port is a second job source into
-dgn_acq_jobs (valid, ready, the job fields, the channel and its
-generation), taken ahead of the host queue, and a result port (valid,
-channel, generation, the four peaks) that the sequencer drops when the
-generation is stale.
+A channel's reacquisition request arrives on s_reacq and waits until the
+scheduler is idle, which it is only when no job runs, drains, writes its
+record or waits for its handoff to be taken. It then goes ahead of the
+queue. dgn_acq_jobs reads row 17 and compares the request's generation
+with the channel's entry of channel_generation in the two clocks before
+the take, and takes the request (s_reacq_ready) in the third. A request
+of an older generation is dropped there. Otherwise the job starts at
+once, with these fields:
+
+==============  ==============================================================
+Field           Value
+==============  ==============================================================
+bins            one, at rate 2 r, so no bin frequency is formed
+blocks          c from floor((o + 32) / 64) - floor(c / 2), reduced modulo B at
+                the set-up
+R, M, K         c, M and K of row 17
+threshold       REACQ_THRESHOLD
+mode            1, with stop on detection
+NH phase        n + 1, reduced below the pilot length at the set-up
+reference       the low bits of P, plus one when p + 1 = N
+LFSR states     the request's
+==============  ==============================================================
+
+Here o = floor((p + 1) / 2), or 0 when p + 1 = N, which floor((p + 65) /
+128) gives for the block without forming o. The reference's upper 16 bits
+are those of the first frame that the set-up sees, less one when the low
+bits are ahead of that frame's, so the reference is the latest period with
+those low bits.
+
+The scheduler keeps the channel and the generation of the job. While a
+channel's job runs, the generation is compared every clock, and a change
+stops the job as a cancel does: no record, no search_done_event and no
+handoff. JOB_CANCEL does not reach a channel's job. A job that goes stale
+while its record is written completes the record and its handoff, and the
+sequencer drops that handoff. The record carries the channel as SOURCE and
+the generation in word 1. A channel's job takes no job number.
+
+A detected channel's job, and a detected host job with JOB_CONTROL[5]
+set, hand off from the best peak (bin b, offset o) once the record is
+written. The values are formed serially in the scheduler's multiplier and
+division:
+
+#. K M is formed with the period of record word 2 as the preset sum, and
+   three increments give Pa = p_last + 4.
+#. Bin b's rate and code Doppler D follow as for a request (for a channel's
+   job, from its rate), and the request arithmetic runs with o in place of
+   64 k at period Pa. Its remainder is a.
+#. (r x 37,347,542) >>> 32 takes 26 steps with r = rate >>> 1 as the
+   multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
+   to [0, 2^32 - 1].
+
+This takes about 190 clocks. The handoff then waits on
+m_handoff until it is taken, and the scheduler starts no job before that.
+A channel's job that ends undetected, and a refused one, send a handoff
+with m_handoff_detected low at once, and a host job that ends undetected
+or is cancelled sends none. A refused channel's job pulses
+job_refused_event and sets JOB_STATUS bit 10 as a refused push does.
+
+============================  ================================================
+Port                          Value
+============================  ================================================
+m_handoff_channel             the request's channel, or JOB_CONTROL[11:8]
+m_handoff_generation          the request's generation, or the one kept at
+                              the push
+m_handoff_detected            1 for a detected job
+m_handoff_carrier_rate        r = rate >>> 1
+m_handoff_code_rate           CODE_NOMINAL + ((r x 37,347,542) >>> 32), clamped
+m_handoff_arm_time            [31:16] Pa, [15:0] 2 a
+m_handoff_data_states         the job's data LFSR states
+m_handoff_pilot_states        the job's pilot LFSR states
+============================  ================================================
 
 Ports
 -----
@@ -446,7 +530,27 @@ m_rec_data              out    32
 m_rec_last              out    1
 search_done_event       out    1      a job ended
 search_skip_event       out    1      a replay was skipped
-job_refused_event       out    1      a pushed job was refused
+job_refused_event       out    1      a pushed job or a channel's job was refused
+code_nominal            in     32     CODE_NOMINAL, for the handoff's code rate
+channel_generation      in     64     every channel's generation, 4 bits each
+s_reacq_valid, _ready   in/out 1      channel request, held until taken
+s_reacq_channel         in     4      channel
+s_reacq_generation      in     4      generation the request was formed with
+s_reacq_carrier_rate    in     32     channel's carrier rate r
+s_reacq_position        in     16     epoch position p of the dump
+s_reacq_period          in     16     low bits of the dump's period P
+s_reacq_pilot_index     in     5      pilot index n of the dump
+s_reacq_data_states     in     26     INIT_DATA_STATES, A in [12:0]
+s_reacq_pilot_states    in     26     INIT_PILOT_STATES, A in [12:0]
+m_handoff_valid, _ready out/in 1      handoff, held until taken
+m_handoff_channel       out    4      values as in Channel jobs and handoffs
+m_handoff_generation    out    4
+m_handoff_detected      out    1
+m_handoff_carrier_rate  out    32
+m_handoff_code_rate     out    32
+m_handoff_arm_time      out    32
+m_handoff_data_states   out    26
+m_handoff_pilot_states  out    26
 ======================  =====  =====  ==================================================
 
 dgn_acq_core adds to the frame bus and code settings these ports:
@@ -494,9 +598,10 @@ The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
 the core with frames and replay requests, starting the core from a random
 state, and checks the capture words on every replay read, the first
 replay's 256 correlations, every coherent sum written and every cell. dgn_acq_engine_tb drives the
-engine through the configuration bus, with random back-pressure on the
-record port, and compares the record with engine_model.py, a NumPy
-implementation of this document. Both check every access's answer within
+engine through the configuration bus, raises channel requests and changes
+channel generations at set frames, with random back-pressure on the record
+and handoff ports, and compares the records and handoffs with
+engine_model.py, a NumPy implementation of this document. Both check every access's answer within
 48 clocks. The engine cases force a skip through the core's budget check
 where the table says so.
 
@@ -519,29 +624,40 @@ job-pilot       64     3   2   a refused job first, then a pilot-only job with t
 job-restart     64     3   3   a skip in the last term, restart and ignored cells
 job-stop        64     2   2   stop on detection after the first group, t = 100,000
 job-short       16     4   2   one block a bin, so every request changes bin, no skip
+job-refused     64     2   2   one push breaking each refusal rule, then a job
+job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
+job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
+job-handoff     100    3   2   blocks from 6 modulo B = 4 across the wrap, stop on
+                               detection, automatic handoff of channel 9 with the
+                               generation of the push
+job-reacq       64     3   2   REACQ registers at reset, refused and written, a
+                               channel's job with K = 2 and c = 3 > B, the period's
+                               low bits wrapping and p + 1 = N, record and handoff
+job-reacq-      32     2   1   a channel's job refused by the budget (c = 9), then
+refused                        one with K = 2 ending undetected, two undetected
+                               handoffs
+job-reacq-      64     2   3   a request of an old generation dropped, a job
+drop                           stopped by a generation change, then one that ends
+job-reacq-      64     2   2   a request while a host job runs with fifteen waiting,
+busy                           taken ahead of them, JOB_CANCEL during the channel's
+                               job, low period bits rebuilt across 0x10000
 ==============  =====  ==  ==  ========================================================
 
-JOB_CANCEL during a job and a push to a full queue are not yet covered by
-a case.
-
-Synthesis of each module alone for ASAP7 at the slow corner with a
-2,444 ps clock gives these standard-cell counts, macros excluded:
+Synthesis of dgn_acq_engine alone for ASAP7 at the slow corner with a
+2,444 ps clock gives these standard-cell counts per instance, macros
+excluded:
 
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_capture                  1,147
-dgn_acq_replay                   2,599
-dgn_acq_taps                     9,775  13,000
-dgn_acq_drain                    2,659
-dgn_acq_core (all four)         15,990
-dgn_acq_sched                    4,466
-dgn_acq_jobs                       616
-dgn_acq_peaks                    1,720
-dgn_acq_engine (all)            23,662  17,500
+dgn_acq_core                    15,444
+dgn_acq_sched                    3,474
+dgn_acq_jobs                       744
+dgn_acq_peaks                    1,594
+dgn_acq_engine (all)            22,478  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 48 ps to spare by the layout estimate, and
-exceeds its cell budget by 6,162 cells. The scheduler's registers (975,
-mostly the job fields, the request and the serial multiplier) and the
-peak list's four entries with their comparators are the largest parts.
+The engine meets the clock with 19 ps to spare by the layout estimate, and
+exceeds its cell budget by 5,478 cells. Channel jobs and handoffs added 884
+cells, most of them in the scheduler (the channel and generation, the
+block walk modulo B and the handoff steps through the shared multiplier).
