@@ -163,6 +163,7 @@ module dgn_acq_jobs #(
   wire full = (level_reg == LEVEL_FULL);
 
   // a channel's request goes ahead of the queue
+  wire [`DGN_GEN_W-1:0] reacq_current = channel_generation[s_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
   wire idle = !take && (state_reg == STATE_IDLE) && !busy && !cancel;
   wire reacq_launch = idle && s_reacq_valid;
   wire launch = idle && !s_reacq_valid && (level_reg != 4'd0);
@@ -488,7 +489,6 @@ module dgn_acq_jobs #(
 
   // channel request: dropped when its generation is old, refused by the
   // period budget for R = c, and otherwise started at once
-  wire [`DGN_GEN_W-1:0] reacq_current = channel_generation[s_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
   wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
 
   assign s_reacq_ready = reacq_take;
