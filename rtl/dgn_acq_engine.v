@@ -154,6 +154,7 @@ module dgn_acq_engine #(
   // scheduler
   wire                      stop;
   wire                      withdraw;
+  wire [     ADDRESS_W-1:0] offset_base;
   wire                      reacq;
   wire [`DGN_CHANNEL_W-1:0] channel;
   wire                      detected;
@@ -203,6 +204,7 @@ module dgn_acq_engine #(
       .job_generation        (job_generation),
       .job_rate              (job_rate),
       .withdraw              (withdraw),
+      .offset_base           (offset_base),
       .reacq                 (reacq),
       .channel               (channel),
       .detected              (detected),
@@ -345,6 +347,7 @@ module dgn_acq_engine #(
       .job_stop_enable(job_stop_enable),
       .job_number     (job_number),
       .source         (record_source),
+      .offset_base    (offset_base),
       .cancel         (withdraw),
       .detected       (detected),
       .best_bin       (best_bin),

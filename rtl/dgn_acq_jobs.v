@@ -97,6 +97,8 @@ module dgn_acq_jobs #(
   localparam [6:0] MAX_COHERENT = 7'd100;
   localparam [4:0] MAX_COHERENT_PAIRS = 5'd9;
   localparam [3:0] MAX_REACQ_BLOCKS = 4'd9;
+  localparam [31:0] REACQ_CONFIG_RESET = `DGN_REACQ_CONFIG_RESET;
+  localparam [3:0] REACQ_BLOCKS_RESET = REACQ_CONFIG_RESET[3:0];
 
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_READ_WAIT = 4'd1;
@@ -162,11 +164,27 @@ module dgn_acq_jobs #(
   wire hit_reacq = window && ((offset == OFFSET_REACQ_CONFIG) || (offset == OFFSET_REACQ_THRESHOLD));
   wire full = (level_reg == LEVEL_FULL);
 
-  // a channel's request goes ahead of the queue
+  // a channel's request goes ahead of the queue, but a host job waiting at
+  // its head goes after at most one channel job
+  reg host_turn_reg;
+
+  // R = min(c, B) is fixed by c and L as the request arrives, from a copy
+  // of c kept beside row 17
+  reg [3:0] reacq_blocks_reg;
+  reg [3:0] reacq_pairs_reg;
+  reg reacq_seen_reg;
+
+  wire [`DGN_CHIP_W:0] blocks_sum = {1'b0, code_length} + 15'd31;
+  wire [9:0] code_blocks = blocks_sum[`DGN_CHIP_W:5];
+  wire [4:0] unused_blocks_sum = blocks_sum[4:0];
+  wire [3:0] arriving_pairs = ({6'd0, reacq_blocks_reg} > code_blocks) ? code_blocks[3:0] :
+      reacq_blocks_reg;
+
   wire [`DGN_GEN_W-1:0] reacq_current = channel_generation[s_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
   wire idle = !take && (state_reg == STATE_IDLE) && !busy && !cancel;
-  wire reacq_launch = idle && s_reacq_valid;
-  wire launch = idle && !s_reacq_valid && (level_reg != 4'd0);
+  wire host_waits = (level_reg != 4'd0);
+  wire reacq_launch = idle && s_reacq_valid && !(host_turn_reg && host_waits);
+  wire launch = idle && host_waits && (!s_reacq_valid || host_turn_reg);
 
   // reacquisition settings in range
   wire [3:0] written_blocks = s_cfg_wdata[3:0];
@@ -285,7 +303,11 @@ module dgn_acq_jobs #(
   // with R = c from row 17
   wire reacq_take = (state_reg == STATE_REACQ);
   wire [3:0] reacq_blocks = row_data[AT_COUNTS+:4];
-  wire [4:0] staged_pairs = reacq_take ? {1'b0, reacq_blocks} : row_data[AT_COUNTS+:5];
+
+  wire [3:0] reacq_pairs = reacq_pairs_reg;
+  wire [3:0] unused_reacq_blocks = reacq_blocks;
+  wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
+  wire [4:0] staged_pairs = reacq_take ? {1'b0, reacq_pairs} : row_data[AT_COUNTS+:5];
   wire [7:0] staged_terms = row_data[AT_COUNTS+5+:8];
   wire [6:0] staged_coherent = row_data[AT_COUNTS+13+:7];
   wire [7:0] staged_bins = row_data[AT_BINS+16+:8];
@@ -359,7 +381,16 @@ module dgn_acq_jobs #(
       write_row_reg     <= ROW_REACQ;
       copy_reg          <= 1'b0;
       reacq_current_reg <= 1'b0;
+      host_turn_reg     <= 1'b0;
+      reacq_blocks_reg  <= REACQ_BLOCKS_RESET;
+      reacq_seen_reg    <= 1'b0;
     end else begin
+      if (s_reacq_valid && !reacq_seen_reg) begin
+        reacq_pairs_reg <= arriving_pairs;
+        reacq_seen_reg  <= 1'b1;
+      end
+      if (!s_reacq_valid || s_reacq_ready) reacq_seen_reg <= 1'b0;
+
       s_cfg_ack        <= 1'b0;
       s_cfg_error      <= 1'b0;
       s_cfg_rdata      <= {`DGN_DATA_W{1'b0}};
@@ -393,6 +424,8 @@ module dgn_acq_jobs #(
             end else begin
               s_cfg_ack   <= 1'b1;
               s_cfg_error <= error;
+              if (hit_reacq && reacq_legal && s_cfg_write && (offset == OFFSET_REACQ_CONFIG))
+                reacq_blocks_reg <= s_cfg_wdata[3:0];
               if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) begin
                 write_enable_reg <= 1'b1;
                 write_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
@@ -426,6 +459,7 @@ module dgn_acq_jobs #(
 
         // the request is taken here, with the settings of row 17 on the read port
         STATE_REACQ: begin
+          if (reacq_taken) host_turn_reg <= 1'b1;
           if (reacq_refused) begin
             refused_event    <= 1'b1;
             refused_seen_reg <= 1'b1;
@@ -477,7 +511,8 @@ module dgn_acq_jobs #(
         STATE_START_WAIT: state_reg <= STATE_START;
 
         STATE_START: begin
-          head_reg  <= head_reg + 1'b1;
+          host_turn_reg <= 1'b0;
+          head_reg <= head_reg + 1'b1;
           level_reg <= level_reg - 1'b1;
           state_reg <= STATE_IDLE;
         end
@@ -489,19 +524,19 @@ module dgn_acq_jobs #(
 
   // channel request: dropped when its generation is old, refused by the
   // period budget for R = c, and otherwise started at once
-  wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
 
   assign s_reacq_ready = reacq_take;
   assign reacq_refused = reacq_taken && !fits;
 
-  // block around the replica, floor((o + 32) / 64) - floor(c / 2) with
-  // o = floor((p + 1) / 2), and o = 0 in the next period when p + 1 = N
+  // first of R blocks centred on the replica, floor((o + 32 - 32 R) / 64)
+  // with o = floor(q / 2), q = p + 1, and q = 0 in the next period when
+  // p + 1 = N
   wire [`DGN_POSITION_W-1:0] last_position = {code_length, 2'b00} - 1'b1;
   wire reacq_next = (s_reacq_position == last_position);
-  wire [`DGN_POSITION_W:0] rounded_position = {1'b0, s_reacq_position} + 17'd65;
-  wire [9:0] near_block = reacq_next ? 10'd0 : rounded_position[16:7];
-  wire [6:0] unused_rounded = rounded_position[6:0];
-  wire [10:0] reacq_first_block = {1'b0, near_block} - {8'd0, reacq_blocks[3:1]};
+  wire [`DGN_POSITION_W:0] following = reacq_next ? 17'd0 : {1'b0, s_reacq_position} + 1'b1;
+  wire [17:0] centred = {1'b0, following} + 18'd64 - {8'd0, reacq_pairs, 6'd0};
+  wire [10:0] reacq_first_block = centred[17:7];
+  wire [6:0] unused_centred = centred[6:0];
 
   // the job leaves the queue as it is read
   assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
@@ -515,7 +550,7 @@ module dgn_acq_jobs #(
   assign job_bin_count = reacq_take ? 8'd1 : row_data[AT_BINS+16+:8];
   assign job_bin_step = row_data[AT_STEP+:16];
   assign job_first_block = reacq_take ? reacq_first_block : {1'b0, row_data[AT_BLOCKS+:10]};
-  assign job_block_count = reacq_take ? {6'd0, reacq_blocks} : row_data[AT_BLOCKS+10+:10];
+  assign job_block_count = reacq_take ? {6'd0, reacq_pairs} : row_data[AT_BLOCKS+10+:10];
   assign job_pairs = staged_pairs;
   assign job_terms = row_data[AT_COUNTS+5+:8];
   assign job_coherent = row_data[AT_COUNTS+13+:7];

@@ -12,6 +12,7 @@ module dgn_acq_peaks #(
     input  wire                     job_stop_enable,
     input  wire [              3:0] job_number,
     input  wire [              4:0] source,
+    input  wire [             14:0] offset_base,
     input  wire                     cancel,
     input  wire                     running,
     input  wire                     s_cell_valid,
@@ -43,9 +44,13 @@ module dgn_acq_peaks #(
   reg [3:0] number_reg;
   reg closed_reg;
 
-  // cell in
+  // cell in, counted from the job's first cell; a cell 2L or more above it
+  // is a duplicate, and the offset is kept modulo 2L
   wire [15:0] offset = {s_cell_tag[9:0], s_cell_offset};
   wire duplicate = (offset >= {1'b0, code_length, 1'b0});
+  wire [16:0] offset_sum = {1'b0, offset} + {2'b00, offset_base};
+  wire [16:0] offset_less = offset_sum - {2'b00, code_length, 1'b0};
+  wire [15:0] offset_code = offset_less[16] ? offset_sum[15:0] : offset_less[15:0];
   wire ignore = s_cell_tag[TAG_W-2];
   wire group_end = s_cell_tag[TAG_W-1] && s_cell_last;
   wire take = s_cell_valid && running && !closed_reg && !ignore && !duplicate;
@@ -75,7 +80,7 @@ module dgn_acq_peaks #(
   always @(posedge clk) begin
     if (enter) begin
       energy_reg[free_slot] <= s_cell_energy;
-      place_reg[free_slot]  <= {s_cell_tag[17:10], offset};
+      place_reg[free_slot]  <= {s_cell_tag[17:10], offset_code};
     end
   end
 

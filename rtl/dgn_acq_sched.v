@@ -39,6 +39,7 @@ module dgn_acq_sched #(
     input  wire                           cancel,
     input  wire                           stop,
     output wire                           withdraw,
+    output reg  [          ADDRESS_W-1:0] offset_base,
     output wire                           reacq,
     output wire [     `DGN_CHANNEL_W-1:0] channel,
     input  wire                           detected,
@@ -119,6 +120,9 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_CODE_SUM = 5'd22;
   localparam [4:0] STATE_CODE_DONE = 5'd23;
   localparam [4:0] STATE_HANDOFF = 5'd24;
+  localparam [4:0] STATE_BASE = 5'd25;
+  localparam [4:0] STATE_BASE_DONE = 5'd26;
+  localparam [5:0] ARM_LEAD_STEPS = `DGN_ARM_LEAD_PERIODS - 1;
 
   reg [4:0] state_reg;
 
@@ -140,6 +144,7 @@ module dgn_acq_sched #(
   reg reacq_reg;
   reg handoff_reg;
   reg handing_reg;
+  reg basing_reg;
   reg detected_reg;
   reg stale_reg;
   reg [`DGN_CHANNEL_W-1:0] channel_reg;
@@ -208,20 +213,8 @@ module dgn_acq_sched #(
   wire block_last = (capture_reg == coherent_reg - 1'b1);
   wire final_capture = term_last && block_last;
 
-  // block numbers run modulo B = ceil(2L / 64)
-  reg [9:0] block_number_reg;
-  reg [9:0] group_number_reg;
-
-  wire [`DGN_CHIP_W:0] blocks_sum = {1'b0, code_length} + 15'd31;
-  wire [9:0] blocks_total = blocks_sum[`DGN_CHIP_W:5];
-  wire [4:0] unused_blocks_sum = blocks_sum[4:0];
-  wire [9:0] block_number = block_number_reg;
-  wire [9:0] block_following = block_number_reg + 1'b1;
-  wire [9:0] block_next = (block_following == blocks_total) ? 10'd0 : block_following;
-  wire [10:0] first_block_up = first_block_reg + {1'b0, blocks_total};
-  wire [10:0] first_block_down = first_block_reg - {1'b0, blocks_total};
-  wire first_block_low = first_block_reg[10];
-  wire first_block_high = !first_block_reg[10] && !first_block_down[10];
+  // signed block number, below 0 or past the code end for a channel's job
+  wire [11:0] block_number = {first_block_reg[10], first_block_reg} + {2'b00, block_reg};
 
   // code start divided by 2L, the address the remainder and w the quotient modulo Lp
   reg [ADDRESS_W-1:0] remainder_reg;
@@ -250,7 +243,7 @@ module dgn_acq_sched #(
       pilot_length - 1'b1 : index_before - 1'b1;
 
   // the start of block k, or the best peak's offset for a handoff
-  wire [15:0] start_offset = handing_reg ? best_offset : {block_number, 6'd0};
+  wire [17:0] start_offset = handing_reg ? {2'b00, best_offset} : {block_number, 6'd0};
 
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
@@ -269,7 +262,7 @@ module dgn_acq_sched #(
   // JOB_CANCEL leaves a channel's job alone
   wire searching = (state_reg != STATE_IDLE) && !handing_reg && (state_reg != STATE_RECORD) &&
       (state_reg != STATE_HANDOFF);
-  assign withdraw = searching && ((cancel && !reacq_reg) || stale_reg);
+  assign withdraw = searching && ((cancel && !reacq_reg) || (stale_reg && reacq_reg));
 
   reg [2:0] quiet_reg;
 
@@ -342,13 +335,10 @@ module dgn_acq_sched #(
         end
       end
 
-      // NH phase reduced below Lp and the first block to 0 to B - 1
+      // NH phase reduced below Lp
       STATE_PHASE_NH: begin
         if ({1'b0, nh_reg} >= {1'b0, pilot_length}) nh_reg <= nh_reg - pilot_length;
-        if (first_block_low) first_block_reg <= first_block_up;
-        else if (first_block_high) first_block_reg <= first_block_down;
-        if (!({1'b0, nh_reg} >= {1'b0, pilot_length}) && !first_block_low && !first_block_high)
-          state_reg <= STATE_FIRST;
+        else state_reg <= STATE_FIRST;
       end
 
       // the first period follows the frame seen here. A channel's reference
@@ -365,22 +355,34 @@ module dgn_acq_sched #(
       STATE_GROUP: begin
         if (reacq_reg && elapsed[`DGN_PERIOD_W-1])
           reference_reg[`DGN_PERIOD_W-1:16] <= reference_reg[`DGN_PERIOD_W-1:16] - 1'b1;
-        bin_reg          <= 8'd0;
-        block_number_reg <= first_block_reg[9:0];
-        group_number_reg <= first_block_reg[9:0];
-        block_reg        <= 10'd0;
-        group_bin_reg    <= 8'd0;
-        group_block_reg  <= 10'd0;
-        slot_reg         <= {PAIR_W{1'b0}};
-        committed_reg    <= {PAIR_W{1'b0}};
-        term_reg         <= 8'd0;
-        capture_reg      <= 7'd0;
-        period_reg       <= period_reg + 1'b1;
-        group_start_reg  <= period_reg + 1'b1;
-        schedule_count   <= 32'd1;
-        group_period     <= period_reg + 1'b1;
-        captures         <= 32'd0;
-        state_reg        <= STATE_PAIR;
+        bin_reg         <= 8'd0;
+        block_reg       <= 10'd0;
+        group_bin_reg   <= 8'd0;
+        group_block_reg <= 10'd0;
+        slot_reg        <= {PAIR_W{1'b0}};
+        committed_reg   <= {PAIR_W{1'b0}};
+        term_reg        <= 8'd0;
+        capture_reg     <= 7'd0;
+        period_reg      <= period_reg + 1'b1;
+        group_start_reg <= period_reg + 1'b1;
+        schedule_count  <= 32'd1;
+        group_period    <= period_reg + 1'b1;
+        captures        <= 32'd0;
+        state_reg       <= STATE_BASE;
+      end
+
+      // 64 times the first block modulo 2L, where the job's first cell lies
+      STATE_BASE: begin
+        hi_reg     <= {HI_W{1'b0}};
+        lo_reg     <= {LO_W{1'b0}};
+        basing_reg <= 1'b1;
+        state_reg  <= STATE_WRAP;
+      end
+
+      STATE_BASE_DONE: begin
+        offset_base <= remainder_reg;
+        basing_reg  <= 1'b0;
+        state_reg   <= STATE_PAIR;
       end
 
       // bin values for every request, a channel's from its rate
@@ -453,7 +455,7 @@ module dgn_acq_sched #(
       STATE_WRAP: begin
         if (count_reg == 6'd0) begin
           hi_reg <= {1'b0, elapsed};
-          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 16) {1'b0}}, start_offset} -
+          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 18) {start_offset[17]}}, start_offset} -
                 {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
                 {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
           elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
@@ -474,7 +476,8 @@ module dgn_acq_sched #(
             elapsed_index_reg <= index_less[`DGN_SEC_LENGTH_W] ?
                   index_double[`DGN_SEC_LENGTH_W-1:0] : index_less[`DGN_SEC_LENGTH_W-1:0];
           end
-          if (count_done) state_reg <= handing_reg ? STATE_CODE : STATE_INDEX;
+          if (count_done)
+            state_reg <= basing_reg ? STATE_BASE_DONE : handing_reg ? STATE_CODE : STATE_INDEX;
         end
       end
 
@@ -508,32 +511,28 @@ module dgn_acq_sched #(
         if (skip_event) begin
           skip_seen_event <= 1'b1;
           if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
-          bin_reg          <= group_bin_reg;
-          block_reg        <= group_block_reg;
-          block_number_reg <= group_number_reg;
-          slot_reg         <= {PAIR_W{1'b0}};
-          term_reg         <= 8'd0;
-          capture_reg      <= 7'd0;
-          period_reg       <= period_reg + 1'b1;
-          group_start_reg  <= period_reg + 1'b1;
-          schedule_count   <= schedule_count + 1'b1;
-          state_reg        <= STATE_PAIR;
+          bin_reg         <= group_bin_reg;
+          block_reg       <= group_block_reg;
+          slot_reg        <= {PAIR_W{1'b0}};
+          term_reg        <= 8'd0;
+          capture_reg     <= 7'd0;
+          period_reg      <= period_reg + 1'b1;
+          group_start_reg <= period_reg + 1'b1;
+          schedule_count  <= schedule_count + 1'b1;
+          state_reg       <= STATE_PAIR;
         end else if (!slot_last) begin
           slot_reg  <= slot_reg + 1'b1;
           state_reg <= STATE_PAIR;
           if (block_end) begin
-            block_reg        <= 10'd0;
-            block_number_reg <= first_block_reg[9:0];
-            bin_reg          <= bin_reg + 1'b1;
+            block_reg <= 10'd0;
+            bin_reg   <= bin_reg + 1'b1;
           end else begin
-            block_reg        <= block_reg + 1'b1;
-            block_number_reg <= block_next;
+            block_reg <= block_reg + 1'b1;
           end
         end else if (!final_capture) begin
-          bin_reg          <= group_bin_reg;
-          block_reg        <= group_block_reg;
-          block_number_reg <= group_number_reg;
-          slot_reg         <= {PAIR_W{1'b0}};
+          bin_reg   <= group_bin_reg;
+          block_reg <= group_block_reg;
+          slot_reg  <= {PAIR_W{1'b0}};
           if (block_last) begin
             term_reg    <= term_reg + 1'b1;
             capture_reg <= 7'd0;
@@ -547,18 +546,14 @@ module dgn_acq_sched #(
           state_reg <= STATE_DRAIN;
         end else begin
           if (block_end) begin
-            block_reg        <= 10'd0;
-            block_number_reg <= first_block_reg[9:0];
-            bin_reg          <= bin_reg + 1'b1;
-            group_block_reg  <= 10'd0;
-            group_number_reg <= first_block_reg[9:0];
-            group_bin_reg    <= bin_reg + 1'b1;
+            block_reg       <= 10'd0;
+            bin_reg         <= bin_reg + 1'b1;
+            group_block_reg <= 10'd0;
+            group_bin_reg   <= bin_reg + 1'b1;
           end else begin
-            block_reg        <= block_reg + 1'b1;
-            block_number_reg <= block_next;
-            group_block_reg  <= block_reg + 1'b1;
-            group_number_reg <= block_next;
-            group_bin_reg    <= bin_reg;
+            block_reg       <= block_reg + 1'b1;
+            group_block_reg <= block_reg + 1'b1;
+            group_bin_reg   <= bin_reg;
           end
           slot_reg        <= {PAIR_W{1'b0}};
           committed_reg   <= {PAIR_W{1'b0}};
@@ -603,7 +598,7 @@ module dgn_acq_sched #(
       STATE_ARM: begin
         if (count_reg == 6'd0) begin
           period_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-          count_reg  <= 6'd3;
+          count_reg  <= ARM_LEAD_STEPS;
           state_reg  <= STATE_ARM_LEAD;
         end
       end
@@ -649,9 +644,11 @@ module dgn_acq_sched #(
       if (withdraw) cancelled_reg <= 1'b1;
     end
 
-    // a channel's job goes stale when the channel's generation moves on
-    stale_reg <= !job_start && reacq_reg &&
+    // a channel's job goes stale when the channel's generation moves on, and
+    // a host job then hands nothing off
+    stale_reg <= !job_start && (reacq_reg || handoff_reg) &&
         (generation_reg != channel_generation[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]);
+    if (stale_reg && !reacq_reg && state_reg != STATE_IDLE) handoff_reg <= 1'b0;
 
     if (!rst_n) begin
       state_reg       <= STATE_IDLE;
@@ -659,6 +656,7 @@ module dgn_acq_sched #(
       reacq_reg       <= 1'b0;
       handing_reg     <= 1'b0;
       stale_reg       <= 1'b0;
+      basing_reg      <= 1'b0;
       skip_seen_event <= 1'b0;
       done_event      <= 1'b0;
       done_cancelled  <= 1'b0;
@@ -694,7 +692,7 @@ module dgn_acq_sched #(
   assign m_replay_coherent = (coherent_reg != 7'd1);
   assign m_replay_pilot_only = pilot_only_reg;
   assign m_replay_tag = {
-    final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_number
+    final_capture && slot_last, final_capture && (slot_reg < committed_reg), bin_reg, block_reg
   };
   // the remainder stays put until the next request's reduction
   assign m_replay_address = remainder_reg[ADDRESS_W-1:0];

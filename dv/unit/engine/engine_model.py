@@ -194,7 +194,7 @@ def bin_values(job, length, bin_number):
 
 
 def block_count_of(length):
-    """B = ceil(2L / 64), the blocks of a code period; block numbers run modulo B."""
+    """B = ceil(2L / 64), the blocks of a code period."""
     return (2 * length + 63) // 64
 
 
@@ -226,8 +226,7 @@ def schedule(job, length, pilot_length, sec_pilot, first_period, skip_at=()):
     period, and cells of the restarted group's last capture whose slot
     already finished are marked ignored.
     """
-    blocks = block_count_of(length)
-    pairs = [(b, (job["first_block"] + j) % blocks)
+    pairs = [(b, job["first_block"] + j)
              for b in range(job["bin_count"]) for j in range(job["block_count"])]
     groups = [pairs[index:index + job["pairs"]] for index in range(0, len(pairs), job["pairs"])]
     requests = []
@@ -324,7 +323,9 @@ def peak_record(job, length, cells, group_info, number, source=31):
     """The peak list record, header first, sequence field zero.
 
     number is the host job number, or the generation for a channel's job,
-    whose source is the channel.
+    whose source is the channel. Cells are counted from the job's first cell,
+    a cell 2L or more above it is a duplicate, and offsets are reported
+    modulo 2L.
     """
     peaks = []
     total = 0
@@ -332,12 +333,12 @@ def peak_record(job, length, cells, group_info, number, source=31):
     stopped_group = None
     for cell in cells:
         offset = 64 * cell["block"] + cell["offset"]
-        if not cell["ignore"] and offset < 2 * length:
+        if not cell["ignore"] and offset - 64 * job["first_block"] < 2 * length:
             total += cell["energy"]
             count += 1
             if cell["energy"] > job["threshold"]:
                 place = sum(1 for peak in peaks if peak[0] >= cell["energy"])
-                peaks.insert(place, (cell["energy"], cell["bin"], offset))
+                peaks.insert(place, (cell["energy"], cell["bin"], offset % (2 * length)))
                 peaks = peaks[:4]
         if cell["group_end"] and job["stop"] and peaks:
             stopped_group = cell["group"]
@@ -360,7 +361,7 @@ def peak_record(job, length, cells, group_info, number, source=31):
 
 REACQ_CONFIG_RESET = 0x000A0102
 REACQ_BLOCKS_MAX = 9
-ARM_LEAD = 4
+ARM_LEAD = 8
 
 
 def reacq_config_legal(value):
@@ -387,10 +388,11 @@ def reacq_job(request, config, threshold, length, pilot_length, latest):
     else:
         first, reference = request["position"] + 1, period
     offset = first // 2
-    blocks = config & 15
+    # R = min(c, B) signed blocks centred on the replica
+    blocks = min(config & 15, block_count_of(length))
     return {
         "rate": (2 * request["rate"]) & MASK32, "first_bin": 0, "bin_count": 1, "bin_step": 0,
-        "first_block": ((offset + 32) // 64 - blocks // 2) % block_count_of(length),
+        "first_block": (offset + 32 - 32 * blocks) // 64,
         "block_count": blocks, "pairs": blocks, "terms": (config >> 8) & 0xFF,
         "coherent": (config >> 16) & 0x7F, "threshold": threshold, "mode": 1, "stop": 1,
         "nh_phase": (request["pilot_index"] + 1) % max(pilot_length, 1),

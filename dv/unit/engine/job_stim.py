@@ -20,7 +20,8 @@ CODE_NOMINAL = 0x40000000
 # case: code length, short cycle, job settings, offers to skip, and the pushes that come
 # before the job whose record is checked (extra), or the cancel in mid-run (cancel_at)
 BASE_CASE = dict(first_block=0, coherent=1, stop=0, skips=(), extra=None, signal=True,
-                 elapsed=0, cancel_at=None, first_bin=None, threshold="median", handoff=None)
+                 elapsed=0, cancel_at=None, first_bin=None, threshold="median", handoff=None,
+                 advance=None)
 CASES = {
     "window": dict(length=1207, short=1100, pairs=19, terms=10, bins=19, blocks=3,
                    first_block=36, mode=0, scale=4, signal=False),
@@ -48,19 +49,25 @@ CASES = {
                  threshold="zero", signal=False, elapsed=8),
     "coherent": dict(length=64, short=45, pairs=3, terms=2, bins=2, blocks=2, mode=1,
                      scale=2, coherent=3, skips=(4, 21), elapsed=21),
-    # the block walk wraps from B - 1 to 0 and starts from 6 modulo B = 4, and
+    # the blocks run from 6, past B = 4, so offsets are reported modulo 2L, and
     # the detected job hands channel 9 off with the generation of its push
     "handoff": dict(length=100, short=77, pairs=3, terms=2, bins=2, blocks=3, first_block=6,
                     mode=0, scale=2, stop=1, handoff=9, elapsed=7),
+    # the channel's generation advances while the job runs, so no handoff
+    # follows the record
+    "advance": dict(length=64, short=50, pairs=2, terms=2, bins=2, blocks=2, first_block=1,
+                    mode=0, scale=2, stop=1, handoff=4, advance=2, elapsed=3),
 }
 
 # channel request cases: code length, REACQ settings, the host job running
 # ahead (busy), and the frame period at the start (base)
 REACQ_CASES = {
     # the dump ends period 0xFFFF at its last sample, so the job's reference
-    # is 0x10000 and the low period bits wrap before the take
+    # is 0x10000 and the low period bits wrap before the take; R = min(3, 2)
+    # blocks from block -1
     "reacq": dict(length=64, short=50, config=0x01020203, base=0xFFFE),
-    "reacq-refused": dict(length=32, short=20, config=0x00010109, base=0),
+    # R = min(9, 1), and two jobs end undetected
+    "reacq-short": dict(length=32, short=20, config=0x00010109, base=0),
     "reacq-drop": dict(length=64, short=60, config=0x00010302, base=6),
     # the request's period 0xFFFF is rebuilt from frames of period 0x10005
     "reacq-busy": dict(length=64, short=41, config=0x00010202, base=0xFFFE),
@@ -203,10 +210,10 @@ def main():
     }
     actions = []
     if case["handoff"] is not None:
-        # the generation changes after the push, and the handoff keeps the old one
         job.update(handoff=1, channel=case["handoff"])
-        actions = [[BEFORE_FRAMES, 0, 2, case["handoff"], 5] + [0] * 7,
-                   [0, 3, 2, case["handoff"], 6] + [0] * 7]
+        actions = [[BEFORE_FRAMES, 0, 2, case["handoff"], 5] + [0] * 7]
+        if case["advance"] is not None:
+            actions.append([case["advance"], 3, 2, case["handoff"], 6] + [0] * 7)
     elapsed = case["elapsed"]
     if elapsed == "crossing":
         # the first term starts at zero, the second at -1
@@ -293,7 +300,7 @@ def main():
         assert tied or ranked[3] == ranked[4], (peak_energies, ranked[:6])
 
     handoffs = []
-    if case["handoff"] is not None:
+    if case["handoff"] is not None and case["advance"] is None:
         assert record[1] >> 4, "handoff case found nothing to detect"
         handoffs = [[case["handoff"], 5, 1] + model.handoff_words(job, length, record,
                                                                   CODE_NOMINAL)]
@@ -362,21 +369,19 @@ def reacq_main(arguments):
         request = fields(1)
         actions.append(request_action(2, 0, channel, 0, request))
         runs.append((request, 0, case["config"], 2))
-    elif kind == "reacq-refused":
+    elif kind == "reacq-short":
+        operations += [(1, REACQ_THRESHOLD, MASK_ALL, 0, 0, 0),
+                       (0, REACQ_THRESHOLD, 0, 0, MASK_ALL, MASK_ALL)]
         first = fields(0)
-        assert not model.budget_fits(length, case["config"] & 15)
         actions.append(request_action(1, 0, channel, 0, first))
-        handoffs.append([channel, 0, 0] + [0] * 5)
-        refusals = 1
+        runs.append((first, 0, case["config"], 1))
         config = 0x00020102
-        late = [(0, JOB_STATUS, 0, 0, 1 << 10, 1 << 10),
-                (1, REACQ_CONFIG, config, 0, 0, 0),
-                (1, REACQ_THRESHOLD, MASK_ALL, 0, 0, 0),
-                (0, REACQ_THRESHOLD, 0, 0, MASK_ALL, MASK_ALL)]
-        late_period = 2
-        request = fields(2)
-        actions.append(request_action(3, 0, channel, 0, request))
-        runs.append((request, 0, config, 3))
+        late = [(1, REACQ_CONFIG, config, 0, 0, 0),
+                (0, REACQ_CONFIG, 0, 0, config, MASK_ALL)]
+        late_period = 3
+        request = fields(3)
+        actions.append(request_action(4, 0, channel, 0, request))
+        runs.append((request, 0, config, 4))
     elif kind == "reacq-drop":
         # dropped at the take, stopped while it runs, then one that ends
         actions.append([BEFORE_FRAMES, 0, 2, channel, 2] + [0] * 7)
@@ -446,7 +451,7 @@ def reacq_main(arguments):
     for fields_, generation, job, requests, groups in jobs:
         cells = model.job_cells(job, length, case["short"], taps, captures, requests)
         energies = sorted(cell["energy"] for cell in cells)
-        if kind == "reacq-refused":
+        if kind == "reacq-short":
             job["threshold"] = MASK_ALL
         else:
             job["threshold"] = (energies[len(energies) // 2] + energies[-1]) // 2
@@ -455,7 +460,7 @@ def reacq_main(arguments):
         record, _ = model.peak_record(job, length, cells, groups, generation, source=channel)
         records.append(record)
         detected = record[1] >> 4
-        assert detected == (kind != "reacq-refused"), kind
+        assert detected == (kind != "reacq-short"), kind
         handoffs.append([channel, generation, detected] +
                         (model.handoff_words(job, length, record, CODE_NOMINAL) if detected
                          else [0] * 5))
