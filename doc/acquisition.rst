@@ -184,10 +184,12 @@ Scheduler
 
 dgn_acq_sched walks the job's (bin, block) pairs bin by bin, each bin from
 the first block to the last, and packs R pairs into a group across bin
-boundaries. Block numbers run modulo B = ceil(2L / 64), the blocks of one
-code period. The first block is brought below B at the job's set-up, one
-subtraction of B a clock, and the walk goes from block B - 1 to block 0,
-so a block count above B visits blocks again. Pair slot s of a group accumulates in pair slot s of the
+boundaries. Block numbers are not wrapped into the code. A channel's job
+can start below block 0 or end past the code, and its starts, wrap counts
+and NH indices follow from the request arithmetic as they stand. Before
+the first request the division forms 64 times the first block modulo 2L,
+the offset of the job's first cell, which the peak list adds to every
+cell's offset within the job. Pair slot s of a group accumulates in pair slot s of the
 accumulator memory. A term is K consecutive captures, and a group is
 replayed on the K M captures of its M terms, every pair of the group once
 a capture. The next group starts with the period after the group's last
@@ -247,9 +249,10 @@ The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
 the check compares L with a table of 19 lengths instead of forming the
 product.
 
-A channel's job is checked when it is taken, with R = c and L at that
+A channel's job is checked when it is taken, with its R and L at that
 moment. The register ranges of REACQ_CONFIG leave only the period budget
-to fail, which the same table decides.
+to fail, which the same table decides, and only when L has shrunk since
+the request arrived.
 
 A refused push still completes without an error and takes a job number,
 because job numbers count every push since reset, modulo 16. The job is
@@ -329,7 +332,7 @@ The core tag carries two flags beside the bin and block:
 =======  ==========================================================
 Bits     Meaning
 =======  ==========================================================
-[9:0]    block number k
+[9:0]    block index within the job, k less the first block
 [17:10]  bin number within the job
 [18]     ignore, a slot of a restarted last capture that already ended
 [19]     group end, the last pair of the group's last capture
@@ -339,8 +342,10 @@ Peak list
 ---------
 
 dgn_acq_peaks takes every cell presented after the last capture of a
-group. A cell whose offset 64 k + j (j the offset within the block)
-reaches 2L is a duplicate, and it and every ignored cell are left out.
+group. A cell whose offset above the job's first cell, 64 times its block
+index plus j (j the offset within the block), reaches 2L is a duplicate,
+and it and every ignored cell are left out. The offset kept for a peak is
+that of the first cell plus the cell's, less 2L when the sum reaches 2L.
 Every other cell adds its energy to the noise-floor sum and counts once,
 and enters the four-entry peak list when its energy is above
 JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
@@ -383,8 +388,10 @@ clocks, and a push that passes its checks within 13. The staging registers, up t
 reacquisition settings are kept in a 32-row register file (dgn_ram_1r1w,
 rows 0 to 15 the queue, row 16 the staging registers, row 17
 REACQ_CONFIG and REACQ_THRESHOLD), which is built from macros. Row 17
-holds its settings in the fields of the job they form: c in the R field,
-M, K, the scale shift and the threshold in their own fields. A queue row
+holds its settings in the fields of the job they form: c, M and K in the
+JOB_COUNTS field and the threshold in the JOB_THRESHOLD field, so their
+accesses use the field decode of those registers. The scale shift and a
+copy of c are kept in flops. A queue row
 also holds the generation of the channel named in JOB_CONTROL[11:8],
 read from channel_generation while the push copies the row. Reserved bits are not
 stored and read as zero. Every control of the register file comes from a
@@ -406,8 +413,8 @@ JOB_PUSH            row 16 is checked, and copied behind the queue with the job 
 JOB_CANCEL          the queue is emptied, JOB_STATUS bits 9 and 10 are cleared and a
                     running host job stops as on detection, without a record or
                     search_done_event; a channel's job runs on
-REACQ_CONFIG        row 17 is written when c, M and K are in range, and otherwise
-                    the write is an error and changes nothing
+REACQ_CONFIG        row 17 and the flops are written when c, M and K are in range,
+                    and otherwise the write is an error and changes nothing
 REACQ_THRESHOLD     row 17 threshold field
 CAPTURE_THRESHOLD   a flop, reset 4, used by the capture from the next pair
 JOB_STATUS          [3:0] jobs waiting, [8] a job runs or drains, [9] a skip and
@@ -438,9 +445,9 @@ once, with these fields:
 Field           Value
 ==============  ==============================================================
 bins            one, at rate 2 r, so no bin frequency is formed
-blocks          c from floor((o + 32) / 64) - floor(c / 2), reduced modulo B at
-                the set-up
-R, M, K         c, M and K of row 17
+blocks          R = min(c, B) signed blocks from floor((o + 32 - 32 R) / 64)
+R               as the block count
+M, K, scale     M and K of row 17 and the scale flop
 threshold       REACQ_THRESHOLD
 mode            1, with stop on detection
 NH phase        n + 1, reduced below the pilot length at the set-up
@@ -448,8 +455,10 @@ reference       the low bits of P, plus one when p + 1 = N
 LFSR states     the request's
 ==============  ==============================================================
 
-Here o = floor((p + 1) / 2), or 0 when p + 1 = N, which floor((p + 65) /
-128) gives for the block without forming o. The reference's upper 16 bits
+Here o = floor(q / 2) with q = p + 1, or q = 0 when p + 1 = N, and the
+first block is formed as floor((q + 64 - 64 R) / 128) without forming o. R
+is fixed from c and L in the clock the request arrives, from a copy of c
+kept beside row 17. The reference's upper 16 bits
 are those of the first frame that the set-up sees, less one when the low
 bits are ahead of that frame's, so the reference is the latest period with
 those low bits.
@@ -459,7 +468,12 @@ channel's job runs, the generation is compared every clock, and a change
 stops the job as a cancel does: no record, no search_done_event and no
 handoff. JOB_CANCEL does not reach a channel's job. A job that goes stale
 while its record is written completes the record and its handoff, and the
-sequencer drops that handoff. The record carries the channel as SOURCE and
+sequencer drops that handoff. A host job with automatic handoff is
+compared in the same way from its start, and a change of the channel's
+generation, or a generation at the start other than the one kept at the
+push, leaves it without a handoff, while its record is written as usual.
+After a channel's job a host job waiting at the head of the queue goes
+next, ahead of any other request. The record carries the channel as SOURCE and
 the generation in word 1. A channel's job takes no job number.
 
 A detected channel's job, and a detected host job with JOB_CONTROL[5]
@@ -468,15 +482,15 @@ written. The values are formed serially in the scheduler's multiplier and
 division:
 
 #. K M is formed with the period of record word 2 as the preset sum, and
-   three increments give Pa = p_last + 4.
+   seven increments give Pa = p_last + 8.
 #. Bin b's rate and code Doppler D follow as for a request (for a channel's
-   job, from its rate), and the request arithmetic runs with o in place of
-   64 k at period Pa. Its remainder is a.
+   job, from its rate), and the request arithmetic runs with the reported
+   offset o in place of 64 k at period Pa. Its remainder is a.
 #. (r x 37,347,542) >>> 32 takes 26 steps with r = rate >>> 1 as the
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 190 clocks. The handoff then waits on
+This takes about 195 clocks. The handoff then waits on
 m_handoff until it is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected
@@ -627,15 +641,16 @@ job-short       16     4   2   one block a bin, so every request changes bin, no
 job-refused     64     2   2   one push breaking each refusal rule, then a job
 job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
 job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
-job-handoff     100    3   2   blocks from 6 modulo B = 4 across the wrap, stop on
-                               detection, automatic handoff of channel 9 with the
-                               generation of the push
-job-reacq       64     3   2   REACQ registers at reset, refused and written, a
-                               channel's job with K = 2 and c = 3 > B, the period's
-                               low bits wrapping and p + 1 = N, record and handoff
-job-reacq-      32     2   1   a channel's job refused by the budget (c = 9), then
-refused                        one with K = 2 ending undetected, two undetected
-                               handoffs
+job-handoff     100    3   2   blocks 6 to 8, past B = 4, offsets modulo 2L, stop on
+                               detection, automatic handoff of channel 9
+job-advance     64     2   2   the channel's generation advances while the job runs,
+                               record and no handoff
+job-reacq       64     2   2   REACQ registers at reset, refused and written, a
+                               channel's job with K = 2 and R = min(3, B) from block
+                               -1, the period's low bits wrapping and p + 1 = N,
+                               record and handoff
+job-reacq-      32     1   1   R = min(9, B) = 1, then a new REACQ_CONFIG with K = 2,
+short                          two jobs ending undetected, two undetected handoffs
 job-reacq-      64     2   3   a request of an old generation dropped, a job
 drop                           stopped by a generation change, then one that ends
 job-reacq-      64     2   2   a request while a host job runs with fifteen waiting,
@@ -650,14 +665,17 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_core                    15,444
-dgn_acq_sched                    3,474
-dgn_acq_jobs                       744
-dgn_acq_peaks                    1,594
-dgn_acq_engine (all)            22,478  17,000
+dgn_acq_core                    15,442
+dgn_acq_sched                    3,366
+dgn_acq_jobs                       811
+dgn_acq_peaks                    1,608
+dgn_acq_engine (all)            22,518  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 19 ps to spare by the layout estimate, and
-exceeds its cell budget by 5,478 cells. Channel jobs and handoffs added 884
+The engine meets the clock with 12 ps to spare by the layout estimate, and
+exceeds its cell budget by 5,518 cells. Channel jobs and handoffs added 924
 cells, most of them in the scheduler (the channel and generation, the
-block walk modulo B and the handoff steps through the shared multiplier).
+signed block numbers, the first cell's offset and the handoff steps through
+the shared multiplier) and in the peak list's offset modulo 2L. The same
+synthesis run twice on unchanged core RTL has given core counts 490 cells
+apart, so differences of that size are not significant.

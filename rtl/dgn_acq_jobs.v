@@ -99,6 +99,7 @@ module dgn_acq_jobs #(
   localparam [3:0] MAX_REACQ_BLOCKS = 4'd9;
   localparam [31:0] REACQ_CONFIG_RESET = `DGN_REACQ_CONFIG_RESET;
   localparam [3:0] REACQ_BLOCKS_RESET = REACQ_CONFIG_RESET[3:0];
+  localparam [3:0] REACQ_SCALE_RESET = REACQ_CONFIG_RESET[27:24];
 
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_READ_WAIT = 4'd1;
@@ -162,6 +163,12 @@ module dgn_acq_jobs #(
   wire hit_cancel = window && (offset == OFFSET_CANCEL);
   wire hit_status = window && (offset == OFFSET_STATUS);
   wire hit_reacq = window && ((offset == OFFSET_REACQ_CONFIG) || (offset == OFFSET_REACQ_THRESHOLD));
+
+  // row 17 keeps REACQ_CONFIG in the JOB_COUNTS field and REACQ_THRESHOLD in
+  // the JOB_THRESHOLD field, so their accesses take those offsets and keep
+  // the decode of the row fields as it is; the scale shift is a flop
+  wire [7:0] reacq_offset = (offset == OFFSET_REACQ_CONFIG) ? OFFSET_COUNTS :
+      (offset == OFFSET_REACQ_THRESHOLD) ? OFFSET_THRESHOLD : offset;
   wire full = (level_reg == LEVEL_FULL);
 
   // a channel's request goes ahead of the queue, but a host job waiting at
@@ -171,6 +178,8 @@ module dgn_acq_jobs #(
   // R = min(c, B) is fixed by c and L as the request arrives, from a copy
   // of c kept beside row 17
   reg [3:0] reacq_blocks_reg;
+  reg [3:0] reacq_scale_reg;
+  reg reacq_config_read_reg;
   reg [3:0] reacq_pairs_reg;
   reg reacq_seen_reg;
 
@@ -226,20 +235,19 @@ module dgn_acq_jobs #(
       };
       OFFSET_DATA: staged_value = {3'd0, row_data[AT_DATA+13+:13], 3'd0, row_data[AT_DATA+:13]};
       OFFSET_PILOT: staged_value = {3'd0, row_data[AT_PILOT+13+:13], 3'd0, row_data[AT_PILOT+:13]};
-      OFFSET_REACQ_CONFIG:
-      staged_value = {
-        4'd0,
-        row_data[AT_CONTROL+13+:4],
-        1'b0,
-        row_data[AT_COUNTS+13+:7],
-        row_data[AT_COUNTS+5+:8],
-        4'd0,
-        row_data[AT_COUNTS+:4]
-      };
-      OFFSET_REACQ_THRESHOLD: staged_value = row_data[AT_THRESHOLD+:32];
       default: staged_value = row_data[AT_REFERENCE+:32];
     endcase
   end
+
+  wire [`DGN_DATA_W-1:0] reacq_config = {
+    4'd0,
+    reacq_scale_reg,
+    1'b0,
+    row_data[AT_COUNTS+13+:7],
+    row_data[AT_COUNTS+5+:8],
+    4'd0,
+    row_data[AT_COUNTS+:4]
+  };
 
   // a register write places its value in every field of the row, and the
   // mask picks the one field it belongs to; a push copies the staging row one
@@ -284,12 +292,6 @@ module dgn_acq_jobs #(
       OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
       OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
       OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
-      OFFSET_REACQ_CONFIG: begin
-        field_mask[AT_COUNTS+:4] = {4{1'b1}};
-        field_mask[AT_COUNTS+5+:15] = {15{1'b1}};
-        field_mask[AT_CONTROL+13+:4] = {4{1'b1}};
-      end
-      OFFSET_REACQ_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
       default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
     endcase
   end
@@ -360,30 +362,32 @@ module dgn_acq_jobs #(
     if (!rst_n) begin
       // row 17 takes its reset values through the write port, REACQ_CONFIG
       // while reset lasts and REACQ_THRESHOLD in the clock after
-      state_reg         <= STATE_INIT;
-      head_reg          <= 4'd0;
-      tail_reg          <= 4'd0;
-      level_reg         <= 4'd0;
-      number_reg        <= 4'd0;
-      skip_seen_reg     <= 1'b0;
-      refused_seen_reg  <= 1'b0;
-      refused_event     <= 1'b0;
-      capture_threshold <= CAPTURE_RESET;
-      cancel            <= 1'b0;
-      s_cfg_ack         <= 1'b0;
-      s_cfg_error       <= 1'b0;
-      s_cfg_rdata       <= {`DGN_DATA_W{1'b0}};
-      offset_reg        <= OFFSET_REACQ_CONFIG;
-      wdata_reg         <= `DGN_REACQ_CONFIG_RESET;
-      read_enable_reg   <= 1'b0;
-      read_row_reg      <= ROW_STAGING;
-      write_enable_reg  <= 1'b1;
-      write_row_reg     <= ROW_REACQ;
-      copy_reg          <= 1'b0;
-      reacq_current_reg <= 1'b0;
-      host_turn_reg     <= 1'b0;
-      reacq_blocks_reg  <= REACQ_BLOCKS_RESET;
-      reacq_seen_reg    <= 1'b0;
+      state_reg             <= STATE_INIT;
+      head_reg              <= 4'd0;
+      tail_reg              <= 4'd0;
+      level_reg             <= 4'd0;
+      number_reg            <= 4'd0;
+      skip_seen_reg         <= 1'b0;
+      refused_seen_reg      <= 1'b0;
+      refused_event         <= 1'b0;
+      capture_threshold     <= CAPTURE_RESET;
+      cancel                <= 1'b0;
+      s_cfg_ack             <= 1'b0;
+      s_cfg_error           <= 1'b0;
+      s_cfg_rdata           <= {`DGN_DATA_W{1'b0}};
+      offset_reg            <= OFFSET_COUNTS;
+      wdata_reg             <= `DGN_REACQ_CONFIG_RESET;
+      read_enable_reg       <= 1'b0;
+      read_row_reg          <= ROW_STAGING;
+      write_enable_reg      <= 1'b1;
+      write_row_reg         <= ROW_REACQ;
+      copy_reg              <= 1'b0;
+      reacq_current_reg     <= 1'b0;
+      host_turn_reg         <= 1'b0;
+      reacq_blocks_reg      <= REACQ_BLOCKS_RESET;
+      reacq_scale_reg       <= REACQ_SCALE_RESET;
+      reacq_config_read_reg <= 1'b0;
+      reacq_seen_reg        <= 1'b0;
     end else begin
       if (s_reacq_valid && !reacq_seen_reg) begin
         reacq_pairs_reg <= arriving_pairs;
@@ -404,7 +408,7 @@ module dgn_acq_jobs #(
       case (state_reg)
         STATE_INIT: begin
           wdata_reg        <= 32'd0;
-          offset_reg       <= OFFSET_REACQ_THRESHOLD;
+          offset_reg       <= OFFSET_THRESHOLD;
           write_enable_reg <= 1'b1;
           state_reg        <= STATE_IDLE;
         end
@@ -412,7 +416,8 @@ module dgn_acq_jobs #(
         STATE_IDLE: begin
           copy_reg <= 1'b0;
           if (take) begin
-            offset_reg <= offset;
+            offset_reg <= reacq_offset;
+            reacq_config_read_reg <= (offset == OFFSET_REACQ_CONFIG);
             if ((staged || hit_reacq) && !s_cfg_write) begin
               read_enable_reg <= 1'b1;
               read_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
@@ -424,8 +429,10 @@ module dgn_acq_jobs #(
             end else begin
               s_cfg_ack   <= 1'b1;
               s_cfg_error <= error;
-              if (hit_reacq && reacq_legal && s_cfg_write && (offset == OFFSET_REACQ_CONFIG))
+              if (hit_reacq && reacq_legal && s_cfg_write && (offset == OFFSET_REACQ_CONFIG)) begin
                 reacq_blocks_reg <= s_cfg_wdata[3:0];
+                reacq_scale_reg  <= s_cfg_wdata[27:24];
+              end
               if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) begin
                 write_enable_reg <= 1'b1;
                 write_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
@@ -471,7 +478,7 @@ module dgn_acq_jobs #(
 
         STATE_READ: begin
           s_cfg_ack   <= 1'b1;
-          s_cfg_rdata <= staged_value;
+          s_cfg_rdata <= reacq_config_read_reg ? reacq_config : staged_value;
           state_reg   <= STATE_IDLE;
         end
 
@@ -558,7 +565,7 @@ module dgn_acq_jobs #(
   assign job_mode = reacq_take ? 2'd1 : row_data[AT_CONTROL+:2];
   assign job_stop_enable = reacq_take || row_data[AT_CONTROL+2];
   assign job_nh_phase = reacq_take ? s_reacq_pilot_index + 1'b1 : row_data[AT_CONTROL+8+:5];
-  assign job_scale = row_data[AT_CONTROL+13+:4];
+  assign job_scale = reacq_take ? reacq_scale_reg : row_data[AT_CONTROL+13+:4];
   assign job_data_states = reacq_take ? s_reacq_data_states : row_data[AT_DATA+:26];
   assign job_pilot_states = reacq_take ? s_reacq_pilot_states : row_data[AT_PILOT+:26];
   assign job_reference = reacq_take ? {16'd0, s_reacq_period + reacq_next} :
