@@ -456,12 +456,11 @@ LFSR states     the request's
 ==============  ==============================================================
 
 Here o = floor(q / 2) with q = p + 1, or q = 0 when p + 1 = N, and the
-first block is formed as floor((q + 64 - 64 R) / 128) without forming o. R
-is fixed from c and L in the clock the request arrives, from a copy of c
-kept beside row 17. The reference's upper 16 bits
-are those of the first frame that the set-up sees, less one when the low
-bits are ahead of that frame's, so the reference is the latest period with
-those low bits.
+first block is formed as floor((q + 64 - 64 R) / 128) without forming o.
+R is fixed from c and L in the clock the request arrives, from a copy of
+c kept beside row 17. The reference's upper 16 bits are those of the
+first frame that the set-up sees, less one when the low bits are ahead of
+that frame's, so the reference is the latest period with those low bits.
 
 The scheduler keeps the channel and the generation of the job. While a
 channel's job runs, the generation is compared every clock, and a change
@@ -472,9 +471,11 @@ sequencer drops that handoff. A host job with automatic handoff is
 compared in the same way from its start, and a change of the channel's
 generation, or a generation at the start other than the one kept at the
 push, leaves it without a handoff, while its record is written as usual.
-After a channel's job a host job waiting at the head of the queue goes
-next, ahead of any other request. The record carries the channel as SOURCE and
-the generation in word 1. A channel's job takes no job number.
+Note that a host job does not see advances while it waits in the queue
+when they add up to a multiple of 16. After a channel's job a host job
+waiting at the head of the queue goes next, ahead of any other request.
+The record of a channel's job carries the channel as SOURCE and the
+generation in word 1, and the job takes no job number.
 
 A detected channel's job, and a detected host job with JOB_CONTROL[5]
 set, hand off from the best peak (bin b, offset o) once the record is
@@ -490,8 +491,8 @@ division:
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 195 clocks. The handoff then waits on
-m_handoff until it is taken, and the scheduler starts no job before that.
+This takes about 195 clocks. The handoff then waits on m_handoff until it
+is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected
 or is cancelled sends none. A refused channel's job pulses
