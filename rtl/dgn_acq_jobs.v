@@ -205,6 +205,50 @@ module dgn_acq_jobs #(
       (written_coherent <= MAX_COHERENT));
 
 
+  // handoff flags of the queue rows
+  //
+  // a compare of the 4-bit generation at the start misses 16 advances, so
+  // each row's flag is cleared by any advance of its channel while it waits;
+  // an advance always adds one and shows as a change of the lowest bit
+  localparam QUEUE_ROWS = 16;
+
+  reg  [                 CHANNELS-1:0] parity_reg;
+  reg  [               QUEUE_ROWS-1:0] keep_reg;
+  reg  [QUEUE_ROWS*`DGN_CHANNEL_W-1:0] row_channel_reg;
+  wire [                 CHANNELS-1:0] parity;
+  wire [                 CHANNELS-1:0] advanced;
+  wire [               QUEUE_ROWS-1:0] keep_next;
+  wire                                 keep_set = (state_reg == STATE_PUSH) && copy_reg;
+
+  genvar channel_index;
+  generate
+    for (
+        channel_index = 0; channel_index < CHANNELS; channel_index = channel_index + 1
+    ) begin : g_parity
+      assign parity[channel_index]   = channel_generation[channel_index*`DGN_GEN_W];
+      assign advanced[channel_index] = (parity[channel_index] != parity_reg[channel_index]);
+    end
+  endgenerate
+
+  // an advance in the clock of the set wins, because the row took the
+  // generation one clock earlier
+  genvar row_index;
+  generate
+    for (row_index = 0; row_index < QUEUE_ROWS; row_index = row_index + 1) begin : g_keep
+      wire [`DGN_CHANNEL_W-1:0] row_channel = row_channel_reg[row_index*`DGN_CHANNEL_W+:`DGN_CHANNEL_W];
+      assign keep_next[row_index] = ((keep_set && (tail_reg == row_index)) || keep_reg[row_index]) &&
+          !advanced[row_channel];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    parity_reg <= parity;
+    keep_reg   <= keep_next;
+    if (state_reg == STATE_PUSH_CHECK)
+      row_channel_reg[tail_reg*`DGN_CHANNEL_W+:`DGN_CHANNEL_W] <= row_data[AT_CONTROL+4+:4];
+    if (!rst_n) keep_reg <= {QUEUE_ROWS{1'b0}};
+  end
+
   // staging register as read back
   reg [`DGN_DATA_W-1:0] staged_value;
 
@@ -548,7 +592,7 @@ module dgn_acq_jobs #(
   // the job leaves the queue as it is read
   assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
   assign job_reacq = reacq_take;
-  assign job_handoff = reacq_take || row_data[AT_CONTROL+3];
+  assign job_handoff = reacq_take || (row_data[AT_CONTROL+3] && keep_reg[head_reg]);
   assign job_channel = reacq_take ? s_reacq_channel : row_data[AT_CONTROL+4+:4];
   assign job_generation = reacq_take ? s_reacq_generation : row_data[AT_GENERATION+:4];
   assign job_rate = {s_reacq_carrier_rate[`DGN_RATE_W-2:0], 1'b0};
