@@ -10,10 +10,11 @@ module dgn_acq_engine_tb;
   localparam int MAX_PERIODS = 64;
   localparam int CONFIG_WORDS = 24;
   localparam int ACTION_WORDS = 12;
-  localparam int MAX_ACTIONS = 8;
+  localparam int MAX_ACTIONS = 32;
   localparam int HANDOFF_WORDS = 8;
   localparam int MAX_HANDOFFS = 4;
   localparam logic [31:0] BEFORE_FRAMES = 32'hFFFF_FFFF;
+  localparam logic [31:0] WHILE_QUEUED = 32'hFFFF_FFFE;
 
   logic clk;
   logic rst_n;
@@ -264,6 +265,18 @@ module dgn_acq_engine_tb;
       channel_generation[word[3][3:0]*`DGN_GEN_W+:`DGN_GEN_W] = word[4][3:0];
       return;
     end
+
+    // host jobs wait in the queue while it is held
+    if (word[2] == 3) begin
+      force u_engine.u_jobs.launch = 1'b0;
+      return;
+    end
+    if (word[2] == 4) begin
+      if (u_engine.u_jobs.level_reg == 0) fail("no job waited in the held queue");
+      release u_engine.u_jobs.launch;
+      return;
+    end
+
     reacq_valid        <= 1'b1;
     reacq_channel      <= word[3][3:0];
     reacq_generation   <= word[4][3:0];
@@ -277,12 +290,14 @@ module dgn_acq_engine_tb;
     reacq_valid <= 1'b0;
   endtask
 
-  task automatic run_actions(input bit at_start);
+  task automatic run_actions(input logic [31:0] phase);
     for (int index = 0; index < actions; index++) begin
       automatic logic [31:0] period = action_words[ACTION_WORDS*index];
       automatic logic [31:0] position = action_words[ACTION_WORDS*index+1];
-      if ((period == BEFORE_FRAMES) != at_start) continue;
-      if (!at_start) begin
+      if (phase != 0 ? period != phase : period == BEFORE_FRAMES || period == WHILE_QUEUED)
+        continue;
+      if (phase == WHILE_QUEUED) repeat (4) @(posedge clk);
+      if (phase == 0) begin
         do @(posedge clk);
         while (!(frame_valid && frame_period == period_base + period &&
                  frame_position == position) && !frames_done);
@@ -404,14 +419,15 @@ module dgn_acq_engine_tb;
     repeat (4) @(posedge clk);
 
     // every host job is pushed and started before the first frame
-    run_actions(1'b1);
+    run_actions(BEFORE_FRAMES);
     run_operations(1'b0);
+    run_actions(WHILE_QUEUED);
     repeat (400) @(posedge clk);
     fork
       run_frames();
       run_skips();
       run_late();
-      run_actions(1'b0);
+      run_actions(0);
     join
     repeat (2000) @(posedge clk);
 

@@ -401,6 +401,11 @@ def reacq_job(request, config, threshold, length, pilot_length, latest):
     }
 
 
+def handoff_kept(channel, advanced_channels):
+    """A host job hands off only if its channel's generation never advanced after the push."""
+    return channel not in advanced_channels
+
+
 def handoff_words(job, length, record, code_nominal):
     """Channel, generation, detected, then the values written at a detected handoff."""
     place = record[5]

@@ -56,7 +56,18 @@ CASES = {
     # the channel's generation advances while the job runs, so no handoff
     # follows the record
     "advance": dict(length=64, short=50, pairs=2, terms=2, bins=2, blocks=2, first_block=1,
-                    mode=0, scale=2, stop=1, handoff=4, advance=2, elapsed=3),
+                    mode=0, scale=2, stop=1, handoff=4, advance=[(2, "own", 1)], elapsed=3),
+    # sixteen advances bring the 4-bit generation back to the push's value,
+    # while the job waits in the queue or while it runs
+    "advance-wait": dict(length=64, short=50, pairs=2, terms=2, bins=2, blocks=2, first_block=1,
+                         mode=0, scale=2, stop=1, handoff=4, advance=[("wait", "own", 16)],
+                         elapsed=3),
+    "advance-run": dict(length=64, short=50, pairs=2, terms=2, bins=2, blocks=2, first_block=1,
+                        mode=0, scale=2, stop=1, handoff=4, advance=[(2, "own", 16)], elapsed=3),
+    # another channel advances while the job waits and while it runs
+    "advance-other": dict(length=64, short=50, pairs=2, terms=2, bins=2, blocks=2,
+                          first_block=1, mode=0, scale=2, stop=1, handoff=4,
+                          advance=[("wait", "other", 16), (2, "other", 1)], elapsed=3),
 }
 
 # channel request cases: code length, REACQ settings, the host job running
@@ -74,6 +85,10 @@ REACQ_CASES = {
 }
 ACTION_WORDS = 12
 BEFORE_FRAMES = 0xFFFFFFFF
+# actions taken after the pushes, while the queue is held, and the actions
+# that hold and release it
+WHILE_QUEUED = 0xFFFFFFFE
+ACTION_GENERATION, ACTION_HOLD, ACTION_RELEASE = 2, 3, 4
 
 
 # one job breaking each refusal rule in turn, checked against the model's own rules
@@ -208,12 +223,25 @@ def main():
         "pilot_states": rng.randrange(1, 1 << 13) | (rng.randrange(1, 1 << 13) << 13),
         "reference": 0,
     }
-    actions = []
+    actions, advanced_channels = [], []
     if case["handoff"] is not None:
         job.update(handoff=1, channel=case["handoff"])
-        actions = [[BEFORE_FRAMES, 0, 2, case["handoff"], 5] + [0] * 7]
-        if case["advance"] is not None:
-            actions.append([case["advance"], 3, 2, case["handoff"], 6] + [0] * 7)
+        other = (case["handoff"] + 1) % 16
+        generations = {case["handoff"]: 5, other: 9}
+        actions = [[BEFORE_FRAMES, 0, ACTION_GENERATION, channel, generation] + [0] * 7
+                   for channel, generation in sorted(generations.items())]
+        held = any(at == "wait" for at, _, _ in case["advance"] or ())
+        if held:
+            actions.append([BEFORE_FRAMES, 0, ACTION_HOLD] + [0] * 9)
+        for at, which, count in case["advance"] or ():
+            channel = case["handoff"] if which == "own" else other
+            for step in range(count):
+                generations[channel] = (generations[channel] + 1) % 16
+                actions.append([WHILE_QUEUED if at == "wait" else at, 3 + 2 * step,
+                                ACTION_GENERATION, channel, generations[channel]] + [0] * 7)
+                advanced_channels.append(channel)
+        if held:
+            actions.append([WHILE_QUEUED, 0, ACTION_RELEASE] + [0] * 9)
     elapsed = case["elapsed"]
     if elapsed == "crossing":
         # the first term starts at zero, the second at -1
@@ -300,8 +328,9 @@ def main():
         assert tied or ranked[3] == ranked[4], (peak_energies, ranked[:6])
 
     handoffs = []
-    if case["handoff"] is not None and case["advance"] is None:
+    if case["handoff"] is not None:
         assert record[1] >> 4, "handoff case found nothing to detect"
+    if case["handoff"] is not None and model.handoff_kept(case["handoff"], advanced_channels):
         handoffs = [[case["handoff"], 5, 1] + model.handoff_words(job, length, record,
                                                                   CODE_NOMINAL)]
     window_periods = len(groups) * job["terms"] * job["coherent"] if arguments.case == "window" else 0
