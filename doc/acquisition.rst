@@ -471,8 +471,19 @@ sequencer drops that handoff. A host job with automatic handoff is
 compared in the same way from its start, and a change of the channel's
 generation, or a generation at the start other than the one kept at the
 push, leaves it without a handoff, while its record is written as usual.
-Note that a host job does not see advances while it waits in the queue
-when they add up to a multiple of 16. After a channel's job a host job
+
+A compare at the start misses advances that add up to a multiple of 16, so
+a host job's handoff is also held by a flag while the job waits. Each of
+the 16 queue rows has a flag and the job's channel in flops beside the
+register file. A push sets the flag of its row in the clock after the row
+takes the channel's generation, and the job keeps its handoff only if the
+flag is still set when it starts. Every advance of a channel clears the
+flag of each row of that channel, and an advance in the clock of the set
+wins. The sequencer only ever adds one to a generation, so an advance is
+seen as a change of its lowest bit, and 16 flops of those bits replace a
+copy of channel_generation.
+
+After a channel's job a host job
 waiting at the head of the queue goes next, ahead of any other request.
 The record of a channel's job carries the channel as SOURCE and the
 generation in word 1, and the job takes no job number.
