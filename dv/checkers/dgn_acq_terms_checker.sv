@@ -128,7 +128,7 @@ bind dgn_acq_engine dgn_acq_terms_checker u_acq_terms_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .job_start         (job_start),
-    .cancel            (cancel),
+    .cancel            (withdraw),
     .stop              (stop),
     .job_terms         (u_sched.terms_reg),
     .job_coherent      (u_sched.coherent_reg),
