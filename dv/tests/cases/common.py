@@ -538,3 +538,84 @@ def exercise_interrupt(case, bit, settle=40, open_bits=0):
     if settle:
         case.idle(settle)
 
+
+
+# aided reacquisition and automatic handoff
+REACQ_CONFIG = 0x240
+REACQ_THRESHOLD = 0x244
+FALLBACK_REACQUIRE = 2
+REACQUIRE = 5
+PEAKS = 5
+HOST = 31
+AUTO_HANDOFF = 1 << 5
+IRQ_SEARCH_DONE = 1 << 2
+CODE_PER_CARRIER = 37347542
+
+
+def reacq_value(blocks, terms, coherent, scale=0):
+    return blocks | terms << 8 | coherent << 16 | scale << 24
+
+
+def bin_rate(frequency):
+    """Carrier rate of a bin in 2^-32 cycles per capture sample."""
+    return signed32((frequency * 53740) >> 8)
+
+
+def code_doppler(rate, length):
+    return signed32((rate * 2 * length * CODE_PER_CARRIER) >> 31)
+
+
+def peak_handoff(words, rate, reference, coherent, terms, length, code_nominal=0x4000_0000):
+    """INIT_CARRIER_RATE, INIT_CODE_RATE and ARM_TIME that an automatic handoff writes
+    for the best peak of a record, worked out apart from the model."""
+    offset = words[4] & 0xFFFF
+    arm_period = (words[1] + coherent * terms - 1 + 4) & MASK32
+    elapsed = (arm_period - reference) & MASK32
+    start = ((offset << 32) + (1 << 31) - elapsed * code_doppler(rate, length)) >> 32
+    carrier = rate >> 1
+    code = code_nominal + ((carrier * CODE_PER_CARRIER) >> 32)
+    code = min(max(code, 0), MASK32)
+    arm = (arm_period & 0xFFFF) << 16 | 2 * (start % (2 * length))
+    return carrier & MASK32, code, arm
+
+
+def epoch_signal(rng, length, doppler, position):
+    """A signal whose code epochs fall close to the given sample position of the block's
+    periods, so that the channel's dumps stay clear of the capture boundary."""
+    from dgnmodel.signal import Signal
+    chips = (10.23e6 + doppler / 115) * position / 40.92e6
+    return Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
+                  length=length, short_cycle=min(1000, length), code_phase=-chips % length,
+                  doppler=doppler, carrier_phase=rng.random(), data_index=rng.randrange(10),
+                  pilot_index=rng.randrange(20),
+                  symbols=[rng.choice((-1, 1)) for _ in range(40)])
+
+
+def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2, fll=4, costas=40,
+                        status_interval=0):
+    """Hands a channel off into Track on a signal, with fallback 2 and aiding at the
+    signal's Doppler.  Of the next sixteen epochs it takes the one where the signal's
+    carrier phase is closest to the carrier NCO's start phase of 0, so the PLL starts in
+    lock and can be narrow, and noise moves the rates little once the signal goes."""
+    from dgnmodel.signal import carrier_rate_word, handoff
+    samples = 4 * satellite.length
+
+    def misalignment(start):
+        phase = float(satellite.carrier_phase(start.arm_sample)) % 1
+        return min(phase, 1 - phase)
+
+    starts = [handoff(satellite, earliest + k * samples) for k in range(16)]
+    earliest = min(starts, key=misalignment).arm_sample
+    case.write_channel(channel, CARRIER_AIDING, carrier_rate_word(satellite.doppler),
+                       expect_error=False)
+    case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
+    setup = loop_gains(samples, tp=1, fll_gain=0.1, costas_hz=200.0, pll_hz=50.0) + (
+        (PULLIN_CONFIG, pullin_value(fll, costas, fallback=FALLBACK_REACQUIRE, tries=2)),
+        (SYNC_CONFIG, sync_value(1, margin=24, shift=4)),
+        (SYNC_THRESHOLD, 1 << 12),
+        (LOCK_CONFIG, lock_value(2048, 4, lock_misses)),
+        (CN0_CONFIG, cn0_value(8, 4, 640)),
+    )
+    config = config_value(spacing=8, tp=1, records=0, loop=1, carrier_aided=1)
+    return hand_off(case, channel, satellite, earliest, config, status_interval=status_interval,
+                    coefficients=setup)

@@ -1,9 +1,10 @@
 from common import (AIDING_COMMIT, CARRIER_AIDING, CHANNEL_STATUS, CN0_CONFIG, COMMAND, CONFIG,
-                    FALLBACK_CODE_ONLY, FALLBACK_PULLIN, FALLBACK_STOP, HANDOFF, IDLE,
-                    IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG, MODE_CHANGE,
-                    NH_SYNC, PULLIN, PULLIN_CONFIG, STATUS, SYNC_CONFIG, SYNC_THRESHOLD, TRACK,
-                    Case, cn0_value, config_value, lock_value, loop_gains, prepare_handoff,
-                    pullin_value, sync_value)
+                    FALLBACK_CODE_ONLY, FALLBACK_PULLIN, FALLBACK_REACQUIRE, FALLBACK_STOP,
+                    HANDOFF, IDLE, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG,
+                    MODE_CHANGE, NH_SYNC, PEAKS, PULLIN, PULLIN_CONFIG, REACQUIRE, STATUS, STOP,
+                    SYNC_CONFIG, SYNC_THRESHOLD, TRACK, Case, cn0_value, config_value,
+                    lock_value, loop_gains, prepare_handoff, pullin_value, sync_value)
+from dgnmodel import engine
 from dgnmodel.signal import Signal, carrier_rate_word
 
 LENGTH = 1023
@@ -18,10 +19,18 @@ COMMANDED = 0
 PULLIN_AGAIN = 2
 CODE_ONLY = 3
 STOPS = 4
+# these three reacquire and are taken out of Reacquire by a stop, a handoff and a mode
+# change before any of their jobs can end
+REACQUIRE_STOPPED = 5
+REACQUIRE_HANDED_OFF = 9
+REACQUIRE_MODE = 13
+REACQUIRING = (REACQUIRE_STOPPED, REACQUIRE_HANDED_OFF, REACQUIRE_MODE)
 CHANNELS = {COMMANDED: (1, 0, FALLBACK_PULLIN, 5, 10),
             PULLIN_AGAIN: (0, 0, FALLBACK_PULLIN, 40, 30),
             CODE_ONLY: (0, 1, FALLBACK_CODE_ONLY, 40, 30),
             STOPS: (0, 0, FALLBACK_STOP, 40, 30)}
+for channel in REACQUIRING:
+    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 40, 30)
 
 case = Case(seed=3)
 rng = case.rng
@@ -87,12 +96,41 @@ assert all(abs(estimate - TRUE_CN0) < 3.0 for estimate in estimates), estimates
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 case.write(IRQ_STATUS, IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE, expect_error=False)
 
-# the first satellite drops out: three channels lose lock and take their fallbacks
-case.run_periods(15, only_second, None, **LEVEL)
+# the first satellite drops out: six channels lose lock and take their fallbacks
+periods = 0
+while model[REACQUIRE_STOPPED].state != REACQUIRE:
+    case.run_periods(1, only_second, None, **LEVEL)
+    periods += 1
+    assert periods < 12
+assert all(model[channel].state == REACQUIRE for channel in REACQUIRING)
+
+# the three reacquiring channels requested a job each, and leave Reacquire by commands
+# while the first job runs
+case.quiet_point(REACQUIRE_STOPPED, only_second, None, **LEVEL)
+for channel in REACQUIRING:
+    case.read_channel(channel, CHANNEL_STATUS, mask=STATUS_MASK)
+case.read(engine.JOB_STATUS)
+case.write_channel(REACQUIRE_STOPPED, COMMAND, STOP, expect_error=False)
+doppler = carrier_rate_word(satellites[1].doppler)
+case.write_channel(REACQUIRE_HANDED_OFF, CARRIER_AIDING, doppler, expect_error=False)
+case.write_channel(REACQUIRE_HANDED_OFF, AIDING_COMMIT, 0, expect_error=False)
+prepare_handoff(case, REACQUIRE_HANDED_OFF, satellites[1], case.signal_time + SAMPLES, config(0),
+                status_interval=8)
+case.write_channel(REACQUIRE_HANDED_OFF, COMMAND, HANDOFF, expect_error=False)
+case.write_channel(REACQUIRE_MODE, CONFIG, config(1), expect_error=False)
+case.write_channel(REACQUIRE_MODE, COMMAND, MODE_CHANGE, expect_error=False)
+case.run_periods(2, only_second, None, **LEVEL)
+case.read(engine.JOB_STATUS)
+for channel in REACQUIRING:
+    case.read_channel(channel, CHANNEL_STATUS, mask=STATUS_MASK)
+assert [model[channel].state for channel in REACQUIRING] == [IDLE, TRACK, TRACK]
+assert not case.model.engine.status() & engine.STATUS_BUSY
+case.run_periods(max(15 - periods - 4, 1), only_second, None, **LEVEL)
 check_status(only_second)
 assert model[PULLIN_AGAIN].state == PULLIN
 assert model[CODE_ONLY].state == TRACK and model[CODE_ONLY].mode == 2
 assert model[STOPS].state == IDLE
+assert model[REACQUIRE_HANDED_OFF].state == TRACK and model[REACQUIRE_HANDED_OFF].lock.locked
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 
 # meanwhile the commanded channel goes through every mode
@@ -138,7 +176,13 @@ for channel, wanted in orders.items():
     assert order == wanted, (channel, order)
     locks = [word >> 8 & 1 for word in words]
     assert 1 in locks
-for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS):
+assert not any(case.expected_records(PEAKS, channel) for channel in REACQUIRING)
+for channel, wanted in ((REACQUIRE_STOPPED, [1, 4, 5, 0]), (REACQUIRE_HANDED_OFF, [1, 4, 5, 1, 4]),
+                        (REACQUIRE_MODE, [1, 4, 5, 4])):
+    states = [record[2][0] & 7 for record in case.expected_records(STATUS, channel)]
+    order = [state for k, state in enumerate(states) if k == 0 or state != states[k - 1]]
+    assert order[:len(wanted)] == wanted, (channel, order)
+for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS) + REACQUIRING:
     words = [record[2][0] for record in case.expected_records(STATUS, channel)]
     lost = [k for k in range(1, len(words)) if words[k - 1] >> 8 & 1 and not words[k] >> 8 & 1]
     assert lost and words[lost[0]] >> 4 & 0xF == 1 and words[lost[0] + 1] >> 4 & 0xF == 2

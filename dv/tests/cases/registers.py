@@ -4,7 +4,8 @@ from common import (ARM_TIME, BLANK_CONFIG, CAPABILITY, CARRIER_COEF0, CARRIER_C
                     INIT_CARRIER_RATE, ID, IRQ_ENABLE, IRQ_STATUS, LOCK_CONFIG, MASK32,
                     PERIOD_COUNT, RATE_CODE, RECORD_DROPS, SAMPLE_DROPS, SAMPLE_POS, SEC_DATA,
                     SEC_PILOT, STATUS_INTERVAL, STOP, AIDING_COMMIT, INIT_SECONDARY, Case,
-                    channel_register, config_value)
+                    FALLBACK_REACQUIRE, PULLIN_CONFIG, REACQ_CONFIG, REACQ_THRESHOLD,
+                    channel_register, config_value, pullin_value, reacq_value)
 
 case = Case(reader="always", allow_drops=1)
 
@@ -87,6 +88,25 @@ for command in (0,):
 case.read_channel(4, CHANNEL_STATUS)
 case.write_channel(4, INIT_SECONDARY, 0xFFFFFFFF)
 case.read_channel(4, INIT_SECONDARY)
+
+# aided reacquisition: built, its registers, and fallback 2 taken
+assert case.model.read(CAPABILITY) == (0x0003_0210, False)
+case.read(REACQ_CONFIG, expect_error=False)
+case.read(REACQ_THRESHOLD, expect_error=False)
+for blocks, terms, coherent in ((0, 1, 1), (10, 1, 1), (15, 1, 1), (2, 0, 1), (2, 1, 0),
+                                (2, 1, 101), (2, 1, 127), (0, 0, 0)):
+    case.write(REACQ_CONFIG, reacq_value(blocks, terms, coherent, scale=3), expect_error=True)
+    case.read(REACQ_CONFIG)
+for blocks, terms, coherent, scale in ((1, 1, 1, 0), (9, 255, 100, 15), (5, 17, 33, 6)):
+    case.write(REACQ_CONFIG, reacq_value(blocks, terms, coherent, scale) | 0xF080_00F0,
+               expect_error=False)
+    case.read(REACQ_CONFIG)
+for value in (0xFFFF_FFFF, case.rng.getrandbits(32)):
+    case.write(REACQ_THRESHOLD, value, expect_error=False)
+    case.read(REACQ_THRESHOLD)
+case.write_channel(5, PULLIN_CONFIG, pullin_value(3, 4, fallback=FALLBACK_REACQUIRE, tries=2)
+                   | 0xFF0C_0000, expect_error=False)
+case.read_channel(5, PULLIN_CONFIG)
 
 # empty output fifo
 case.read(FIFO_DATA, expect_error=True)
