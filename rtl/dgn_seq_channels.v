@@ -142,13 +142,7 @@ module dgn_seq_channels #(
     end
   endfunction
 
-  function running_state;
-    input [`DGN_STATE_W-1:0] channel_state;
-    begin
-      running_state = (channel_state == `DGN_STATE_PULLIN) ||
-          (channel_state == `DGN_STATE_NH_SYNC) || (channel_state == `DGN_STATE_TRACK);
-    end
-  endfunction
+  `include "dgn_seq_status.vh"
 
   // events, taken from every lane in the clock they appear
   wire [`DGN_CHANNEL_W-1:0] event_channel[0:LANES-1];
