@@ -569,7 +569,7 @@ def peak_handoff(words, rate, reference, coherent, terms, length, code_nominal=0
     """INIT_CARRIER_RATE, INIT_CODE_RATE and ARM_TIME that an automatic handoff writes
     for the best peak of a record, worked out apart from the model."""
     offset = words[4] & 0xFFFF
-    arm_period = (words[1] + coherent * terms - 1 + 4) & MASK32
+    arm_period = (words[1] + coherent * terms - 1 + 8) & MASK32
     elapsed = (arm_period - reference) & MASK32
     start = ((offset << 32) + (1 << 31) - elapsed * code_doppler(rate, length)) >> 32
     carrier = rate >> 1
@@ -591,12 +591,15 @@ def epoch_signal(rng, length, doppler, position):
                   symbols=[rng.choice((-1, 1)) for _ in range(40)])
 
 
-def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2, fll=4, costas=40,
-                        status_interval=0):
-    """Hands a channel off into Track on a signal, with fallback 2 and aiding at the
-    signal's Doppler.  Of the next sixteen epochs it takes the one where the signal's
-    carrier phase is closest to the carrier NCO's start phase of 0, so the PLL starts in
-    lock and can be narrow, and noise moves the rates little once the signal goes."""
+def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2):
+    """Hands a channel off on a signal with fallback 2 and aiding at the signal's Doppler.
+
+    Fallback 2 needs a synchronized pilot, so the channel starts in Pull-in with no FLL or
+    Costas periods and goes through NH sync to Track.  Of the next sixteen epochs it takes
+    the one where the signal's carrier phase is closest to the carrier NCO's start phase
+    of 0, so the loops start in lock and can be narrow, and noise moves the rates little
+    once the signal goes.  pull_in() sets the pull-in that follows an automatic handoff.
+    """
     from dgnmodel.signal import carrier_rate_word, handoff
     samples = 4 * satellite.length
 
@@ -610,12 +613,31 @@ def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2, fll=4
                        expect_error=False)
     case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
     setup = loop_gains(samples, tp=1, fll_gain=0.1, costas_hz=200.0, pll_hz=50.0) + (
-        (PULLIN_CONFIG, pullin_value(fll, costas, fallback=FALLBACK_REACQUIRE, tries=2)),
+        (PULLIN_CONFIG, pullin_value(0, 0, fallback=FALLBACK_REACQUIRE)),
         (SYNC_CONFIG, sync_value(1, margin=24, shift=4)),
         (SYNC_THRESHOLD, 1 << 12),
         (LOCK_CONFIG, lock_value(2048, 4, lock_misses)),
         (CN0_CONFIG, cn0_value(8, 4, 640)),
     )
-    config = config_value(spacing=8, tp=1, records=0, loop=1, carrier_aided=1)
-    return hand_off(case, channel, satellite, earliest, config, status_interval=status_interval,
-                    coefficients=setup)
+    config = config_value(spacing=8, tp=1, pullin=1, records=0, loop=1, carrier_aided=1)
+    return hand_off(case, channel, satellite, earliest, config, coefficients=setup)
+
+
+def pull_in(case, channel, fll=4, costas=40):
+    case.write_channel(channel, PULLIN_CONFIG,
+                       pullin_value(fll, costas, fallback=FALLBACK_REACQUIRE, tries=2),
+                       expect_error=False)
+
+
+def settle(case, channel, start, signals, cn0):
+    """Runs from a reacquiring channel's arm time until it tracks in lock, then sets the
+    pull-in of its later handoffs."""
+    model = case.model.channels[channel]
+    case.run_to(start.arm_sample + 40 * 4 * model.lane.code.length, signals, cn0)
+    for _ in range(30):
+        if case.state(channel) == TRACK and model.lock.locked:
+            break
+        case.run_periods(1, signals, cn0)
+    assert case.state(channel) == TRACK and model.lock.locked and model.pilot_synced
+    case.quiet_point(channel, signals, cn0)
+    pull_in(case, channel)

@@ -20,7 +20,8 @@ PULLIN_AGAIN = 2
 CODE_ONLY = 3
 STOPS = 4
 # these three reacquire and are taken out of Reacquire by a stop, a handoff and a mode
-# change before any of their jobs can end
+# change before any of their jobs can end; fallback 2 needs a synchronized pilot, so they
+# start in NH sync
 REACQUIRE_STOPPED = 5
 REACQUIRE_HANDED_OFF = 9
 REACQUIRE_MODE = 13
@@ -30,7 +31,8 @@ CHANNELS = {COMMANDED: (1, 0, FALLBACK_PULLIN, 5, 10),
             CODE_ONLY: (0, 1, FALLBACK_CODE_ONLY, 40, 30),
             STOPS: (0, 0, FALLBACK_STOP, 40, 30)}
 for channel in REACQUIRING:
-    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 40, 30)
+    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 0, 0)
+FIRST = (COMMANDED, PULLIN_AGAIN, CODE_ONLY, STOPS)
 
 case = Case(seed=3)
 rng = case.rng
@@ -68,8 +70,9 @@ for channel, (satellite, mode, fallback, fll, costas) in CHANNELS.items():
         (LOCK_CONFIG, lock_value(2048, 4, 0 if channel == COMMANDED else 3)),
         (CN0_CONFIG, cn0_value(8, 4, 640)),
     )
-    prepare_handoff(case, channel, satellites[satellite], SAMPLES + 500, config(mode),
-                    status_interval=8, coefficients=setup)
+    prepare_handoff(case, channel, satellites[satellite], SAMPLES + 500,
+                    config(mode, pullin=int(channel in REACQUIRING)), status_interval=8,
+                    coefficients=setup)
 for channel in CHANNELS:
     case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
 case.idle(100)
@@ -90,18 +93,30 @@ def check_status(signals):
 # every channel locks in track and makes c/n0 estimates
 case.run_periods(25, both, None, **LEVEL)
 check_status(both)
-assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
-estimates = [model[channel].cn0.estimate / 16 for channel in CHANNELS]
+assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in FIRST)
+estimates = [model[channel].cn0.estimate / 16 for channel in FIRST]
 assert all(abs(estimate - TRUE_CN0) < 3.0 for estimate in estimates), estimates
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 case.write(IRQ_STATUS, IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE, expect_error=False)
 
+# the reacquiring channels synchronize and lock
+for _ in range(40):
+    case.sync()
+    if all(model[channel].state == TRACK and model[channel].lock.locked
+           for channel in REACQUIRING):
+        break
+    case.run_periods(1, both, None, **LEVEL)
+check_status(both)
+assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
+assert all(model[channel].pilot_synced for channel in REACQUIRING)
+
 # the first satellite drops out: six channels lose lock and take their fallbacks
 periods = 0
-while model[REACQUIRE_STOPPED].state != REACQUIRE:
+while case.state(REACQUIRE_STOPPED) != REACQUIRE:
     case.run_periods(1, only_second, None, **LEVEL)
     periods += 1
     assert periods < 12
+case.sync()
 assert all(model[channel].state == REACQUIRE for channel in REACQUIRING)
 
 # the three reacquiring channels requested a job each, and leave Reacquire by commands
@@ -130,7 +145,7 @@ check_status(only_second)
 assert model[PULLIN_AGAIN].state == PULLIN
 assert model[CODE_ONLY].state == TRACK and model[CODE_ONLY].mode == 2
 assert model[STOPS].state == IDLE
-assert model[REACQUIRE_HANDED_OFF].state == TRACK and model[REACQUIRE_HANDED_OFF].lock.locked
+assert model[REACQUIRE_HANDED_OFF].state == TRACK
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 
 # meanwhile the commanded channel goes through every mode
@@ -147,7 +162,7 @@ check_status(both)
 assert model[COMMANDED].state == TRACK and model[COMMANDED].lock.locked
 
 # the pulled-in channel synchronizes again and relocks
-for _ in range(80):
+for _ in range(140):
     if model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked:
         break
     case.run_periods(1, both, None, **LEVEL)
@@ -165,6 +180,7 @@ case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 
 assert model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked
 assert model[COMMANDED].state == TRACK and model[COMMANDED].mode == 1
+assert model[REACQUIRE_HANDED_OFF].state == TRACK and model[REACQUIRE_HANDED_OFF].lock.locked
 
 # the state order of each channel, and a lock record before every fallback
 orders = {COMMANDED: [1, 4, 2, 4, 2, 3, 4], PULLIN_AGAIN: [1, 4, 2, 3, 4],
@@ -177,12 +193,17 @@ for channel, wanted in orders.items():
     locks = [word >> 8 & 1 for word in words]
     assert 1 in locks
 assert not any(case.expected_records(PEAKS, channel) for channel in REACQUIRING)
-for channel, wanted in ((REACQUIRE_STOPPED, [1, 4, 5, 0]), (REACQUIRE_HANDED_OFF, [1, 4, 5, 1, 4]),
-                        (REACQUIRE_MODE, [1, 4, 5, 4])):
+for channel, wanted in ((REACQUIRE_STOPPED, [1, 2, 3, 4, 5, 0]),
+                        (REACQUIRE_HANDED_OFF, [1, 2, 3, 4, 5, 1, 4]),
+                        (REACQUIRE_MODE, [1, 2, 3, 4, 5, 4])):
     states = [record[2][0] & 7 for record in case.expected_records(STATUS, channel)]
     order = [state for k, state in enumerate(states) if k == 0 or state != states[k - 1]]
     assert order[:len(wanted)] == wanted, (channel, order)
-for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS) + REACQUIRING:
+for channel in REACQUIRING:
+    words = [record[2][0] for record in case.expected_records(STATUS, channel)]
+    entry = [word & 7 for word in words].index(REACQUIRE)
+    assert words[entry - 1] & 0x1F7 == TRACK | 1 << 4 and words[entry] >> 4 & 0xF == 2
+for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS):
     words = [record[2][0] for record in case.expected_records(STATUS, channel)]
     lost = [k for k in range(1, len(words)) if words[k - 1] >> 8 & 1 and not words[k] >> 8 & 1]
     assert lost and words[lost[0]] >> 4 & 0xF == 1 and words[lost[0] + 1] >> 4 & 0xF == 2

@@ -1,6 +1,6 @@
 from common import (CHANNEL_STATUS, HOST, IRQ_LOCK_CHANGE, IRQ_SEARCH_DONE, IRQ_STATE_CHANGE,
                     IRQ_STATUS, PEAKS, PULLIN, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS,
-                    TRACK, Case, epoch_signal, reacq_value, reacquiring_channel)
+                    NH_SYNC, TRACK, Case, epoch_signal, reacq_value, reacquiring_channel, settle)
 from dgnmodel import engine
 
 LENGTH = 1023
@@ -25,9 +25,9 @@ model = case.model.channels[CHANNEL]
 case.write(REACQ_CONFIG, reacq_value(2, 1, COHERENT), expect_error=False)
 case.write(REACQ_THRESHOLD, 10_000_000, expect_error=False)
 start = reacquiring_channel(case, CHANNEL, satellite, SAMPLES + 500)
-case.run_to(start.arm_sample + 8 * SAMPLES, signals, CN0)
+settle(case, CHANNEL, start, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
-assert model.state == TRACK and model.lock.locked
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 
 # one host job runs for sixteen periods and fifteen wait behind it
 case.sync()
@@ -44,10 +44,10 @@ first_host = case.model.engine.run.first_period
 
 # the signal goes, the channel falls back and its request waits for the running job
 for _ in range(10):
-    if model.state == REACQUIRE:
+    case.quiet_point(CHANNEL, [], CN0)
+    if case.state(CHANNEL) == REACQUIRE:
         break
-    case.run_periods(1, [], CN0)
-assert model.state == REACQUIRE
+assert case.state(CHANNEL) == REACQUIRE
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.run_periods(1, signals, CN0)
@@ -57,8 +57,9 @@ case.quiet_point(CHANNEL, signals, CN0)
 case.write(REACQ_CONFIG, reacq_value(3, TERMS, COHERENT, scale=1), expect_error=False)
 case.read(engine.JOB_STATUS)
 case.run_to((first_host + HOST_GROUPS * HOST_TERMS) * SAMPLES + SAMPLES // 4, signals, CN0)
+case.sync()
 (host,) = case.expected_records(PEAKS, HOST)
-assert host[2][0] == 0x10 and host[2][3] == HOST_GROUPS * HOST_TERMS, host
+assert host[2][0] == 0 and host[2][3] == HOST_GROUPS * HOST_TERMS, host
 case.run_periods(2, signals, CN0)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=EVENTS)
@@ -70,6 +71,7 @@ case.read(engine.JOB_STATUS)
 case.run_periods(1, signals, CN0)
 case.read(engine.JOB_STATUS)
 for _ in range(COHERENT * TERMS + 4):
+    case.sync()
     if case.expected_records(PEAKS, CHANNEL):
         break
     case.run_periods(1, signals, CN0)
@@ -78,18 +80,19 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=EVENTS)
 
 # the channel's job started with the period after the host job's last capture
+case.sync()
 (record,) = case.expected_records(PEAKS, CHANNEL)
 words = record[2]
 assert words[0] & 0x10 and words[3] == COHERENT * TERMS, words
-assert words[1] == first_host + HOST_GROUPS * HOST_TERMS + 1 + COHERENT * (TERMS - 1), words
+assert words[1] == first_host + HOST_GROUPS * HOST_TERMS + 1, words
 
 # the handoff goes ahead, and no host job is left
 case.run_periods(6, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.read(engine.JOB_STATUS)
-assert model.state == PULLIN
+assert case.state(CHANNEL) == PULLIN
 assert len(case.expected_records(PEAKS, HOST)) == 1
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN], states
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN], states
 case.finish()

@@ -1,7 +1,7 @@
 from common import (ARM_TIME, CHANNEL_STATUS, INIT_CARRIER_RATE, INIT_CODE_RATE, IRQ_LOCK_CHANGE,
                     IRQ_SEARCH_DONE, IRQ_STATE_CHANGE, IRQ_STATUS, NH_SYNC, PEAKS, PULLIN,
                     REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS, TRACK, Case, epoch_signal,
-                    peak_handoff, reacq_value, reacquiring_channel, signed32)
+                    peak_handoff, reacq_value, reacquiring_channel, settle, signed32)
 from dgnmodel import engine
 
 LENGTH = 1023
@@ -31,18 +31,19 @@ case.read(REACQ_CONFIG)
 start = reacquiring_channel(case, CHANNEL, satellite, SAMPLES + 500)
 
 # track and lock
-case.run_to(start.arm_sample + 12 * SAMPLES, signals, CN0)
+settle(case, CHANNEL, start, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
-assert model.state == TRACK and model.lock.locked
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 generation = model.generation
 
 # the signal goes: two misses, the lock is lost and the channel reacquires
 for _ in range(10):
-    if model.state == REACQUIRE:
+    case.quiet_point(CHANNEL, [], CN0)
+    if case.state(CHANNEL) == REACQUIRE:
         break
-    case.run_periods(1, [], CN0)
-assert model.state == REACQUIRE
+assert case.state(CHANNEL) == REACQUIRE
+case.sync()
 reacquire = case.expected_records(STATUS, CHANNEL)[-1][2]
 assert reacquire[0] & 0xFF == REACQUIRE | (generation + 1) % 16 << 4, reacquire
 rate = reacquire[1]
@@ -55,6 +56,7 @@ case.quiet_point(CHANNEL, signals, CN0)
 case.read(engine.JOB_STATUS)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 for _ in range(COHERENT * TERMS + 4):
+    case.sync()
     if case.expected_records(PEAKS, CHANNEL):
         break
     case.run_periods(1, signals, CN0)
@@ -63,13 +65,14 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=EVENTS)
 
 # one bin at the channel's rate, three blocks around its epoch, detected
+case.sync()
 (record,) = case.expected_records(PEAKS, CHANNEL)
 words = record[2]
 assert words[0] == 0x10 | (generation + 1) % 16, words
 assert words[3] == COHERENT * TERMS, words
 offset = words[4] & 0xFFFF
 assert words[4] >> 16 == 0 and abs(offset - LENGTH) < 4, words
-reference = words[1] - COHERENT * (TERMS - 1) - 1
+reference = words[1] - 1
 carrier, code, arm = peak_handoff(words, 2 * signed32(rate), reference,
                                   COHERENT, TERMS, LENGTH)
 case.read_channel(CHANNEL, INIT_CARRIER_RATE)
@@ -80,16 +83,17 @@ assert (model.regs[INIT_CARRIER_RATE], model.regs[INIT_CODE_RATE], model.regs[AR
 
 # armed, then pull-in, nh sync and track again
 case.run_to(((arm >> 16) + 2) * SAMPLES, signals, CN0)
-assert model.state == PULLIN
+assert case.state(CHANNEL) == PULLIN
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 for _ in range(120):
-    if model.state == TRACK and model.lock.locked:
+    if case.state(CHANNEL) == TRACK and model.lock.locked:
         break
     case.run_periods(1, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
-assert model.state == TRACK and model.lock.locked
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN, NH_SYNC, TRACK, TRACK], states
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN, NH_SYNC, TRACK,
+                  TRACK], states
 case.finish()

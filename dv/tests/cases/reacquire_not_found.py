@@ -1,6 +1,6 @@
 from common import (CHANNEL_STATUS, IDLE, IRQ_LOCK_CHANGE, IRQ_SEARCH_DONE, IRQ_STATE_CHANGE,
                     IRQ_STATUS, PEAKS, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS, TRACK,
-                    Case, epoch_signal, reacq_value, reacquiring_channel)
+                    Case, NH_SYNC, PULLIN, epoch_signal, reacq_value, reacquiring_channel, settle)
 from dgnmodel import engine
 
 LENGTH = 1023
@@ -25,42 +25,42 @@ model = case.model.channels[CHANNEL]
 
 case.write(REACQ_THRESHOLD, 10_000_000, expect_error=False)
 start = reacquiring_channel(case, CHANNEL, satellite, SAMPLES + 500)
-case.run_to(start.arm_sample + 12 * SAMPLES, signals, CN0)
+settle(case, CHANNEL, start, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
-assert model.state == TRACK and model.lock.locked
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 generation = model.generation
 
 # the signal goes for good
 for _ in range(10):
-    if model.state == REACQUIRE:
+    case.quiet_point(CHANNEL, [], CN0)
+    if case.state(CHANNEL) == REACQUIRE:
         break
-    case.run_periods(1, [], CN0)
-assert model.state == REACQUIRE
+assert case.state(CHANNEL) == REACQUIRE
 
-# the settings that the engine reads when it takes the job, a period later
-case.quiet_point(CHANNEL, [], CN0)
+# the settings that the engine reads when it takes the job at the next epoch
 case.write(REACQ_CONFIG, reacq_value(BLOCKS, 1, COHERENT), expect_error=False)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.run_periods(2, [], CN0)
 case.quiet_point(CHANNEL, [], CN0)
 case.read(engine.JOB_STATUS)
 for _ in range(COHERENT + 4):
-    if model.state != REACQUIRE:
+    if case.state(CHANNEL) != REACQUIRE:
         break
     case.run_periods(1, [], CN0)
-case.quiet_point(CHANNEL, [], CN0)
+case.run_periods(1, [], CN0)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=EVENTS)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 
 # nothing above the threshold: the record has no peak and the channel stops
+case.sync()
 (record,) = case.expected_records(PEAKS, CHANNEL)
 words = record[2]
 assert words[0] == (generation + 1) % 16 and words[3] == COHERENT, words
 assert words[4:] == [0] * 8 and words[2] > 0, words
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, TRACK, TRACK, TRACK, REACQUIRE, IDLE], states
-assert model.state == IDLE
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, IDLE], states
+assert case.state(CHANNEL) == IDLE
 case.run_periods(3, [], CN0)
 case.finish()

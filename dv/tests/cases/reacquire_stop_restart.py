@@ -3,7 +3,7 @@ from common import (ARM_TIME, AUTO_HANDOFF, CHANNEL_STATUS, COMMAND, CONFIG, HAN
                     INIT_PILOT_STATES, IRQ_LOCK_CHANGE, IRQ_SEARCH_DONE, IRQ_STATE_CHANGE,
                     IRQ_STATUS, PEAKS, PULLIN, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS,
                     STOP, TRACK, Case, config_value, epoch_signal, reacq_value,
-                    reacquiring_channel)
+                    reacquiring_channel, settle, NH_SYNC)
 from dgnmodel import engine
 
 LENGTH = 1023
@@ -42,10 +42,10 @@ def armed_handoff(carrier):
 def lose_lock():
     """Removes the signal until the channel reacquires, then gives it back."""
     for _ in range(10):
-        if model.state == REACQUIRE:
+        case.quiet_point(CHANNEL, [], CN0)
+        if case.state(CHANNEL) == REACQUIRE:
             break
-        case.run_periods(1, [], CN0)
-    assert model.state == REACQUIRE
+    assert case.state(CHANNEL) == REACQUIRE
     case.quiet_point(CHANNEL, signals, CN0)
     case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 
@@ -69,6 +69,7 @@ case.write(engine.JOB_PUSH, 0, expect_error=False)
 case.run_to(5 * SAMPLES + SAMPLES // 4, signals, CN0)
 armed_handoff(0x0002_0000)
 case.run_to(7 * SAMPLES + SAMPLES // 2, signals, CN0)
+case.sync()
 (host,) = case.expected_records(PEAKS, HOST)
 assert host[2][0] == 0x10, host
 for offset in (INIT_CARRIER_RATE, INIT_CODE_RATE, INIT_CODE_PHASE, ARM_TIME, INIT_DATA_STATES,
@@ -77,13 +78,13 @@ for offset in (INIT_CARRIER_RATE, INIT_CODE_RATE, INIT_CODE_PHASE, ARM_TIME, INI
 case.read_channel(ARMED_CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.read(IRQ_STATUS, mask=EVENTS)
 case.write(IRQ_STATUS, EVENTS, expect_error=False)
-assert armed.state == 1 and armed.regs[INIT_CARRIER_RATE] == 0x0002_0000
+assert case.state(ARMED_CHANNEL) == 1 and armed.regs[INIT_CARRIER_RATE] == 0x0002_0000
 assert armed.regs[INIT_CODE_PHASE] == 0x0BAD_CAFE
 assert [r[2][0] & 7 for r in case.expected_records(STATUS, ARMED_CHANNEL)] == [1, 1]
 
 # the first reacquisition job is stopped in its second term
-case.run_to(max(start.arm_sample + 12 * SAMPLES, case.line), signals, CN0)
-assert model.state == TRACK and model.lock.locked
+settle(case, CHANNEL, start, signals, CN0)
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 generation = model.generation
 lose_lock()
 case.run_periods(COHERENT + 3, signals, CN0)
@@ -91,6 +92,7 @@ case.quiet_point(CHANNEL, signals, CN0)
 case.read(engine.JOB_STATUS)
 assert case.model.engine.status() & engine.STATUS_BUSY
 case.write_channel(CHANNEL, COMMAND, STOP, expect_error=False)
+case.sync()
 stopped = case.expected_records(STATUS, CHANNEL)
 
 # well past the end it would have had: no record, no SEARCH_DONE, no handoff
@@ -98,20 +100,23 @@ case.run_periods(COHERENT * TERMS + 6, signals, CN0)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=EVENTS)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
-assert model.state == IDLE and not case.expected_records(PEAKS, CHANNEL)
+case.sync()
+assert case.state(CHANNEL) == IDLE and not case.expected_records(PEAKS, CHANNEL)
 assert case.expected_records(STATUS, CHANNEL) == stopped
 assert not case.model.host.irq_status & IRQ_SEARCH_DONE
 
 # a new handoff, a second loss of lock and a second job, detected and handed off
 case.write(IRQ_STATUS, EVENTS, expect_error=False)
 start = reacquiring_channel(case, CHANNEL, satellite, case.signal_time + SAMPLES)
-case.run_to(start.arm_sample + 12 * SAMPLES, signals, CN0)
-assert model.state == TRACK and model.lock.locked
+settle(case, CHANNEL, start, signals, CN0)
+assert case.state(CHANNEL) == TRACK and model.lock.locked
 lose_lock()
 for _ in range(COHERENT * TERMS + 6):
+    case.sync()
     if case.expected_records(PEAKS, CHANNEL):
         break
     case.run_periods(1, signals, CN0)
+case.sync()
 (record,) = case.expected_records(PEAKS, CHANNEL)
 assert record[2][0] == 0x10 | (generation + 4) % 16, record
 assert record[2][3] == COHERENT * TERMS, record
@@ -119,8 +124,8 @@ case.run_periods(8, signals, CN0)
 case.quiet_point(CHANNEL, signals, CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.read(IRQ_STATUS, mask=EVENTS)
-assert model.state == PULLIN
+assert case.state(CHANNEL) == PULLIN
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, TRACK, TRACK, TRACK, REACQUIRE, IDLE, 1, TRACK, TRACK, TRACK, REACQUIRE,
-                  1, PULLIN], states
+assert states == ([1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, IDLE]
+                  + [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN]), states
 case.finish()

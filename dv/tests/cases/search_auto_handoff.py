@@ -65,6 +65,7 @@ case.read(engine.JOB_STATUS)
 case.run_to(7 * SAMPLES, signals, CN0)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS | IRQ_STATE_CHANGE)
+case.sync()
 (record,) = case.expected_records(PEAKS, HOST)
 words = record[2]
 assert words[0] == 0x10 and words[1] == REFERENCE + TERMS and words[3] == 2 * TERMS, words

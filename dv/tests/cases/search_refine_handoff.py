@@ -68,6 +68,7 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 case.write(IRQ_STATUS, SEARCH_BITS, expect_error=False)
 
+case.sync()
 (cold,) = case.expected_records(PEAKS, HOST)
 words = cold[2]
 assert words[0] == 0x10 and words[3] == COLD_GROUPS * COLD_TERMS, words
@@ -97,6 +98,7 @@ case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS | IRQ_STATE_CHANGE)
 
 # the best refined bin is the one 50 Hz from the signal
+case.sync()
 first, second = case.expected_records(PEAKS, HOST)
 words = second[2]
 assert words[0] == 0x11 and words[1] == refine_start and words[3] == REFINE_TERMS, words
