@@ -594,8 +594,8 @@ def epoch_signal(rng, length, doppler, position):
 def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2):
     """Hands a channel off on a signal with fallback 2 and aiding at the signal's Doppler.
 
-    Fallback 2 needs a synchronized pilot, so the channel starts in Pull-in with no FLL or
-    Costas periods and goes through NH sync to Track.  Of the next sixteen epochs it takes
+    Fallback 2 needs a synchronized pilot, so the channel starts in Pull-in with two Costas
+    periods and goes through NH sync to Track.  Of the next sixteen epochs it takes
     the one where the signal's carrier phase is closest to the carrier NCO's start phase
     of 0, so the loops start in lock and can be narrow, and noise moves the rates little
     once the signal goes.  pull_in() sets the pull-in that follows an automatic handoff.
@@ -613,7 +613,7 @@ def reacquiring_channel(case, channel, satellite, earliest, lock_misses=2):
                        expect_error=False)
     case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
     setup = loop_gains(samples, tp=1, fll_gain=0.1, costas_hz=200.0, pll_hz=50.0) + (
-        (PULLIN_CONFIG, pullin_value(0, 0, fallback=FALLBACK_REACQUIRE)),
+        (PULLIN_CONFIG, pullin_value(0, 2, fallback=FALLBACK_REACQUIRE)),
         (SYNC_CONFIG, sync_value(1, margin=24, shift=4)),
         (SYNC_THRESHOLD, 1 << 12),
         (LOCK_CONFIG, lock_value(2048, 4, lock_misses)),

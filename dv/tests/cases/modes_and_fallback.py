@@ -31,7 +31,7 @@ CHANNELS = {COMMANDED: (1, 0, FALLBACK_PULLIN, 5, 10),
             CODE_ONLY: (0, 1, FALLBACK_CODE_ONLY, 40, 30),
             STOPS: (0, 0, FALLBACK_STOP, 40, 30)}
 for channel in REACQUIRING:
-    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 0, 0)
+    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 0, 2)
 FIRST = (COMMANDED, PULLIN_AGAIN, CODE_ONLY, STOPS)
 
 case = Case(seed=3)
@@ -109,6 +109,10 @@ for _ in range(40):
 check_status(both)
 assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
 assert all(model[channel].pilot_synced for channel in REACQUIRING)
+
+# four periods more, so that no periodic status record meets a lock loss, which the
+# record order checks at the end rely on
+case.run_periods(4, both, None, **LEVEL)
 
 # the first satellite drops out: six channels lose lock and take their fallbacks
 periods = 0
