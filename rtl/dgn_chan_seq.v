@@ -2,8 +2,7 @@
 
 module dgn_chan_seq #(
     parameter LANES         = `DGN_LANES,
-    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS,
-    parameter ENGINE        = 0
+    parameter LANE_CHANNELS = `DGN_LANE_CHANNELS
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -83,27 +82,27 @@ module dgn_chan_seq #(
 
     output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
-    output wire                          m_reacq_valid,
-    input  wire                          m_reacq_ready,
-    output wire [    `DGN_CHANNEL_W-1:0] m_reacq_channel,
-    output wire [        `DGN_GEN_W-1:0] m_reacq_generation,
-    output wire [       `DGN_RATE_W-1:0] m_reacq_carrier_rate,
-    output wire [   `DGN_POSITION_W-1:0] m_reacq_position,
+    output wire                         m_reacq_valid,
+    input  wire                         m_reacq_ready,
+    output wire [   `DGN_CHANNEL_W-1:0] m_reacq_channel,
+    output wire [       `DGN_GEN_W-1:0] m_reacq_generation,
+    output wire [      `DGN_RATE_W-1:0] m_reacq_carrier_rate,
+    output wire [  `DGN_POSITION_W-1:0] m_reacq_position,
     output wire [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
-    output wire [  `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
-    output wire [     2*`DGN_LFSR_W-1:0] m_reacq_data_states,
-    output wire [     2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+    output wire [ `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
+    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_data_states,
+    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
 
-    input  wire                      s_handoff_valid,
-    output wire                      s_handoff_ready,
-    input  wire [`DGN_CHANNEL_W-1:0] s_handoff_channel,
-    input  wire [    `DGN_GEN_W-1:0] s_handoff_generation,
-    input  wire                      s_handoff_detected,
-    input  wire [   `DGN_RATE_W-1:0] s_handoff_carrier_rate,
-    input  wire [   `DGN_RATE_W-1:0] s_handoff_code_rate,
+    input  wire                       s_handoff_valid,
+    output wire                       s_handoff_ready,
+    input  wire [ `DGN_CHANNEL_W-1:0] s_handoff_channel,
+    input  wire [     `DGN_GEN_W-1:0] s_handoff_generation,
+    input  wire                       s_handoff_detected,
+    input  wire [    `DGN_RATE_W-1:0] s_handoff_carrier_rate,
+    input  wire [    `DGN_RATE_W-1:0] s_handoff_code_rate,
     input  wire [`DGN_ARM_TIME_W-1:0] s_handoff_arm_time,
-    input  wire [ 2*`DGN_LFSR_W-1:0] s_handoff_data_states,
-    input  wire [ 2*`DGN_LFSR_W-1:0] s_handoff_pilot_states,
+    input  wire [  2*`DGN_LFSR_W-1:0] s_handoff_data_states,
+    input  wire [  2*`DGN_LFSR_W-1:0] s_handoff_pilot_states,
 
     output wire                   m_rec_valid,
     input  wire                   m_rec_ready,
@@ -117,18 +116,6 @@ module dgn_chan_seq #(
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
 
-  // engine link, not yet driven
-  assign channel_generation = generation;
-  assign m_reacq_valid = 1'b0;
-  assign m_reacq_channel = {`DGN_CHANNEL_W{1'b0}};
-  assign m_reacq_generation = {`DGN_GEN_W{1'b0}};
-  assign m_reacq_carrier_rate = {`DGN_RATE_W{1'b0}};
-  assign m_reacq_position = {`DGN_POSITION_W{1'b0}};
-  assign m_reacq_period = {`DGN_PERIOD_LOW_W{1'b0}};
-  assign m_reacq_pilot_index = {`DGN_SEC_INDEX_W{1'b0}};
-  assign m_reacq_data_states = {2 * `DGN_LFSR_W{1'b0}};
-  assign m_reacq_pilot_states = {2 * `DGN_LFSR_W{1'b0}};
-  assign s_handoff_ready = 1'b0;
   // job type and transition bits of the interval word are not part of the record
   localparam [`DGN_DATA_W-1:0] CORR_INDICES_MASK = 32'h1F1F_0F7F;
 
@@ -165,11 +152,21 @@ module dgn_chan_seq #(
   wire                                 ram_grant;
   wire [              `DGN_DATA_W-1:0] ram_rdata;
   wire                                 control_ram_request;
+  wire                                 host_write;
+  wire [         `DGN_CHANNEL_W+4-1:0] host_row;
   wire                                 control_ram_write;
   wire [         `DGN_CHANNEL_W+5-1:0] control_ram_row;
   wire [              `DGN_DATA_W-1:0] control_ram_wdata;
   wire                                 sync_ram_request;
   wire [         `DGN_CHANNEL_W+5-1:0] sync_ram_row;
+  wire                                 reacq_ram_request;
+  wire [         `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
+
+  // Reacquire dumps to the request former
+  wire                                 reacq_dump;
+  wire [           `DGN_CHANNEL_W-1:0] reacq_dump_channel;
+  wire [              `DGN_DATA_W-1:0] reacq_dump_epoch;
+  wire [         `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
 
   // sums to the synchronization engine and back
   wire                                 sync_valid;
@@ -239,8 +236,7 @@ module dgn_chan_seq #(
   wire [         `DGN_HALF_SUMS_W-1:0] out_half_sums;
 
   dgn_seq_registers #(
-      .CHANNELS(CHANNELS),
-      .ENGINE  (ENGINE)
+      .CHANNELS(CHANNELS)
   ) u_registers (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -272,6 +268,8 @@ module dgn_chan_seq #(
       .s_ram_write      (ram_write),
       .s_ram_row        (ram_row),
       .s_ram_wdata      (ram_wdata),
+      .s_ram_host_write (host_write),
+      .s_ram_host_row   (host_row),
       .s_ram_grant      (ram_grant),
       .ram_rdata        (ram_rdata)
   );
@@ -280,110 +278,124 @@ module dgn_chan_seq #(
       .LANES        (LANES),
       .LANE_CHANNELS(LANE_CHANNELS)
   ) u_control (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_frame_period       (s_frame_period),
-      .s_command_valid      (command_valid),
-      .s_command_ready      (command_ready),
-      .s_command_channel    (command_channel),
-      .s_command_kind       (command_kind),
-      .s_rate_valid         (rate_valid),
-      .s_rate_ready         (rate_ready),
-      .s_rate_channel       (rate_channel),
-      .s_rate_carrier       (rate_carrier),
-      .s_rate_code          (rate_code),
-      .m_ram_request        (control_ram_request),
-      .m_ram_write          (control_ram_write),
-      .m_ram_row            (control_ram_row),
-      .m_ram_wdata          (control_ram_wdata),
-      .m_ram_grant          (ram_grant),
-      .ram_rdata            (ram_rdata),
-      .s_event_valid        (s_event_valid),
-      .s_event_ready        (s_event_ready),
-      .s_event_type         (s_event_type),
-      .s_event_channel      (s_event_channel),
-      .s_event_generation   (s_event_generation),
-      .s_result_valid       (s_result_valid),
-      .s_result_ready       (s_result_ready),
-      .s_result_channel     (s_result_channel),
-      .s_result_generation  (s_result_generation),
-      .s_result_carrier_rate(s_result_carrier_rate),
-      .s_result_code_rate   (s_result_code_rate),
-      .s_result_period      (s_result_period),
-      .s_result_lock        (s_result_lock),
-      .s_result_lock_change (s_result_lock_change),
-      .s_result_cn0         (s_result_cn0),
-      .result_transition    (job_transition),
-      .s_op_valid           (op_valid),
-      .s_op_ready           (op_ready),
-      .s_op_channel         (op_channel),
-      .s_op_mask            (op_mask),
-      .s_op_indices         (op_indices),
-      .s_op_period          (op_period),
-      .flag_valid           (flag_valid),
-      .flag_channel         (flag_channel),
-      .flag_pilot           (flag_pilot),
-      .flag_data            (flag_data),
-      .flag_inverted        (flag_inverted),
-      .m_ctl_valid          (m_ctl_valid),
-      .m_ctl_ready          (m_ctl_ready),
-      .m_ctl_op             (m_ctl_op),
-      .m_ctl_channel        (m_ctl_channel),
-      .m_ctl_generation     (m_ctl_generation),
-      .m_ctl_carrier_rate   (m_ctl_carrier_rate),
-      .m_ctl_code_rate      (m_ctl_code_rate),
-      .m_ctl_code_phase     (m_ctl_code_phase),
-      .m_ctl_data_states    (m_ctl_data_states),
-      .m_ctl_pilot_states   (m_ctl_pilot_states),
-      .m_ctl_secondary      (m_ctl_secondary),
-      .m_ctl_arm_time       (m_ctl_arm_time),
-      .m_ctl_spacing        (m_ctl_spacing),
-      .m_ctl_half_dump      (m_ctl_half_dump),
-      .m_ctl_secondary_mask (m_ctl_secondary_mask),
-      .m_ctl_period         (m_ctl_period),
-      .m_job_valid          (exec_job_valid),
-      .m_job_ready          (exec_job_ready),
-      .m_job_type           (exec_job_type),
-      .m_job_channel        (exec_job_channel),
-      .m_job_generation     (exec_job_generation),
-      .m_job_flags          (exec_job_flags),
-      .m_job_init_carrier   (exec_job_init_carrier),
-      .m_job_init_code      (exec_job_init_code),
-      .m_status_valid       (status_valid),
-      .m_status_ready       (status_ready),
-      .m_status_channel     (status_channel),
-      .m_status_word        (status_word),
-      .m_status_carrier     (status_carrier),
-      .m_status_code        (status_code),
-      .m_status_cn0         (status_cn0),
-      .m_clear_valid        (clear_valid),
-      .m_clear_channel      (clear_channel),
-      .m_clear_skip         (clear_skip),
-      .state                (state),
-      .generation           (generation),
-      .missed_arm           (missed_arm),
-      .loop_late            (loop_late),
-      .interval             (interval),
-      .records_enable       (records_enable),
-      .loop_enable          (loop_enable),
-      .job_flags            (job_flags),
-      .job_pending          (job_pending),
-      .locked               (locked),
-      .inverted             (inverted),
-      .pilot_synced         (pilot_synced),
-      .data_synced          (data_synced),
-      .symbols_enable       (symbols_enable),
-      .state_change_event   (state_change_event),
-      .lock_change_event    (lock_change_event),
-      .missed_arm_event     (missed_arm_event)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_frame_period        (s_frame_period),
+      .s_command_valid       (command_valid),
+      .s_command_ready       (command_ready),
+      .s_command_channel     (command_channel),
+      .s_command_kind        (command_kind),
+      .s_rate_valid          (rate_valid),
+      .s_rate_ready          (rate_ready),
+      .s_rate_channel        (rate_channel),
+      .s_rate_carrier        (rate_carrier),
+      .s_rate_code           (rate_code),
+      .s_handoff_valid       (s_handoff_valid),
+      .s_handoff_ready       (s_handoff_ready),
+      .s_handoff_channel     (s_handoff_channel),
+      .s_handoff_generation  (s_handoff_generation),
+      .s_handoff_detected    (s_handoff_detected),
+      .s_handoff_carrier_rate(s_handoff_carrier_rate),
+      .s_handoff_code_rate   (s_handoff_code_rate),
+      .s_handoff_arm_time    (s_handoff_arm_time),
+      .s_handoff_data_states (s_handoff_data_states),
+      .s_handoff_pilot_states(s_handoff_pilot_states),
+      .m_ram_request         (control_ram_request),
+      .m_ram_write           (control_ram_write),
+      .m_ram_host_write      (host_write),
+      .m_ram_host_row        (host_row),
+      .m_ram_row             (control_ram_row),
+      .m_ram_wdata           (control_ram_wdata),
+      .m_ram_grant           (ram_grant),
+      .ram_rdata             (ram_rdata),
+      .s_event_valid         (s_event_valid),
+      .s_event_ready         (s_event_ready),
+      .s_event_type          (s_event_type),
+      .s_event_channel       (s_event_channel),
+      .s_event_generation    (s_event_generation),
+      .s_result_valid        (s_result_valid),
+      .s_result_ready        (s_result_ready),
+      .s_result_channel      (s_result_channel),
+      .s_result_generation   (s_result_generation),
+      .s_result_carrier_rate (s_result_carrier_rate),
+      .s_result_code_rate    (s_result_code_rate),
+      .s_result_period       (s_result_period),
+      .s_result_lock         (s_result_lock),
+      .s_result_lock_change  (s_result_lock_change),
+      .s_result_cn0          (s_result_cn0),
+      .result_transition     (job_transition),
+      .s_op_valid            (op_valid),
+      .s_op_ready            (op_ready),
+      .s_op_channel          (op_channel),
+      .s_op_mask             (op_mask),
+      .s_op_indices          (op_indices),
+      .s_op_period           (op_period),
+      .flag_valid            (flag_valid),
+      .flag_channel          (flag_channel),
+      .flag_pilot            (flag_pilot),
+      .flag_data             (flag_data),
+      .flag_inverted         (flag_inverted),
+      .m_ctl_valid           (m_ctl_valid),
+      .m_ctl_ready           (m_ctl_ready),
+      .m_ctl_op              (m_ctl_op),
+      .m_ctl_channel         (m_ctl_channel),
+      .m_ctl_generation      (m_ctl_generation),
+      .m_ctl_carrier_rate    (m_ctl_carrier_rate),
+      .m_ctl_code_rate       (m_ctl_code_rate),
+      .m_ctl_code_phase      (m_ctl_code_phase),
+      .m_ctl_data_states     (m_ctl_data_states),
+      .m_ctl_pilot_states    (m_ctl_pilot_states),
+      .m_ctl_secondary       (m_ctl_secondary),
+      .m_ctl_arm_time        (m_ctl_arm_time),
+      .m_ctl_spacing         (m_ctl_spacing),
+      .m_ctl_half_dump       (m_ctl_half_dump),
+      .m_ctl_secondary_mask  (m_ctl_secondary_mask),
+      .m_ctl_period          (m_ctl_period),
+      .m_job_valid           (exec_job_valid),
+      .m_job_ready           (exec_job_ready),
+      .m_job_type            (exec_job_type),
+      .m_job_channel         (exec_job_channel),
+      .m_job_generation      (exec_job_generation),
+      .m_job_flags           (exec_job_flags),
+      .m_job_init_carrier    (exec_job_init_carrier),
+      .m_job_init_code       (exec_job_init_code),
+      .m_status_valid        (status_valid),
+      .m_status_ready        (status_ready),
+      .m_status_channel      (status_channel),
+      .m_status_word         (status_word),
+      .m_status_carrier      (status_carrier),
+      .m_status_code         (status_code),
+      .m_status_cn0          (status_cn0),
+      .m_clear_valid         (clear_valid),
+      .m_clear_channel       (clear_channel),
+      .m_clear_skip          (clear_skip),
+      .state                 (state),
+      .generation            (generation),
+      .missed_arm            (missed_arm),
+      .loop_late             (loop_late),
+      .interval              (interval),
+      .records_enable        (records_enable),
+      .loop_enable           (loop_enable),
+      .job_flags             (job_flags),
+      .job_pending           (job_pending),
+      .locked                (locked),
+      .inverted              (inverted),
+      .pilot_synced          (pilot_synced),
+      .data_synced           (data_synced),
+      .symbols_enable        (symbols_enable),
+      .state_change_event    (state_change_event),
+      .lock_change_event     (lock_change_event),
+      .missed_arm_event      (missed_arm_event)
   );
 
-  // staging memory: the control unit, then the synchronization engine
-  assign ram_request = control_ram_request || sync_ram_request;
+  // staging memory: the control unit, the synchronization engine, then the request former
+  assign ram_request = control_ram_request || sync_ram_request || reacq_ram_request;
   assign ram_write = control_ram_request && control_ram_write;
-  assign ram_row = control_ram_request ? control_ram_row : sync_ram_row;
+  assign ram_row = control_ram_request ? control_ram_row :
+      sync_ram_request ? sync_ram_row : reacq_ram_row;
   assign ram_wdata = control_ram_wdata;
   wire sync_ram_grant = ram_grant && !control_ram_request;
+  wire reacq_ram_grant = ram_grant && !control_ram_request && !sync_ram_request;
 
   dgn_seq_sync #(
       .CHANNELS(CHANNELS)
@@ -461,6 +473,10 @@ module dgn_chan_seq #(
       .m_sync_period     (sync_period),
       .sync_type         (sync_type),
       .sync_transition   (sync_transition),
+      .reacq_dump        (reacq_dump),
+      .reacq_channel     (reacq_dump_channel),
+      .reacq_epoch       (reacq_dump_epoch),
+      .reacq_pilot_index (reacq_dump_pilot_index),
       .m_symbol_valid    (symbol_valid),
       .m_symbol_ready    (symbol_ready),
       .m_symbol_locked   (symbol_locked),
@@ -480,6 +496,36 @@ module dgn_chan_seq #(
       .out_sums          (out_sums),
       .out_half_sums     (out_half_sums)
   );
+
+  dgn_seq_reacq #(
+      .CHANNELS(CHANNELS)
+  ) u_reacq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_dump_valid        (reacq_dump),
+      .s_dump_channel      (reacq_dump_channel),
+      .s_dump_epoch        (reacq_dump_epoch),
+      .s_dump_pilot_index  (reacq_dump_pilot_index),
+      .generation          (generation),
+      .s_clear_valid       (clear_valid),
+      .s_clear_channel     (clear_channel),
+      .m_ram_request       (reacq_ram_request),
+      .m_ram_row           (reacq_ram_row),
+      .m_ram_grant         (reacq_ram_grant),
+      .ram_rdata           (ram_rdata),
+      .m_reacq_valid       (m_reacq_valid),
+      .m_reacq_ready       (m_reacq_ready),
+      .m_reacq_channel     (m_reacq_channel),
+      .m_reacq_generation  (m_reacq_generation),
+      .m_reacq_carrier_rate(m_reacq_carrier_rate),
+      .m_reacq_position    (m_reacq_position),
+      .m_reacq_period      (m_reacq_period),
+      .m_reacq_pilot_index (m_reacq_pilot_index),
+      .m_reacq_data_states (m_reacq_data_states),
+      .m_reacq_pilot_states(m_reacq_pilot_states)
+  );
+
+  assign channel_generation = generation;
 
   dgn_seq_records u_records (
       .clk             (clk),

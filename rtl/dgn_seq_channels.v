@@ -173,7 +173,7 @@ module dgn_seq_channels #(
   wire mode_pullin = pullin_start_reg[executor_channel];
   wire [`DGN_STATE_W-1:0] fallback_state = (fallback == `DGN_FALLBACK_STOP) ?
       `DGN_STATE_IDLE : (fallback == `DGN_FALLBACK_CODE_ONLY) ? `DGN_STATE_TRACK :
-      `DGN_STATE_PULLIN;
+      (fallback == `DGN_FALLBACK_REACQUIRE) ? `DGN_STATE_REACQUIRE : `DGN_STATE_PULLIN;
 
   // per-channel updates, a command overrides an event of the same clock
   integer channel;

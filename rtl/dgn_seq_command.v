@@ -19,6 +19,17 @@ module dgn_seq_command #(
     input  wire [   `DGN_RATE_W-1:0] s_rate_carrier,
     input  wire [   `DGN_RATE_W-1:0] s_rate_code,
 
+    input  wire                       s_handoff_valid,
+    output wire                       s_handoff_ready,
+    input  wire [ `DGN_CHANNEL_W-1:0] s_handoff_channel,
+    input  wire [     `DGN_GEN_W-1:0] s_handoff_generation,
+    input  wire                       s_handoff_detected,
+    input  wire [    `DGN_RATE_W-1:0] s_handoff_carrier_rate,
+    input  wire [    `DGN_RATE_W-1:0] s_handoff_code_rate,
+    input  wire [`DGN_ARM_TIME_W-1:0] s_handoff_arm_time,
+    input  wire [  2*`DGN_LFSR_W-1:0] s_handoff_data_states,
+    input  wire [  2*`DGN_LFSR_W-1:0] s_handoff_pilot_states,
+
     input  wire                          s_op_valid,
     output wire                          s_op_ready,
     input  wire [    `DGN_CHANNEL_W-1:0] s_op_channel,
@@ -84,16 +95,19 @@ module dgn_seq_command #(
     input wire [             LANES*LANE_CHANNELS-1:0] locked,
     input wire [             LANES*LANE_CHANNELS-1:0] pullin_start,
 
-    output wire                      command_start,
-    output wire                      change_start,
-    output wire                      command_stop,
-    output wire [`DGN_CHANNEL_W-1:0] start_channel,
-    output wire                      executor_active,
-    output wire [`DGN_CHANNEL_W-1:0] executor_channel,
-    output wire                      mode_apply,
-    output wire                      command_done,
-    output wire                      command_arm,
-    output wire                      config_valid
+    output wire                        command_start,
+    output wire                        change_start,
+    output wire                        command_stop,
+    output wire [  `DGN_CHANNEL_W-1:0] start_channel,
+    output wire                        executor_active,
+    output wire [  `DGN_CHANNEL_W-1:0] executor_channel,
+    output wire                        mode_apply,
+    output wire                        command_done,
+    output wire                        command_arm,
+    output wire                        command_pullin,
+    output wire                        host_row_write,
+    output wire [`DGN_CHANNEL_W+4-1:0] host_row,
+    output wire                        config_valid
 );
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
@@ -135,11 +149,13 @@ module dgn_seq_command #(
   localparam [2:0] C_RATE = 3'd4;
   localparam [2:0] C_MODE_READ = 3'd5;
   localparam [2:0] C_MODE = 3'd6;
+  localparam [2:0] C_INIT_WRITE = 3'd7;
 
   // handoff reads, the last one releases the arm
   localparam [2:0] LAST_READ = 3'd7;
   localparam [2:0] LAST_MODE_READ = 3'd3;
   localparam [2:0] LAST_WRITE = 3'd6;
+  localparam [2:0] LAST_INIT_WRITE = 3'd5;
   // a MISSED event reaches the port two clocks after the ARM completes
   localparam [1:0] MISSED_WINDOW = 2'd2;
 
@@ -178,6 +194,12 @@ module dgn_seq_command #(
   reg mode_applied_reg;
   reg mode_pushed_reg;
   reg mode_op_reg;
+  reg cmd_host_reg;
+  reg cmd_automatic_reg;
+  reg launch_reg;
+  reg launch_stop_reg;
+  reg handoff_checked_reg;
+  reg handoff_ready_reg;
 
   // lane control payload
   reg [LANES-1:0] ctl_valid_reg;
@@ -208,20 +230,38 @@ module dgn_seq_command #(
   wire cap_command_reg = capture_command;
   wire [4:0] cap_word_reg = capture_word;
 
-  // command decode, a command waits for a lane operation of the background work
-  assign command_stop = s_command_kind == `DGN_COMMAND_STOP;
-  wire command_mode = s_command_kind == `DGN_COMMAND_MODE;
+  // command sources in order: a checked handoff of the engine, a new one, the host. A
+  // handoff holds the channel while its generation is checked and its INIT rows are written,
+  // then starts as a STOP or an ARM. A command waits for a lane operation of the background
+  // work.
   wire cmd_idle = cmd_state_reg == C_IDLE;
-  wire cmd_start = cmd_idle && s_command_valid && !op_busy_reg;
+  wire cmd_free = cmd_idle && !op_busy_reg;
+  wire handoff_take = cmd_free && !launch_reg && !handoff_ready_reg && s_handoff_valid;
+  wire handoff_check = (cmd_state_reg == C_INIT_WRITE) && !handoff_checked_reg;
+  wire handoff_current = s_handoff_generation == generation_of[cmd_channel_reg];
+  wire host_start = cmd_free && !launch_reg && !s_handoff_valid && s_command_valid;
+  wire cmd_start = launch_reg ? cmd_free : host_start;
+  wire [1:0] start_kind = !launch_reg ? s_command_kind :
+      launch_stop_reg ? `DGN_COMMAND_STOP : `DGN_COMMAND_HANDOFF;
+  assign start_channel = launch_reg ? cmd_channel_reg :
+      s_handoff_valid ? s_handoff_channel : s_command_channel;
+  assign command_stop = start_kind == `DGN_COMMAND_STOP;
+  wire command_mode = start_kind == `DGN_COMMAND_MODE;
   wire cmd_change_start = cmd_start && !command_mode;
+  wire arm_start = launch_reg ? cmd_free : (host_start && (s_command_kind == `DGN_COMMAND_HANDOFF));
   wire cmd_active = (cmd_state_reg == C_READ) || (cmd_state_reg == C_ARM) ||
-      (cmd_state_reg == C_STOP) || (cmd_state_reg == C_MODE_READ) || (cmd_state_reg == C_MODE);
+      (cmd_state_reg == C_STOP) || (cmd_state_reg == C_MODE_READ) || (cmd_state_reg == C_MODE) ||
+      (cmd_state_reg == C_INIT_WRITE);
+  wire start_waiting = s_command_valid || s_handoff_valid || launch_reg;
+  wire init_writes_done = (handoff_check && handoff_current && !s_handoff_detected) ||
+      ((cmd_state_reg == C_INIT_WRITE) && cmd_ram_grant && (write_step_reg == LAST_INIT_WRITE));
+
   wire [`DGN_GEN_W-1:0] start_generation = generation_of[start_channel] + 1'b1;
   wire [LANE_W-1:0] cmd_lane = cmd_channel_reg[SLOT_BITS+:LANE_W];
   wire [`DGN_SLOT_W-1:0] cmd_slot = cmd_channel_reg[`DGN_SLOT_W-1:0] & SLOT_MASK;
   wire [`DGN_GEN_W-1:0] cmd_generation = generation_of[cmd_channel_reg];
   assign ctl_done = |(ctl_valid_reg & m_ctl_ready);
-  wire rate_start = cmd_idle && !s_command_valid && s_rate_valid && !op_busy_reg;
+  wire rate_start = cmd_free && !start_waiting && s_rate_valid;
 
   wire missed_now = s_event_valid[cmd_lane] &&
       (s_event_type[cmd_lane*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W] == `DGN_LANE_EVENT_MISSED) &&
@@ -298,6 +338,8 @@ module dgn_seq_command #(
       C_IDLE: begin
         if (cmd_start) begin
           cmd_state_next = command_stop ? C_STOP : command_mode ? C_MODE_READ : C_READ;
+        end else if (handoff_take) begin
+          cmd_state_next = C_INIT_WRITE;
         end else if (rate_start) begin
           cmd_state_next = C_RATE;
         end
@@ -309,11 +351,15 @@ module dgn_seq_command #(
       end
       C_ARM, C_STOP, C_MODE: if (cmd_done) cmd_state_next = C_IDLE;
       C_RATE: if (ctl_done) cmd_state_next = C_IDLE;
+      C_INIT_WRITE: begin
+        if ((handoff_check && !handoff_current) || init_writes_done) cmd_state_next = C_IDLE;
+      end
       default: cmd_state_next = C_IDLE;
     endcase
   end
 
-  assign s_command_ready = cmd_done;
+  assign s_command_ready = cmd_done && cmd_host_reg;
+  assign s_handoff_ready = handoff_ready_reg;
   assign s_rate_ready = (cmd_state_reg == C_RATE) && ctl_done;
 
   always @(posedge clk) begin
@@ -333,9 +379,30 @@ module dgn_seq_command #(
       mode_applied_reg <= 1'b0;
       mode_pushed_reg <= 1'b0;
       mode_op_reg <= 1'b0;
+      launch_reg <= 1'b0;
+      launch_stop_reg <= 1'b0;
+      handoff_checked_reg <= 1'b0;
+      handoff_ready_reg <= 1'b0;
+      cmd_host_reg <= 1'b0;
+      cmd_automatic_reg <= 1'b0;
     end else begin
       cmd_state_reg <= cmd_state_next;
+
+      // handoff of the engine, accepted once dropped or started
+      if (init_writes_done) launch_reg <= 1'b1;
+      else if (cmd_start) launch_reg <= 1'b0;
+      if (handoff_take) begin
+        handoff_checked_reg <= 1'b0;
+        write_step_reg <= 3'd0;
+      end else if (handoff_check) begin
+        handoff_checked_reg <= 1'b1;
+        launch_stop_reg <= !s_handoff_detected;
+      end
+      handoff_ready_reg <= (handoff_check && !handoff_current) || (cmd_start && launch_reg);
+
       if (cmd_start) begin
+        cmd_host_reg <= host_start;
+        cmd_automatic_reg <= launch_reg && !launch_stop_reg;
         read_step_reg <= cmd_ram_grant ? 3'd1 : 3'd0;
         write_step_reg <= 3'd0;
         writes_done_reg <= 1'b0;
@@ -354,7 +421,7 @@ module dgn_seq_command #(
         if (((cmd_state_reg == C_READ) || (cmd_state_reg == C_MODE_READ)) && cmd_ram_grant) begin
           read_step_reg <= read_step_reg + 1'b1;
         end
-        if ((cmd_state_reg == C_ARM) && cmd_ram_grant) begin
+        if (((cmd_state_reg == C_ARM) || (cmd_state_reg == C_INIT_WRITE)) && cmd_ram_grant) begin
           write_step_reg <= write_step_reg + 1'b1;
           if (write_step_reg == LAST_WRITE) writes_done_reg <= 1'b1;
         end
@@ -387,8 +454,10 @@ module dgn_seq_command #(
       cmd_period_reg <= s_frame_period;
       cmd_running_reg <= command_mode ? running_state(
           state_of[start_channel]
-      ) : (state_of[start_channel] != `DGN_STATE_IDLE);
+      ) || (state_of[start_channel] == `DGN_STATE_REACQUIRE) :
+          (state_of[start_channel] != `DGN_STATE_IDLE);
     end
+    if (handoff_take) cmd_channel_reg <= s_handoff_channel;
   end
 
   // staging memory, the executor goes first
@@ -401,7 +470,7 @@ module dgn_seq_command #(
         default: handoff_word = WORD_CN0;
       endcase
     end else begin
-      case (cmd_start ? 3'd0 : read_step_reg)
+      case (arm_start ? 3'd0 : read_step_reg)
         3'd0: handoff_word = WORD_CONFIG;
         3'd1: handoff_word = WORD_ARM_TIME;
         3'd2: handoff_word = WORD_INIT_CARRIER;
@@ -414,17 +483,56 @@ module dgn_seq_command #(
     end
   end
 
+  // INIT_DATA_STATES and INIT_PILOT_STATES layout
+  function [`DGN_DATA_W-1:0] lfsr_word;
+    input [2*`DGN_LFSR_W-1:0] states;
+    begin
+      lfsr_word = {
+        {(16 - `DGN_LFSR_W) {1'b0}},
+        states[`DGN_LFSR_W+:`DGN_LFSR_W],
+        {(16 - `DGN_LFSR_W) {1'b0}},
+        states[0+:`DGN_LFSR_W]
+      };
+    end
+  endfunction
+
   always @(*) begin
     cmd_ram_request = 1'b0;
     cmd_ram_write = 1'b0;
     cmd_ram_word = handoff_word;
     cmd_ram_wdata = {`DGN_DATA_W{1'b0}};
-    if ((cmd_start && !command_stop && !command_mode) || (cmd_state_reg == C_READ) ||
+    if (arm_start || (cmd_state_reg == C_READ) ||
         ((cmd_state_reg == C_MODE_READ) && cmd_running_reg && (read_step_reg <= LAST_MODE_READ))) begin
       cmd_ram_request = 1'b1;
     end else if ((cmd_state_reg == C_STOP) && cmd_running_reg && !cn0_asked_reg) begin
       cmd_ram_request = 1'b1;
       cmd_ram_word = WORD_CN0;
+    end else if ((cmd_state_reg == C_INIT_WRITE) && handoff_checked_reg) begin
+      cmd_ram_request = 1'b1;
+      cmd_ram_write   = 1'b1;
+      case (write_step_reg)
+        3'd0: begin
+          cmd_ram_word  = WORD_INIT_CARRIER;
+          cmd_ram_wdata = s_handoff_carrier_rate;
+        end
+        3'd1: begin
+          cmd_ram_word  = WORD_INIT_CODE_RATE;
+          cmd_ram_wdata = s_handoff_code_rate;
+        end
+        3'd2: cmd_ram_word = WORD_INIT_CODE_PHASE;
+        3'd3: begin
+          cmd_ram_word  = WORD_ARM_TIME;
+          cmd_ram_wdata = s_handoff_arm_time;
+        end
+        3'd4: begin
+          cmd_ram_word  = WORD_INIT_DATA;
+          cmd_ram_wdata = lfsr_word(s_handoff_data_states);
+        end
+        default: begin
+          cmd_ram_word  = WORD_INIT_PILOT;
+          cmd_ram_wdata = lfsr_word(s_handoff_pilot_states);
+        end
+      endcase
     end else if ((cmd_state_reg == C_ARM) && !writes_done_reg) begin
       cmd_ram_request = 1'b1;
       cmd_ram_write   = 1'b1;
@@ -457,7 +565,7 @@ module dgn_seq_command #(
 
   assign m_ram_request = cmd_ram_request;
   assign m_ram_write = cmd_ram_write;
-  assign m_ram_channel = cmd_start ? start_channel : cmd_channel_reg;
+  assign m_ram_channel = arm_start ? start_channel : cmd_channel_reg;
   assign m_ram_word = cmd_ram_word;
   assign m_ram_wdata = cmd_ram_wdata;
 
@@ -496,8 +604,8 @@ module dgn_seq_command #(
   end
 
   // lane control port: the executor, then the background work, then the sync engine
-  wire op_free = cmd_idle && !s_command_valid && !s_rate_valid && (ctl_valid_reg == {LANES{1'b0}}) &&
-      !op_busy_reg;
+  wire op_free = cmd_idle && !start_waiting && !s_rate_valid &&
+      (ctl_valid_reg == {LANES{1'b0}}) && !op_busy_reg;
   wire bg_op_load = op_request && op_free && !op_stale;
   wire sync_op_load = s_op_valid && op_free && !op_request;
   wire [LANE_W-1:0] op_lane = bg_op_load ? op_channel[SLOT_BITS+:LANE_W] :
@@ -542,7 +650,7 @@ module dgn_seq_command #(
 
   always @(posedge clk) begin
     if (handoff_capture && (cap_word_reg == WORD_CONFIG)) begin
-      ctl_half_reg <= ram_rdata[`DGN_CONFIG_START_PULLIN];
+      ctl_half_reg <= ram_rdata[`DGN_CONFIG_START_PULLIN] || cmd_automatic_reg;
     end
     if (handoff_capture && (cap_word_reg == WORD_INIT_SECONDARY)) begin
       ctl_secondary_reg <= {ram_rdata[8+:`DGN_SEC_INDEX_W], ram_rdata[0+:`DGN_SEC_INDEX_W]};
@@ -592,13 +700,15 @@ module dgn_seq_command #(
   assign m_ctl_period = ctl_period_reg;
 
   assign op_accept = bg_op_load;
-  assign command_start = cmd_start;
+  assign command_start = cmd_start || handoff_take;
   assign change_start = cmd_change_start;
-  assign start_channel = s_command_channel;
   assign executor_active = cmd_active;
   assign executor_channel = cmd_channel_reg;
   assign command_done = handoff_done || stop_done;
   assign command_arm = cmd_state_reg == C_ARM;
+  assign command_pullin = cmd_automatic_reg;
+  assign host_row_write = (cmd_state_reg == C_INIT_WRITE) && handoff_checked_reg;
+  assign host_row = {cmd_channel_reg, cmd_ram_word[3:0]};
   assign config_valid = cap_valid_reg && cap_command_reg && (cap_word_reg == WORD_CONFIG);
 
 endmodule

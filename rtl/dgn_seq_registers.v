@@ -1,8 +1,7 @@
 `include "dgn_defs.vh"
 
 module dgn_seq_registers #(
-    parameter CHANNELS = `DGN_CHANNELS,
-    parameter ENGINE   = 0
+    parameter CHANNELS = `DGN_CHANNELS
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,6 +38,8 @@ module dgn_seq_registers #(
     input  wire                        s_ram_write,
     input  wire [`DGN_CHANNEL_W+5-1:0] s_ram_row,
     input  wire [     `DGN_DATA_W-1:0] s_ram_wdata,
+    input  wire                        s_ram_host_write,
+    input  wire [`DGN_CHANNEL_W+4-1:0] s_ram_host_row,
     output wire                        s_ram_grant,
     output wire [     `DGN_DATA_W-1:0] ram_rdata
 );
@@ -93,8 +94,6 @@ module dgn_seq_registers #(
   wire config_ok = (new_spacing >= 5'd4) && (new_spacing <= 5'd16) && interval_ok &&
       (new_mode != 2'd3);
 
-  // aided reacquisition needs the engine
-  wire pullin_ok = (ENGINE != 0) || (s_cfg_wdata[17:16] != `DGN_FALLBACK_REACQUIRE);
   wire sync_ok = s_cfg_wdata[7:0] != 8'd0;
 
   wire command_ok = s_cfg_wdata[1:0] != 2'd0;
@@ -120,7 +119,6 @@ module dgn_seq_registers #(
       (!s_cfg_write && (is_command || is_rate_code)) ||
       (s_cfg_write && is_command && !command_ok) ||
       (s_cfg_write && (cfg_offset == `DGN_CH_CONFIG) && !config_ok) ||
-      (s_cfg_write && (cfg_offset == `DGN_CH_PULLIN_CONFIG) && !pullin_ok) ||
       (s_cfg_write && (cfg_offset == `DGN_CH_SYNC_CONFIG) && !sync_ok);
 
   // channel status word
@@ -308,12 +306,17 @@ module dgn_seq_registers #(
       .rdata(ram_raw)
   );
 
-  // a host row never written since reset reads as its reset value. Only configuration bus
-  // writes are flagged, because the sequencer writes its own rows and row 0 (its job count)
-  // before it reads them. A channel's flag row is replaced whole on its first write.
+  // a host row never written since reset reads as its reset value. Writes to host rows are
+  // flagged, those of the bus and of an automatic handoff, which the executor names from its
+  // own flops to keep the staging select off the flag path. The sequencer's own rows and row
+  // 0 (its job count) are written before they are read. A channel's flag row is replaced
+  // whole on its first write.
+  wire host_flag = s_ram_host_write && !cfg_ram_active;
   wire flag_read = ram_enable && !ram_write;
-  wire flag_write = cfg_state_reg == CFG_WRITE;
-  wire [15:0] write_flag = 16'd1 << cfg_word[3:0];
+  wire flag_write = (cfg_state_reg == CFG_WRITE) || host_flag;
+  wire [`DGN_CHANNEL_W-1:0] flag_channel = host_flag ? s_ram_host_row[4+:`DGN_CHANNEL_W] : cfg_channel;
+  wire [3:0] flag_word = host_flag ? s_ram_host_row[3:0] : cfg_word[3:0];
+  wire [15:0] write_flag = 16'd1 << flag_word;
   wire [15:0] written_flags;
 
   dgn_ram_1r1w #(
@@ -327,9 +330,9 @@ module dgn_seq_registers #(
       .rd_addr(ram_row[ROW_W-1:5]),
       .rd_data(written_flags),
       .wr_en  (flag_write),
-      .wr_addr(cfg_channel),
+      .wr_addr(flag_channel),
       .wr_data(write_flag),
-      .wr_mask(written_known_reg[cfg_channel] ? write_flag : 16'hFFFF)
+      .wr_mask(written_known_reg[flag_channel] ? write_flag : 16'hFFFF)
   );
 
   always @(posedge clk) begin
@@ -340,7 +343,7 @@ module dgn_seq_registers #(
       read_word_reg <= 4'd0;
       read_default_reg <= {`DGN_DATA_W{1'b0}};
     end else begin
-      if (flag_write) written_known_reg[cfg_channel] <= 1'b1;
+      if (flag_write) written_known_reg[flag_channel] <= 1'b1;
       if (flag_read) begin
         read_host_reg <= (ram_row[4:0] != 5'd0) && !ram_row[4];
         read_known_reg <= written_known_reg[ram_row[ROW_W-1:5]];

@@ -44,6 +44,11 @@ module dgn_seq_sums #(
     input  wire [  `DGN_JOB_TYPE_W-1:0] sync_type,
     input  wire [                  1:0] sync_transition,
 
+    output wire                        reacq_dump,
+    output wire [  `DGN_CHANNEL_W-1:0] reacq_channel,
+    output wire [     `DGN_DATA_W-1:0] reacq_epoch,
+    output wire [`DGN_SEC_INDEX_W-1:0] reacq_pilot_index,
+
     output wire                      m_symbol_valid,
     input  wire                      m_symbol_ready,
     input  wire                      m_symbol_locked,
@@ -596,7 +601,14 @@ module dgn_seq_sums #(
   wire end_push = interval_end && ((kind_reg != KIND_TRACK) || records_enable[channel_reg] ||
                                    loop_enable[channel_reg]);
   wire read_done = sums_state_reg == S_READ_DONE;
-  reg skip_end_reg;
+
+  // a full-period dump of a channel in Reacquire is dropped here and noted for its request
+  assign reacq_dump = (sums_state_reg == S_DROP) && dump_current && !s_dump_half[lane_reg] &&
+      (state_of[channel_reg] == `DGN_STATE_REACQUIRE);
+  assign reacq_channel = channel_reg;
+  assign reacq_epoch = dump_epoch;
+  assign reacq_pilot_index = s_dump_pilot_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W];
+  reg  skip_end_reg;
   wire drop_skip_end = (sums_state_reg == S_DROP) && skip_end_reg;
 
   always @(posedge clk) begin

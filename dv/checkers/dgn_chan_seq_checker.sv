@@ -5,7 +5,8 @@ module dgn_chan_seq_checker #(
     parameter LANE_CHANNELS = `DGN_LANE_CHANNELS,
     parameter COMMAND_DEPTH = 1,
     parameter STATUS_DEPTH  = 32,
-    parameter CFG_LIMIT     = 48
+    parameter CFG_LIMIT     = 48,
+    parameter HANDOFF_LIMIT = 1000
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,6 +62,20 @@ module dgn_chan_seq_checker #(
     input logic [    `DGN_GEN_W-1:0] s_result_generation,
     input logic [   `DGN_RATE_W-1:0] s_result_carrier_rate,
     input logic [   `DGN_RATE_W-1:0] s_result_code_rate,
+
+    input logic                         m_reacq_valid,
+    input logic                         m_reacq_ready,
+    input logic [   `DGN_CHANNEL_W-1:0] m_reacq_channel,
+    input logic [       `DGN_GEN_W-1:0] m_reacq_generation,
+    input logic [      `DGN_RATE_W-1:0] m_reacq_carrier_rate,
+    input logic [  `DGN_POSITION_W-1:0] m_reacq_position,
+    input logic [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
+    input logic [ `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
+    input logic [    2*`DGN_LFSR_W-1:0] m_reacq_data_states,
+    input logic [    2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+
+    input logic s_handoff_valid,
+    input logic s_handoff_ready,
 
     input logic                   m_rec_valid,
     input logic                   m_rec_ready,
@@ -191,6 +206,62 @@ module dgn_chan_seq_checker #(
 
   a_cfg_limit :
   assert property (cfg_wait < CFG_LIMIT);
+
+  // reacquisition requests and automatic handoffs
+  a_reacq_hold :
+  assert property (m_reacq_valid && !m_reacq_ready |=> m_reacq_valid && $stable(
+      {m_reacq_channel, m_reacq_generation, m_reacq_carrier_rate, m_reacq_position,
+       m_reacq_period, m_reacq_pilot_index, m_reacq_data_states, m_reacq_pilot_states}
+  ));
+  a_handoff_ready_valid :
+  assert property (s_handoff_ready |-> s_handoff_valid);
+
+  int unsigned handoff_wait;
+  int unsigned handoff_wait_worst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !s_handoff_valid || s_handoff_ready) handoff_wait <= 0;
+    else handoff_wait <= handoff_wait + 1;
+    if (!rst_n) handoff_wait_worst <= 0;
+    else if (handoff_wait > handoff_wait_worst) handoff_wait_worst <= handoff_wait;
+  end
+
+  a_handoff_limit :
+  assert property (handoff_wait < HANDOFF_LIMIT);
+
+  // a request of the current generation comes from a channel in Reacquire, once
+  wire reacq_transfer = m_reacq_valid && m_reacq_ready;
+  wire reacq_current = m_reacq_generation == generation[m_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
+  logic [CHANNELS-1:0] requested;
+  logic [`DGN_GEN_W-1:0] requested_generation[CHANNELS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requested <= '0;
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (generation[channel*`DGN_GEN_W+:`DGN_GEN_W] != requested_generation[channel]) begin
+          requested[channel] <= 1'b0;
+        end
+      end
+      if (reacq_transfer && reacq_current) requested[m_reacq_channel] <= 1'b1;
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      requested_generation[channel] <= generation[channel*`DGN_GEN_W+:`DGN_GEN_W];
+    end
+  end
+
+  a_reacq_state :
+  assert property (reacq_transfer && reacq_current |->
+                   state[m_reacq_channel*`DGN_STATE_W+:`DGN_STATE_W] == `DGN_STATE_REACQUIRE);
+  a_reacq_once :
+  assert property (reacq_transfer && reacq_current |-> !requested[m_reacq_channel]);
+
+  // a channel in Reacquire gets no interval job of its current generation
+  a_reacq_no_jobs :
+  assert property (m_job_valid && (m_job_type != `DGN_JOB_RESUME) &&
+                   (state[m_job_channel*`DGN_STATE_W+:`DGN_STATE_W] == `DGN_STATE_REACQUIRE) |->
+                   m_job_generation != generation[m_job_channel*`DGN_GEN_W+:`DGN_GEN_W]);
 
   // queues
   a_command_level :
@@ -374,7 +445,7 @@ module dgn_chan_seq_checker #(
     wire kept = step || (last_state[channel] == `DGN_STATE_ARMED) ||
         ((last_state[channel] == `DGN_STATE_NH_SYNC) && (now == `DGN_STATE_TRACK));
     a_state_known :
-    assert property (now <= `DGN_STATE_TRACK);
+    assert property (now <= `DGN_STATE_REACQUIRE);
     // compare with the registered generation rather than $past(now_generation), because
     // $past of a wire declared in a generate loop shares one register across iterations
     // in Verilator 5.052, which compared every channel with channel 0
@@ -485,9 +556,10 @@ module dgn_chan_seq_checker #(
 
   final
     $display(
-        "dgn_chan_seq: worst dump wait %0d clocks, worst loop result wait %0d clocks",
+        "dgn_chan_seq: worst dump wait %0d clocks, worst loop result wait %0d clocks, worst handoff wait %0d clocks",
         dump_wait_worst,
-        result_wait_worst
+        result_wait_worst,
+        handoff_wait_worst
     );
 
 endmodule
@@ -544,6 +616,18 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .s_result_generation  (s_result_generation),
     .s_result_carrier_rate(s_result_carrier_rate),
     .s_result_code_rate   (s_result_code_rate),
+    .m_reacq_valid        (m_reacq_valid),
+    .m_reacq_ready        (m_reacq_ready),
+    .m_reacq_channel      (m_reacq_channel),
+    .m_reacq_generation   (m_reacq_generation),
+    .m_reacq_carrier_rate (m_reacq_carrier_rate),
+    .m_reacq_position     (m_reacq_position),
+    .m_reacq_period       (m_reacq_period),
+    .m_reacq_pilot_index  (m_reacq_pilot_index),
+    .m_reacq_data_states  (m_reacq_data_states),
+    .m_reacq_pilot_states (m_reacq_pilot_states),
+    .s_handoff_valid      (s_handoff_valid),
+    .s_handoff_ready      (s_handoff_ready),
     .m_rec_valid          (m_rec_valid),
     .m_rec_ready          (m_rec_ready),
     .m_rec_data           (m_rec_data),
