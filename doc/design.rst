@@ -443,22 +443,23 @@ dgn_seq_registers   channel register window, staging memory and its written
 dgn_seq_control     staging memory and status queue arbitration, latest
                     status rates, and the three units below
 dgn_seq_command     command executor (ARM, STOP, mode change, host rate
-                    write) and the lane control port
+                    write, automatic handoff) and the lane control port
 dgn_seq_background  loop results, Track and Pull-in records, INIT, STOP and
                     RESUME jobs, fallbacks and state moves
 dgn_seq_channels    per-channel state flops, lane events, channel interrupts
 dgn_seq_sums        dump selection, sums pipeline, interval queue, finished
                     interval and soft symbol registers
 dgn_seq_sync        pull-in period count and NH sync hypothesis search
+dgn_seq_reacq       reacquisition notes and the request to the engine
 dgn_seq_records     status queue and the record stream to the arbiter
 ==================  =========================================================
 
-The staging memory serves the configuration bus, the command executor, the
-background work and the synchronization engine in that order, and the lane
-control port the executor, the background work and the engine. Lane events
-are taken from every lane in the clock they appear. Dumps, events and
-results of an old generation are dropped by a compare with the generation
-flops.
+The staging memory serves the configuration bus, the command executor,
+the background work, the synchronization engine and the reacquisition
+request former in that order, and the lane control port the executor,
+the background work and the engine. Lane events are taken from every
+lane in the clock they appear. Dumps, events and results of an old
+generation are dropped by a compare with the generation flops.
 
 Per-channel flops
 ~~~~~~~~~~~~~~~~~
@@ -475,6 +476,7 @@ dgn_seq_sums       11    interval aligned, finished interval queued, first
                          half seen, period skipped, symbol open and counted,
                          one interval queue entry (channel and half flag)
 dgn_seq_sync       2     pull-in and sync progress rows valid
+dgn_seq_reacq      2     first Reacquire dump seen, request queued
 dgn_seq_registers  1     host row written since reset
 =================  ====  ====================================================
 
@@ -490,6 +492,7 @@ latest rates   16 x 64     1r1w  2 fakeregfile_32x46 (MACROS=1)
 sums           256 x 64    1r1w  2 fakeregfile_128x64
 hypotheses     1,024 x 64  1r1w  8 fakeregfile_128x64
 status queue   32 x 116    1r1w  3 fakeregfile_32x46 (MACROS=1)
+notes          16 x 41     1r1w  1 fakeregfile_32x46 (MACROS=1)
 =============  ==========  ====  ============================================
 
 A channel has 32 staging rows. Rows 1 to 15 hold the staged host registers
@@ -497,9 +500,10 @@ at their byte offset divided by four. Row 0 counts the loop jobs since the
 last periodic status record, and rows 16 to 21 hold the start carrier and
 code rates, the arm time, the latest carrier and code rates and the latest
 C/N0. A host row that was never written since reset reads as its reset
-value. Only configuration bus writes set a written flag, because the
-sequencer writes its own rows before it reads them, and the first host
-write to a channel after reset replaces the channel's whole flag row.
+value. Only writes to host rows (from the bus or an automatic handoff)
+set a written flag, because the sequencer writes its own rows before it
+reads them, and the first such write to a channel after reset replaces
+the channel's whole flag row.
 
 A channel has 16 sums rows of two 32-bit words, each written alone under
 the write mask. Words 0 to 11 are the coherent sums, 12 and 13 the epoch
@@ -565,6 +569,37 @@ the Idle record with the latest status rates. A mode change reads four
 rows, issues a HALF_DUMP with the next generation and pushes the new
 status record. A host rate write becomes a lane RATE.
 
+A fallback to Reacquire is carried out as the other fallbacks are. Its
+HALF_DUMP clears the half-period dump, so the lane keeps its rates and
+dumps whole periods with the new generation, and its status record
+carries the deciding job's rates, which the result has also written to
+the latest carrier rate row. The sums unit drops the dumps of a channel
+in Reacquire, but passes the first whole-period dump of the current
+generation to dgn_seq_reacq. That unit writes the dump's generation,
+epoch word and pilot index to the channel's note and marks the channel
+queued. When its payload is free, the request former takes the lowest
+queued channel, reads the note and three staging rows (latest carrier
+rate, INIT_DATA_STATES and INIT_PILOT_STATES) with the lowest staging
+priority, and raises m_reacq_valid. No other note is read until the
+engine takes the request, so generation, position, period and pilot
+index come straight from the memory output. A clear of the channel
+removes its note from the queue. A request on the port is held until it
+is taken, and the engine drops it if its generation is old. A mode change
+treats Reacquire as a running state.
+
+The executor takes a handoff from the engine ahead of a host COMMAND and
+compares its generation in the next clock. A handoff of another
+generation than the channel's is accepted and dropped, and an undetected
+one is carried out as a STOP. A detected one first writes six staging
+rows of the channel (INIT_CARRIER_RATE, INIT_CODE_RATE, INIT_CODE_PHASE
+as 0, ARM_TIME, INIT_DATA_STATES and INIT_PILOT_STATES) from the handoff
+payload and then runs an ARM as a COMMAND of 1, with START_PULLIN taken
+as set. The writes set the rows' written flags, so the host reads the
+new values. The background work on the channel is held off from the
+clock the handoff is taken, so that no fallback changes the generation
+between the check and the ARM. s_handoff_ready is a registered pulse, one clock
+after the handoff is dropped or its STOP or ARM starts.
+
 The clocks below are counted from an item's selection to its ready with the
 staging memory and lane port free. The checker prints the worst waits.
 
@@ -583,6 +618,7 @@ finished interval   16          20 with the first-half prompts
 ARM                 9 + lane    done two clocks after the lane's ready
 STOP                1 + lane
 mode change         7 + lane
+handoff write       6           then an ARM
 ==================  ==========  =============================================
 
 The lane's part of an ARM or STOP is a drain of ten clocks and a wait for a
@@ -605,17 +641,18 @@ that synthesis leaves without a name are listed apart.
 ==================  ======  =========  ======================================
 Part                Cells   Registers  Macros
 ==================  ======  =========  ======================================
-dgn_seq_sums        4,435   1,052      2 fakeregfile_128x64
-dgn_seq_sync        3,348   686        8 fakeregfile_128x64
-dgn_seq_channels    2,288   537
-dgn_seq_background  858     280
-dgn_seq_command     731     286
-dgn_seq_control     216     11         2 fakeregfile_32x46
-dgn_seq_registers   660     100        2 fakeram7_256x32, 1 fakeregfile_32x46
-dgn_seq_records     235     24         3 fakeregfile_32x46
+dgn_seq_sums        4,339   1,052      2 fakeregfile_128x64
+dgn_seq_sync        3,301   686        8 fakeregfile_128x64
+dgn_seq_channels    2,281   537
+dgn_seq_background  869     280
+dgn_seq_command     753     292
+dgn_seq_control     187     11         2 fakeregfile_32x46
+dgn_seq_registers   758     100        2 fakeram7_256x32, 1 fakeregfile_32x46
+dgn_seq_records     239     24         3 fakeregfile_32x46
+dgn_seq_reacq       472     175        1 fakeregfile_32x46
 dgn_chan_seq        2       2
-unnamed logic       2,958   0
-total               15,731  2,978      18 macros, 3,934 um2
+unnamed logic       3,222   0
+total               16,423  3,159      19 macros, 4,017 um2
 ==================  ======  =========  ======================================
 
 The largest parts are the finished interval's output register in
