@@ -248,7 +248,8 @@ module dgn_seq_command #(
   assign command_stop = start_kind == `DGN_COMMAND_STOP;
   wire command_mode = start_kind == `DGN_COMMAND_MODE;
   wire cmd_change_start = cmd_start && !command_mode;
-  wire arm_start = launch_reg ? cmd_free : (host_start && (s_command_kind == `DGN_COMMAND_HANDOFF));
+  wire arm_start = launch_reg ? (cmd_free && !launch_stop_reg) :
+      (host_start && (s_command_kind == `DGN_COMMAND_HANDOFF));
   wire cmd_active = (cmd_state_reg == C_READ) || (cmd_state_reg == C_ARM) ||
       (cmd_state_reg == C_STOP) || (cmd_state_reg == C_MODE_READ) || (cmd_state_reg == C_MODE) ||
       (cmd_state_reg == C_INIT_WRITE);
