@@ -1,6 +1,6 @@
 from common import (CHANNEL_STATUS, IDLE, IRQ_LOCK_CHANGE, IRQ_SEARCH_DONE, IRQ_STATE_CHANGE,
-                    IRQ_STATUS, PEAKS, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS, TRACK,
-                    Case, NH_SYNC, PULLIN, epoch_signal, reacq_value, reacquiring_channel, settle)
+                    IRQ_STATUS, NH_SYNC, PEAKS, PULLIN, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE,
+                    STATUS, TRACK, Case, epoch_signal, reacq_value, reacquiring_channel, settle)
 from dgnmodel import engine
 
 LENGTH = 1023
@@ -17,8 +17,8 @@ rng = case.rng
 case.idle(30)
 case.setup_codes(length=LENGTH, short_cycle=1000)
 
-# epochs early in the period: the replica's offset is close to 0, so the nine blocks walk
-# from block 29 across the wrap to block 5, and block 31 holds only 62 offsets
+# epochs early in the period: the replica's offset is close to 0, so the nine blocks run
+# from block -3 to block 5 and their starts cross the code end
 satellite = epoch_signal(rng, LENGTH, -1700.0, 150)
 signals = [satellite]
 model = case.model.channels[CHANNEL]

@@ -1,9 +1,9 @@
 from common import (ARM_TIME, AUTO_HANDOFF, CHANNEL_STATUS, COMMAND, CONFIG, HANDOFF, HOST, IDLE,
                     INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES,
                     INIT_PILOT_STATES, IRQ_LOCK_CHANGE, IRQ_SEARCH_DONE, IRQ_STATE_CHANGE,
-                    IRQ_STATUS, PEAKS, PULLIN, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE, STATUS,
-                    STOP, TRACK, Case, config_value, epoch_signal, reacq_value,
-                    reacquiring_channel, settle, NH_SYNC)
+                    IRQ_STATUS, NH_SYNC, PEAKS, PULLIN, REACQ_CONFIG, REACQ_THRESHOLD, REACQUIRE,
+                    STATUS, STOP, TRACK, Case, config_value, epoch_signal, reacq_value,
+                    reacquiring_channel, settle)
 from dgnmodel import engine
 
 LENGTH = 1023
