@@ -641,18 +641,18 @@ that synthesis leaves without a name are listed apart.
 ==================  ======  =========  ======================================
 Part                Cells   Registers  Macros
 ==================  ======  =========  ======================================
-dgn_seq_sums        4,339   1,052      2 fakeregfile_128x64
-dgn_seq_sync        3,301   686        8 fakeregfile_128x64
-dgn_seq_channels    2,281   537
-dgn_seq_background  869     280
-dgn_seq_command     753     292
-dgn_seq_control     187     11         2 fakeregfile_32x46
-dgn_seq_registers   758     100        2 fakeram7_256x32, 1 fakeregfile_32x46
-dgn_seq_records     239     24         3 fakeregfile_32x46
-dgn_seq_reacq       472     175        1 fakeregfile_32x46
+dgn_seq_sums        4,264   1,052      2 fakeregfile_128x64
+dgn_seq_sync        3,297   686        8 fakeregfile_128x64
+dgn_seq_channels    2,265   537
+dgn_seq_background  884     280
+dgn_seq_command     748     292
+dgn_seq_control     184     11         2 fakeregfile_32x46
+dgn_seq_registers   759     100        2 fakeram7_256x32, 1 fakeregfile_32x46
+dgn_seq_records     238     24         3 fakeregfile_32x46
+dgn_seq_reacq       477     175        1 fakeregfile_32x46
 dgn_chan_seq        2       2
-unnamed logic       3,222   0
-total               16,423  3,159      19 macros, 4,017 um2
+unnamed logic       3,346   0
+total               16,464  3,159      19 macros, 4,017 um2
 ==================  ======  =========  ======================================
 
 The largest parts are the finished interval's output register in
