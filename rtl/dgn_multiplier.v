@@ -10,8 +10,8 @@ module dgn_multiplier #(
     input  wire signed [  OPERAND_W-1:0] b,
     output wire                          ready,
     output wire                          pending,
-    output wire                          product_valid,
-    output wire        [      TAG_W-1:0] product_tag,
+    output wire                          product_next_valid,
+    output wire        [      TAG_W-1:0] product_next_tag,
     output wire signed [2*OPERAND_W-1:0] product
 );
 
@@ -22,8 +22,6 @@ module dgn_multiplier #(
   reg                        operand_valid_reg;
   reg        [    TAG_W-1:0] operand_tag_reg;
   reg signed [PRODUCT_W-1:0] product_reg;
-  reg                        product_valid_reg;
-  reg        [    TAG_W-1:0] product_tag_reg;
 
   // operand stage
   always @(posedge clk) begin
@@ -44,20 +42,17 @@ module dgn_multiplier #(
     if (!rst_n) begin
       operand_valid_reg <= 1'b0;
       operand_tag_reg   <= {TAG_W{1'b0}};
-      product_valid_reg <= 1'b0;
-      product_tag_reg   <= {TAG_W{1'b0}};
     end else begin
       operand_valid_reg <= issue;
       operand_tag_reg   <= issue_tag;
-      product_valid_reg <= operand_valid_reg;
-      product_tag_reg   <= operand_tag_reg;
     end
   end
 
-  assign ready         = 1'b1;
-  assign pending       = operand_valid_reg;
-  assign product_valid = product_valid_reg;
-  assign product_tag   = product_tag_reg;
-  assign product       = product_reg;
+  // the product register is loaded at the next edge
+  assign ready              = 1'b1;
+  assign pending            = operand_valid_reg;
+  assign product_next_valid = operand_valid_reg;
+  assign product_next_tag   = operand_tag_reg;
+  assign product            = product_reg;
 
 endmodule

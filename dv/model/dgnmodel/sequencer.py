@@ -1,15 +1,17 @@
 from . import records
+from .engine import Reacquisition
 from .lane import Lane, ModelError, SlowLane
 from .loop import DPI, PPI, Cn0, Cusum, LockDetector, LoopState, lock_hit
 from .regs import (ARM_TIME, ARMED, CARRIER_AIDING, CARRIER_COEF0, CHANNEL_STORAGE, CN0_CONFIG,
                    CODE_AIDING, CONFIG, CUSUM_DRIFT, CUSUM_THRESHOLD, FALLBACK_CODE_ONLY,
-                   FALLBACK_PULLIN, FALLBACK_STOP, FLL_COEF, IDLE, INIT_CARRIER_RATE,
+                   FALLBACK_PULLIN, FALLBACK_REACQUIRE, FALLBACK_STOP, REACQUIRE, FLL_COEF, IDLE, INIT_CARRIER_RATE,
                    INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES, INIT_PILOT_STATES,
                    INIT_SECONDARY, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, LOCK_CONFIG, MASK32, NH_SYNC,
                    PULLIN, PULLIN_COEF0, PULLIN_COEF1, PULLIN_CONFIG, RATE_CARRIER, RUNNING,
                    STATUS_INTERVAL, SYNC_CONFIG, SYNC_THRESHOLD, TRACK, TRACK_CODE_ONLY,
                    Cn0Config, Config, LockConfig, PullinConfig, SyncConfig, config_legal, s32,
                    wrap32)
+from .code import split_pair
 from .sync import SecondarySearch
 
 STATE_IRQ = 1 << IRQ_STATE_CHANGE
@@ -35,11 +37,16 @@ class Component:
 
 class Channel:
 
-    def __init__(self, index):
+    def __init__(self, index, engine_built=True):
         self.index = index
+        self.engine_built = engine_built
+        self.request = None
+        self.requested = False
+        self.start_pullin = False
         self.regs = {offset: reset for offset, (_, reset) in CHANNEL_STORAGE.items()}
         self.state = IDLE
         self.generation = 0
+        self.advances = 0
         self.missed_arm = False
         self.loop_late = False
         self.loop = LoopState()
@@ -76,6 +83,11 @@ class Channel:
         self.pilot_synced = False
         self.data_synced = False
 
+    def _advance(self):
+        """Advances the generation; advances counts every one, so a wrap is never missed."""
+        self.generation = (self.generation + 1) & 0xF
+        self.advances += 1
+
     def status_word(self):
         return (self.state | self.generation << 4 | int(self.lock.locked) << 8
                 | int(self.missed_arm) << 9 | int(self.loop_late) << 10
@@ -101,13 +113,18 @@ class Channel:
 
     # host commands
 
-    def handoff(self, block, code_setup, slow):
-        """Carries out a handoff; returns the records it emits and the missed arm flag."""
+    def handoff(self, block, code_setup, slow, pullin=False):
+        """Carries out a handoff; returns the records it emits and the missed arm flag.
+
+        An automatic handoff sets pullin, which starts the channel in Pull-in whatever
+        START_PULLIN holds.
+        """
         if not config_legal(self.regs[CONFIG]):
             raise ModelError("a handoff with an illegal CONFIG")
         config = Config(self.regs[CONFIG])
+        self.start_pullin = pullin or config.start_pullin
 
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         self._drop_lane()
         self.clear_interval()
         self.clear_sync()
@@ -146,7 +163,7 @@ class Channel:
         return emitted, False
 
     def stop(self):
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         emitted = []
         self.lock.locked = False
         self.lock.clear_runs()
@@ -190,7 +207,7 @@ class Channel:
 
     def _restart(self):
         """What a fallback and a mode change clear; returns LOCK_IRQ when lock was set."""
-        self.generation = (self.generation + 1) & 0xF
+        self._advance()
         self.lane.generation = self.generation
         self.lane.next_data_index = None
         self.lane.next_pilot_index = None
@@ -228,6 +245,9 @@ class Channel:
     def _fallback(self, period):
         """Loss of lock or failed synchronization at the job of a dump."""
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
+        if fallback == FALLBACK_REACQUIRE and self.state == NH_SYNC:
+            # a failed NH sync leaves no valid pilot index for the job
+            fallback = FALLBACK_PULLIN
         rates = self.pending_rates()
         irq = self._restart()
         if fallback == FALLBACK_STOP:
@@ -239,11 +259,14 @@ class Channel:
         if fallback == FALLBACK_CODE_ONLY:
             self.mode = TRACK_CODE_ONLY
             return self._enter(TRACK, period, *rates, irq)
-        raise NotBuiltError("aided reacquisition through the engine is not built")
+        if not self.engine_built:
+            raise NotBuiltError("aided reacquisition through the engine is not built")
+        self.requested = False
+        return self._enter(REACQUIRE, period, *rates, irq)
 
     def start(self, period):
         """The arm sample; returns (record, interrupt bits) pairs."""
-        if self.config.start_pullin:
+        if self.start_pullin:
             return self._enter_pullin(period, self.init_carrier, self.init_code)
         return self._enter(TRACK, period, self.init_carrier, self.init_code)
 
@@ -261,12 +284,26 @@ class Channel:
             if self.state == PULLIN:
                 self.half = dump
             return []
+        if self.state == REACQUIRE:
+            if not self.requested:
+                self._request(dump)
+            return []
         sums = [-s for s in dump.sums] if self.inverted else list(dump.sums)
         if self.state == PULLIN:
             return self._pullin(dump, sums, code_nominal)
         if self.state == NH_SYNC:
             return self._nh_sync(dump, sums, code_nominal)
         return self._track(dump, sums, code_nominal)
+
+    def _request(self, dump):
+        """The reacquisition request of the first full-period dump in Reacquire."""
+        code = self.lane.code
+        self.requested = True
+        self.request = Reacquisition(self.index, self.generation, dump.position, dump.period,
+                                     dump.pilot_index, code.sec_pilot_length, code.length,
+                                     s32(self.status_rates[0]),
+                                     split_pair(self.regs[INIT_DATA_STATES]),
+                                     split_pair(self.regs[INIT_PILOT_STATES]), self.advances)
 
     def _periodic(self, carrier_rate, code_rate, period):
         """Counts a loop job; a count at or past a lowered interval reports at once."""
