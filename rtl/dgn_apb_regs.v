@@ -103,7 +103,7 @@ module dgn_apb_regs #(
   localparam [`DGN_CHIP_W-1:0] MAX_LENGTH = `DGN_MAX_LENGTH;
   localparam [`DGN_SEC_LENGTH_W-1:0] MAX_SEC_LENGTH = 5'd20;
 
-  localparam [`DGN_DATA_W-1:0] CAPABILITY = {15'd0, ENGINE != 0, 4'd0, LANES[3:0], CHANNELS[7:0]};
+  localparam [`DGN_DATA_W-1:0] CAPABILITY = {14'd0, {2{ENGINE != 0}}, 4'd0, LANES[3:0], CHANNELS[7:0]};
 
   // writable global registers, one select bit each
   localparam WRITES = 12;
