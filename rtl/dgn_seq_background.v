@@ -265,6 +265,11 @@ module dgn_seq_background #(
   wire lock_lost = s_result_lock_change && !s_result_lock;
   wire fall_now = lock_lost || (result_transition == MOVE_FALLBACK);
 
+  // a failed NH sync has no pilot index to reacquire from, so it pulls in again
+  wire [1:0] fallback_taken = ((fallback_reg == `DGN_FALLBACK_REACQUIRE) &&
+                               (bg_state_now == `DGN_STATE_NH_SYNC)) ?
+      `DGN_FALLBACK_PULLIN : fallback_reg;
+
   assign bg_current = track_pending[bg_channel_reg] &&
       (generation_of[bg_channel_reg] == bg_generation_reg);
 
@@ -456,8 +461,8 @@ module dgn_seq_background #(
     if (fallback_apply) move_generation_reg <= generation_of[bg_channel_reg] + 1'b1;
     else if (move_apply) move_generation_reg <= generation_of[bg_channel_reg];
     if (fallback_apply) begin
-      bg_op_stop_reg <= fallback_reg == `DGN_FALLBACK_STOP;
-      bg_op_half_reg <= fallback_reg == `DGN_FALLBACK_PULLIN;
+      bg_op_stop_reg <= fallback_taken == `DGN_FALLBACK_STOP;
+      bg_op_half_reg <= fallback_taken == `DGN_FALLBACK_PULLIN;
     end else if (move_apply) begin
       bg_op_stop_reg <= 1'b0;
       bg_op_half_reg <= 1'b0;
@@ -512,6 +517,6 @@ module dgn_seq_background #(
   assign lock_write = (bg_state_reg == B_RESULT_SAVE) && result_current && s_result_lock_change &&
       bg_ram_grant && (bg_step_reg == 2'd2);
   assign move_track = result_transition == MOVE_TRACK;
-  assign fallback = fallback_reg;
+  assign fallback = fallback_taken;
 
 endmodule
