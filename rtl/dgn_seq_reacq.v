@@ -41,6 +41,7 @@ module dgn_seq_reacq #(
   localparam [6:0] WORD_INIT_PILOT_OFFSET = `DGN_CH_INIT_PILOT;
   localparam [4:0] WORD_INIT_PILOT = {1'b0, WORD_INIT_PILOT_OFFSET[5:2]};
   localparam [1:0] LAST_STEP = 2'd2;
+  localparam LAST_CHANNEL = CHANNELS - 1;
 
   // lowest set bit of a channel mask
   function [`DGN_CHANNEL_W-1:0] first_channel;
@@ -78,9 +79,18 @@ module dgn_seq_reacq #(
   reg [2*`DGN_LFSR_W-1:0] data_reg;
   reg [2*`DGN_LFSR_W-1:0] pilot_reg;
 
+  // rotation from the channel after the one served last
+  reg [`DGN_CHANNEL_W-1:0] served_reg;
+  wire [CHANNELS-1:0] above_served = ({CHANNELS{1'b1}} << served_reg) << 1;
+  wire [CHANNELS-1:0] queued_after = queued_reg & above_served;
+  wire [`DGN_CHANNEL_W-1:0] pick_channel = (queued_after != {CHANNELS{1'b0}}) ? first_channel(
+      queued_after
+  ) : first_channel(
+      queued_reg
+  );
+
   // a note is read one clock after its write has landed
   wire pick = !busy_reg && !valid_reg && !note_write_reg && (queued_reg != {CHANNELS{1'b0}});
-  wire [`DGN_CHANNEL_W-1:0] pick_channel = first_channel(queued_reg);
   wire grant = m_ram_request && m_ram_grant;
   wire formed = capture_reg && (capture_step_reg == LAST_STEP);
 
@@ -88,6 +98,7 @@ module dgn_seq_reacq #(
     if (!rst_n) begin
       seen_reg <= {CHANNELS{1'b0}};
       queued_reg <= {CHANNELS{1'b0}};
+      served_reg <= LAST_CHANNEL[`DGN_CHANNEL_W-1:0];
       note_write_reg <= 1'b0;
       busy_reg <= 1'b0;
       valid_reg <= 1'b0;
@@ -102,7 +113,10 @@ module dgn_seq_reacq #(
         seen_reg[s_clear_channel]   <= 1'b0;
         queued_reg[s_clear_channel] <= 1'b0;
       end
-      if (pick) queued_reg[pick_channel] <= 1'b0;
+      if (pick) begin
+        queued_reg[pick_channel] <= 1'b0;
+        served_reg <= pick_channel;
+      end
       if (note_take) begin
         seen_reg[s_dump_channel]   <= 1'b1;
         queued_reg[s_dump_channel] <= 1'b1;
