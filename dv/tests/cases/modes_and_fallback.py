@@ -1,9 +1,10 @@
 from common import (AIDING_COMMIT, CARRIER_AIDING, CHANNEL_STATUS, CN0_CONFIG, COMMAND, CONFIG,
-                    FALLBACK_CODE_ONLY, FALLBACK_PULLIN, FALLBACK_STOP, HANDOFF, IDLE,
-                    IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG, MODE_CHANGE,
-                    NH_SYNC, PULLIN, PULLIN_CONFIG, STATUS, SYNC_CONFIG, SYNC_THRESHOLD, TRACK,
-                    Case, cn0_value, config_value, lock_value, loop_gains, prepare_handoff,
-                    pullin_value, sync_value)
+                    FALLBACK_CODE_ONLY, FALLBACK_PULLIN, FALLBACK_REACQUIRE, FALLBACK_STOP,
+                    HANDOFF, IDLE, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS, LOCK_CONFIG,
+                    MODE_CHANGE, NH_SYNC, PEAKS, PULLIN, PULLIN_CONFIG, REACQUIRE, STATUS, STOP,
+                    SYNC_CONFIG, SYNC_THRESHOLD, TRACK, Case, cn0_value, config_value,
+                    lock_value, loop_gains, prepare_handoff, pullin_value, sync_value)
+from dgnmodel import engine
 from dgnmodel.signal import Signal, carrier_rate_word
 
 LENGTH = 1023
@@ -18,10 +19,20 @@ COMMANDED = 0
 PULLIN_AGAIN = 2
 CODE_ONLY = 3
 STOPS = 4
+# these three reacquire and are taken out of Reacquire by a stop, a handoff and a mode
+# change before any of their jobs can end; fallback 2 needs a synchronized pilot, so they
+# start in NH sync
+REACQUIRE_STOPPED = 5
+REACQUIRE_HANDED_OFF = 9
+REACQUIRE_MODE = 13
+REACQUIRING = (REACQUIRE_STOPPED, REACQUIRE_HANDED_OFF, REACQUIRE_MODE)
 CHANNELS = {COMMANDED: (1, 0, FALLBACK_PULLIN, 5, 10),
             PULLIN_AGAIN: (0, 0, FALLBACK_PULLIN, 40, 30),
             CODE_ONLY: (0, 1, FALLBACK_CODE_ONLY, 40, 30),
             STOPS: (0, 0, FALLBACK_STOP, 40, 30)}
+for channel in REACQUIRING:
+    CHANNELS[channel] = (0, 0, FALLBACK_REACQUIRE, 0, 2)
+FIRST = (COMMANDED, PULLIN_AGAIN, CODE_ONLY, STOPS)
 
 case = Case(seed=3)
 rng = case.rng
@@ -59,8 +70,9 @@ for channel, (satellite, mode, fallback, fll, costas) in CHANNELS.items():
         (LOCK_CONFIG, lock_value(2048, 4, 0 if channel == COMMANDED else 3)),
         (CN0_CONFIG, cn0_value(8, 4, 640)),
     )
-    prepare_handoff(case, channel, satellites[satellite], SAMPLES + 500, config(mode),
-                    status_interval=8, coefficients=setup)
+    prepare_handoff(case, channel, satellites[satellite], SAMPLES + 500,
+                    config(mode, pullin=int(channel in REACQUIRING)), status_interval=8,
+                    coefficients=setup)
 for channel in CHANNELS:
     case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
 case.idle(100)
@@ -81,18 +93,63 @@ def check_status(signals):
 # every channel locks in track and makes c/n0 estimates
 case.run_periods(25, both, None, **LEVEL)
 check_status(both)
-assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
-estimates = [model[channel].cn0.estimate / 16 for channel in CHANNELS]
+assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in FIRST)
+estimates = [model[channel].cn0.estimate / 16 for channel in FIRST]
 assert all(abs(estimate - TRUE_CN0) < 3.0 for estimate in estimates), estimates
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 case.write(IRQ_STATUS, IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE, expect_error=False)
 
-# the first satellite drops out: three channels lose lock and take their fallbacks
-case.run_periods(15, only_second, None, **LEVEL)
+# the reacquiring channels synchronize and lock
+for _ in range(40):
+    case.sync()
+    if all(model[channel].state == TRACK and model[channel].lock.locked
+           for channel in REACQUIRING):
+        break
+    case.run_periods(1, both, None, **LEVEL)
+check_status(both)
+assert all(model[channel].state == TRACK and model[channel].lock.locked for channel in CHANNELS)
+assert all(model[channel].pilot_synced for channel in REACQUIRING)
+
+# four periods more, so that no periodic status record meets a lock loss, which the
+# record order checks at the end rely on
+case.run_periods(4, both, None, **LEVEL)
+
+# the first satellite drops out: six channels lose lock and take their fallbacks
+periods = 0
+while case.state(REACQUIRE_STOPPED) != REACQUIRE:
+    case.run_periods(1, only_second, None, **LEVEL)
+    periods += 1
+    assert periods < 12
+case.sync()
+assert all(model[channel].state == REACQUIRE for channel in REACQUIRING)
+
+# the three reacquiring channels requested a job each, and leave Reacquire by commands
+# while the first job runs
+case.quiet_point(REACQUIRE_STOPPED, only_second, None, **LEVEL)
+for channel in REACQUIRING:
+    case.read_channel(channel, CHANNEL_STATUS, mask=STATUS_MASK)
+case.read(engine.JOB_STATUS)
+case.write_channel(REACQUIRE_STOPPED, COMMAND, STOP, expect_error=False)
+doppler = carrier_rate_word(satellites[1].doppler)
+case.write_channel(REACQUIRE_HANDED_OFF, CARRIER_AIDING, doppler, expect_error=False)
+case.write_channel(REACQUIRE_HANDED_OFF, AIDING_COMMIT, 0, expect_error=False)
+prepare_handoff(case, REACQUIRE_HANDED_OFF, satellites[1], case.signal_time + SAMPLES, config(0),
+                status_interval=8)
+case.write_channel(REACQUIRE_HANDED_OFF, COMMAND, HANDOFF, expect_error=False)
+case.write_channel(REACQUIRE_MODE, CONFIG, config(1), expect_error=False)
+case.write_channel(REACQUIRE_MODE, COMMAND, MODE_CHANGE, expect_error=False)
+case.run_periods(2, only_second, None, **LEVEL)
+case.read(engine.JOB_STATUS)
+for channel in REACQUIRING:
+    case.read_channel(channel, CHANNEL_STATUS, mask=STATUS_MASK)
+assert [model[channel].state for channel in REACQUIRING] == [IDLE, TRACK, TRACK]
+assert not case.model.engine.status() & engine.STATUS_BUSY
+case.run_periods(max(15 - periods - 4, 1), only_second, None, **LEVEL)
 check_status(only_second)
 assert model[PULLIN_AGAIN].state == PULLIN
 assert model[CODE_ONLY].state == TRACK and model[CODE_ONLY].mode == 2
 assert model[STOPS].state == IDLE
+assert model[REACQUIRE_HANDED_OFF].state == TRACK
 case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 
 # meanwhile the commanded channel goes through every mode
@@ -109,7 +166,7 @@ check_status(both)
 assert model[COMMANDED].state == TRACK and model[COMMANDED].lock.locked
 
 # the pulled-in channel synchronizes again and relocks
-for _ in range(80):
+for _ in range(140):
     if model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked:
         break
     case.run_periods(1, both, None, **LEVEL)
@@ -127,6 +184,7 @@ case.read(IRQ_STATUS, mask=IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE)
 
 assert model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked
 assert model[COMMANDED].state == TRACK and model[COMMANDED].mode == 1
+assert model[REACQUIRE_HANDED_OFF].state == TRACK and model[REACQUIRE_HANDED_OFF].lock.locked
 
 # the state order of each channel, and a lock record before every fallback
 orders = {COMMANDED: [1, 4, 2, 4, 2, 3, 4], PULLIN_AGAIN: [1, 4, 2, 3, 4],
@@ -138,6 +196,17 @@ for channel, wanted in orders.items():
     assert order == wanted, (channel, order)
     locks = [word >> 8 & 1 for word in words]
     assert 1 in locks
+assert not any(case.expected_records(PEAKS, channel) for channel in REACQUIRING)
+for channel, wanted in ((REACQUIRE_STOPPED, [1, 2, 3, 4, 5, 0]),
+                        (REACQUIRE_HANDED_OFF, [1, 2, 3, 4, 5, 1, 4]),
+                        (REACQUIRE_MODE, [1, 2, 3, 4, 5, 4])):
+    states = [record[2][0] & 7 for record in case.expected_records(STATUS, channel)]
+    order = [state for k, state in enumerate(states) if k == 0 or state != states[k - 1]]
+    assert order[:len(wanted)] == wanted, (channel, order)
+for channel in REACQUIRING:
+    words = [record[2][0] for record in case.expected_records(STATUS, channel)]
+    entry = [word & 7 for word in words].index(REACQUIRE)
+    assert words[entry - 1] & 0x1F7 == TRACK | 1 << 4 and words[entry] >> 4 & 0xF == 2
 for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS):
     words = [record[2][0] for record in case.expected_records(STATUS, channel)]
     lost = [k for k in range(1, len(words)) if words[k - 1] >> 8 & 1 and not words[k] >> 8 & 1]
