@@ -455,6 +455,10 @@ module dgn_chan_seq_checker #(
     a_state_step :
     assert property (state_seen[channel] && (now != last_state[channel]) && step |->
                      now_generation == last_generation[channel]);
+    // a failed NH sync has no pilot index, so its fallback 2 pulls in again
+    a_nh_sync_not_reacquired :
+    assert property (state_seen[channel] && (last_state[channel] == `DGN_STATE_NH_SYNC) |->
+                     now != `DGN_STATE_REACQUIRE);
     // only Track and NH sync of a synchronized pilot negate the sums
     a_inverted_state :
     assert property (inverted[channel] |-> (now != `DGN_STATE_PULLIN) && (now != `DGN_STATE_ARMED));
