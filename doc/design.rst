@@ -572,22 +572,28 @@ the Idle record with the latest status rates. A mode change reads four
 rows, issues a HALF_DUMP with the next generation and pushes the new
 status record. A host rate write becomes a lane RATE.
 
-A fallback to Reacquire is carried out as the other fallbacks are. Its
-HALF_DUMP clears the half-period dump, so the lane keeps its rates and
+A fallback to Reacquire is carried out as the other fallbacks are. A
+channel that falls back from NH sync with fallback 2 is given fallback 0
+instead, because it has no pilot index yet, and the pull-in moves and
+status record follow from that. The HALF_DUMP of a fallback to Reacquire clears the half-period dump, so the lane keeps its rates and
 dumps whole periods with the new generation, and its status record
 carries the deciding job's rates, which the result has also written to
 the latest carrier rate row. The sums unit drops the dumps of a channel
 in Reacquire, but passes the first whole-period dump of the current
 generation to dgn_seq_reacq. That unit writes the dump's generation,
 epoch word and pilot index to the channel's note and marks the channel
-queued. When its payload is free, the request former takes the lowest
-queued channel, reads the note and three staging rows (latest carrier
+queued. When its payload is free, the request former takes the first
+queued channel in rotation after the channel it took last (channel 15
+after a core reset, so channel 0 comes first), reads the note and three staging rows (latest carrier
 rate, INIT_DATA_STATES and INIT_PILOT_STATES) with the lowest staging
 priority, and raises m_reacq_valid. No other note is read until the
 engine takes the request, so generation, position, period and pilot
 index come straight from the memory output. A clear of the channel
 removes its note from the queue. A request on the port is held until it
-is taken, and the engine drops it if its generation is old. A mode change
+is taken, and the engine drops it if its generation is old. Because the
+channel is chosen when the payload frees and not when the engine takes it,
+a channel queued while a request waits on the port is served after that
+request even when it comes earlier in the rotation. A mode change
 treats Reacquire as a running state.
 
 The executor takes a handoff from the engine ahead of a host COMMAND and
@@ -644,18 +650,18 @@ that synthesis leaves without a name are listed apart.
 ==================  ======  =========  ======================================
 Part                Cells   Registers  Macros
 ==================  ======  =========  ======================================
-dgn_seq_sums        4,264   1,052      2 fakeregfile_128x64
-dgn_seq_sync        3,297   686        8 fakeregfile_128x64
-dgn_seq_channels    2,265   537
-dgn_seq_background  884     280
-dgn_seq_command     748     292
-dgn_seq_control     184     11         2 fakeregfile_32x46
-dgn_seq_registers   759     100        2 fakeram7_256x32, 1 fakeregfile_32x46
+dgn_seq_sums        4,233   1,052      2 fakeregfile_128x64
+dgn_seq_sync        3,314   686        8 fakeregfile_128x64
+dgn_seq_channels    2,317   537
+dgn_seq_background  907     280
+dgn_seq_command     751     292
+dgn_seq_control     188     11         2 fakeregfile_32x46
+dgn_seq_registers   756     100        2 fakeram7_256x32, 1 fakeregfile_32x46
 dgn_seq_records     238     24         3 fakeregfile_32x46
-dgn_seq_reacq       477     175        1 fakeregfile_32x46
+dgn_seq_reacq       545     179        1 fakeregfile_32x46
 dgn_chan_seq        2       2
-unnamed logic       3,346   0
-total               16,464  3,159      19 macros, 4,017 um2
+unnamed logic       3,306   0
+total               16,557  3,163      19 macros, 4,017 um2
 ==================  ======  =========  ======================================
 
 The largest parts are the finished interval's output register in
