@@ -810,9 +810,9 @@ its pilot index:
 The request waits until the engine has no job running or draining, and
 then starts ahead of the host's queued jobs, except that a host job
 waiting at the head of the queue is taken after at most one channel job.
-Requests of several channels are taken one at a time, in rotation from
-the channel after the one served last, starting from channel 0 after a
-core reset. The engine checks the job when it takes it, by the job checks
+Requests of several channels are taken one at a time, and every channel
+that waits is served before any channel is served twice. Their order is
+otherwise free. The engine checks the job when it takes it, by the job checks
 of Acquisition with L at that moment. A job that fails them sets the
 JOB_REFUSED interrupt bit (not JOB_STATUS[10], which counts host pushes),
 writes no record, sets no SEARCH_DONE and ends as an undetected job.
