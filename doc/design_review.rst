@@ -339,8 +339,11 @@ built.
        start and the NH index follows it. Peak offsets are reported modulo
        2L, and a cell 2L or more above the window's first cell is a
        duplicate and left out.
-     - reacquire_code_end (to be written): L = 1,023 and L = 16, o = 1 and
-       o = 2L - 2, the signal across the code end, K = 10
+     - engine unit case job-reacq (block -1, p + 1 = N); model self-tests
+       test_window_across_the_code_end_keeps_the_nh_index and
+       test_start_of_a_block_before_the_code_keeps_its_wrap;
+       reacquire_not_found (window from block -3). No top-level case
+       has a signal across the code end.
    * - H2
      - The first block floor((o + 32) / 64) - floor(c / 2) rounds o to the
        nearest block edge, which suits even c only. With c = 1 and
@@ -350,8 +353,9 @@ built.
      - high
      - The first block is floor((o + 32 - 32 c) / 64). This is the present
        value for even c and places o in the middle block for odd c.
-     - reacquire_single_block (to be written): c = 1 and c = 3 with o mod 64
-       at 0, 31, 32 and 63
+     - model self-tests test_window_is_centred_on_the_offset and
+       test_window_middle_is_within_half_a_block_of_the_offset; engine
+       unit case job-reacq
    * - H3
      - The automatic handoff writes the channel's INIT registers, ARM_TIME
        and LFSR states, which the host may be filling for a handoff of its
@@ -366,9 +370,8 @@ built.
        read where the channel was armed. The specification states this
        outcome and that a handoff the host stages for the channel is
        written after the automatic one has been carried out or dropped.
-     - reacquire_host_handoff (to be written): the automatic handoff
-       between the host's register writes and its COMMAND 1, and in the
-       same clock as the COMMAND
+     - reacquire_stop_restart reads the INIT registers after a dropped
+       handoff; no case stages a host handoff against an automatic one
    * - H4
      - A host job with automatic handoff is compared with the channel's
        4-bit generation only when its handoff is carried out. Job J for
@@ -382,9 +385,9 @@ built.
        still writes its record. A running channel job is compared with the
        channel's generation on every clock, so the first advance drops it
        and no wrap can bring it back.
-     - search_auto_handoff_wrap (to be written): sixteen generation
-       advances of the channel while the job waits, and sixteen while it
-       runs
+     - engine unit cases job-advance-wait, job-advance-run and
+       job-advance-other; model self-test
+       test_host_handoff_is_dropped_after_any_generation_advance
    * - H5
      - The reacquisition job takes INIT_DATA_STATES and INIT_PILOT_STATES,
        which the host may rewrite while the channel runs to stage its next
@@ -398,7 +401,8 @@ built.
        takes INIT_DATA_STATES and INIT_PILOT_STATES at the request and that
        the host must not stage other states there while the channel can
        fall back to 2.
-     - reacquire_staged_states (to be written)
+     - model self-test test_job_takes_the_lfsr_states_at_the_request; no
+       top-level case
    * - H6
      - A channel whose NH sync fails takes its fallback with the pilot
        index it was handed off with, which is not synchronized. With
@@ -409,7 +413,10 @@ built.
      - medium
      - While CHANNEL_STATUS[12] is clear, fallback 2 is taken as fallback 0,
        pull-in again from the current rates.
-     - reacquire_after_sync_failure (to be written)
+     - model self-tests test_failed_nh_sync_takes_fallback_0_for_2 and
+       test_track_without_nh_sync_takes_fallback_2; the sequencer
+       checker asserts that no channel goes from NH sync to Reacquire.
+       No top-level case fails NH sync with fallback 2.
    * - H7
      - The arm period Pa = p_last + 4 leaves two periods and 20 a clocks
        after the last replay of capture p_last, which may end when the
@@ -423,8 +430,8 @@ built.
      - medium
      - Pa = p_last + 8, which leaves about 3,800 clocks at L = 16 and costs
        8 ms at full length.
-     - reacquire_short_code (to be written): L = 16, a = 0, a host COMMAND
-       to the channel in the same clock
+     - search_auto_handoff and search_refine_handoff check ARM_TIME at p_last
+       + 8 on 1,023-chip codes; no case runs the handoff at L = 16
    * - H8
      - Automatic handoff forms t from the register JOB_REFERENCE. A
        reacquisition job's reference is Q, and the host may stage a new
@@ -435,7 +442,8 @@ built.
      - t = (Pa - the job's reference period) modulo 2^32, the reference
        being JOB_REFERENCE at the push for a host job and Q for a channel's
        reacquisition job.
-     - search_auto_handoff_restage (to be written)
+     - search_refine_handoff (the refine job keeps the cold job's reference);
+       no case restages JOB_REFERENCE after a push
    * - H9
      - At L = 16 (B = 1) the reset REACQ_CONFIG (c = 2) walks block 0 twice,
        so peaks 1 and 2 are the same offset, the floor counts every cell
@@ -447,7 +455,8 @@ built.
      - R = min(c, B), which fits the period budget at every legal L, so a
        reacquisition job is refused only when L changes between the request
        and the take.
-     - reacquire_short_code (to be written)
+     - engine unit case job-reacq-short (R = min(9, 1)); model self-test
+       test_short_code_takes_one_block
    * - H10
      - A JOB_CANCEL that meets the record of a finishing job with automatic
        handoff lets the record complete, but a cancelled job hands nothing
@@ -462,18 +471,22 @@ built.
        record completes and its handoff is offered, and the generation
        check decides. The engine document's JOB_CANCEL row leaves a
        channel's job running.
-     - search_cancel_auto_handoff (to be written)
+     - none
    * - H11
      - The order among several channels' requests is free, so a fixed
        priority conforms. With enough channels cycling through Reacquire,
        Pull-in and loss of lock, one channel's request waits without bound
        while its lane coasts, and the host queue never starts.
      - low
-     - Requests are served in rotation from the channel after the one
-       served last, and a host job waiting at the queue head is taken after
-       at most one channel job.
-     - reacquire_two_channels (to be written): two channels falling back in
-       one period with 15 host jobs queued
+     - Every waiting channel is served before any channel is served
+       twice, and a host job waiting at the queue head is taken after at
+       most one channel job.
+     - model self-test
+       test_channels_in_rotation_and_the_queue_head_after_one_channel_job;
+       engine unit case job-reacq-busy. The specification now asks
+       only that every waiting channel is served before any is served
+       twice, because the sequencer picks a channel when its request
+       slot frees, not when the engine takes it.
    * - H12
      - The state table says Reacquire coasts on aiding and the text says the
        lane keeps the rates of the Reacquire status record. Neither says
@@ -483,7 +496,7 @@ built.
      - The channel coasts at its latest rates. A RATE_CODE write applies to
        the lane as in Track and leaves the job's bin, and committed aiding
        is used from the handoff on.
-     - reacquire_rate_write (to be written)
+     - none
    * - H13
      - A front-end reset between the job's last capture and the arm time
        stops the sample count while the signal moves on by at least the
@@ -494,5 +507,4 @@ built.
      - None in hardware, as for every running channel. The specification
        states that channel jobs and automatic handoffs are not corrected for
        a sample gap and that the host stops its channels after SAMPLE_GAP.
-     - fe_reset_midtraffic extended with a channel in Reacquire (to be
-       written)
+     - none
