@@ -83,11 +83,19 @@ module dgn_acq_sched_formal #(
       .sec_pilot_length     (5'd3),
       .s_frame_valid        (frame_valid),
       .s_frame_period       (frame_period),
+      .code_nominal         (32'h4000_0000),
+      .channel_generation   ({`DGN_CHANNELS * `DGN_GEN_W{1'b0}}),
       .job_start            (job_start),
+      .job_reacq            (1'b0),
+      .reacq_refused        (1'b0),
+      .job_handoff          (1'b0),
+      .job_channel          ({`DGN_CHANNEL_W{1'b0}}),
+      .job_generation       ({`DGN_GEN_W{1'b0}}),
+      .job_rate             ({`DGN_RATE_W{1'b0}}),
       .job_first_bin        (16'd0),
       .job_bin_count        (BINS),
       .job_bin_step         (16'd500),
-      .job_first_block      (10'd0),
+      .job_first_block      (11'd0),
       .job_block_count      (BLOCKS),
       .job_pairs            (PAIRS[4:0]),
       .job_terms            (TERMS[7:0]),
@@ -100,6 +108,13 @@ module dgn_acq_sched_formal #(
       .job_pilot_states     (26'd1),
       .cancel               (cancel),
       .stop                 (stop),
+      .withdraw             (),
+      .offset_base          (),
+      .reacq                (),
+      .channel              (),
+      .detected             (1'b0),
+      .best_bin             (8'd0),
+      .best_offset          (16'd0),
       .busy                 (busy),
       .skip_seen_event      (),
       .done_event           (done),
@@ -325,6 +340,8 @@ module dgn_acq_sched_formal #(
   localparam [4:0] STATE_TAKEN = 5'd16;
   localparam [4:0] STATE_DRAIN = 5'd17;
   localparam [4:0] STATE_RECORD = 5'd18;
+  localparam [4:0] STATE_BASE = 5'd25;
+  localparam [4:0] STATE_BASE_DONE = 5'd26;
 
   wire [4:0] state = u_sched.state_reg;
   wire setting_up = (state == STATE_FIRST) || (state == STATE_PRODUCT) ||
@@ -347,7 +364,10 @@ module dgn_acq_sched_formal #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (state <= STATE_RECORD);
+      // no handoff states while the harness ties the handoff off
+      assert (state <= STATE_RECORD || state == STATE_BASE || state == STATE_BASE_DONE);
+      assert (!u_sched.reacq_reg && !u_sched.handing_reg);
+      if (state != STATE_IDLE) assert (!u_sched.handoff_reg);
       if (busy) begin
         assert (u_sched.pairs_reg == PAIRS);
         assert (u_sched.terms_reg == TERMS);
