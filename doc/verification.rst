@@ -246,136 +246,162 @@ Cases
 The cases use 1,023-chip codes unless they say otherwise, so a code period
 is 4,092 samples.
 
-===========================  ====================================================
-Case                         Checks
-===========================  ====================================================
-registers                    reset values, read-write registers, read-only,
-                             write-only and unmapped addresses, illegal values,
-                             and writes with PSTRB other than 4'b1111, which
-                             must error and change no register, counter, status
-                             bit or channel. Missed-arm handoffs overfill the
-                             output FIFO first, so the case runs with
-                             allow_drops.
-one_channel_track            one channel tracking with closed loops, its
-                             correlation, status and observables records
-sixteen_channels             all sixteen channels running together, half in open
-                             loop with rate writes and half in closed loop
-missed_arm                   handoffs whose arm time has passed by one period,
-                             by 32,767 periods or within the period, MISSED_ARM
-                             and the Idle status record, and arm times 32,768
-                             periods behind or later in the period, which wait
-handoff_stop_inflight        handoff and stop while a dump or loop job of the
-                             channel is in flight
-rate_epoch_tic               TICs on and beside epoch samples, with RATE_CODE
-                             writes landing just before and just after the
-                             frame of the epoch sample
-tic_overrun                  a TIC three samples after the previous one while
-                             sixteen channels are read out, TIC_OVERRUN, and a
-                             later TIC that is taken again
-fifo_full                    a full output FIFO, dropped records and
-                             RECORD_DROPS, with allow_drops
-core_reset_midtraffic        a core reset while channels run, the registers
-                             after it, and counters and channels that restart
-                             from zero and a new handoff
-fe_reset_midtraffic          a front-end reset with the port quiet while
-                             channels run, SAMPLE_GAP, and channels and signal
-                             that continue where they stopped
-fe_reset_flowing             samples that run straight into a front-end reset,
-                             with every expected word masked to the bits on
-                             which all counts of samples lost in the crossing
-                             agree
-apb_no_samples               reads, rate writes, a stop and a handoff while no
-                             sample reaches the core, once with the front end
-                             held in reset and once with the port idle
-blanking_histogram           blanking of pulse pairs and of strong tone bursts
-                             beside a weak tone that passes, the hold,
-                             BLANK_COUNT and both histograms, with blanking on,
-                             off and on again
-random_channels              one to sixteen channels on a random code of 300 to
-                             1,023 chips with random taps, secondary codes and
-                             loop settings, rate writes, stops, restarts and
-                             TICs, under a random reader mode (seed 5)
-random_channels_seed7        the same with seed 7
-interrupts                   set, keep, mask and clear of every interrupt source
-                             that the block's own events raise, FIFO_LEVEL
-                             against its threshold, and the sources that no
-                             event of this build can raise staying 0
-interrupts_fifo              FIFO_OVERFLOW and a clear of FIFO_LEVEL written
-                             while the FIFO stays full, with allow_drops
-interrupts_overrun           DUMP_OVERRUN and LOOP_LATE under sixteen channels on
-                             a 16-chip code, then two channels that lose nothing
-interrupts_lock              LOCK_CHANGE when lock is gained and when it is lost
-pullin_250hz                 a handoff 250 Hz off with START_PULLIN through FLL,
-                             Costas, NH sync and Track to the true frequency
-pullin_260hz                 the same 260 Hz off, past the sign-free range
-nh20_threshold               NH20 sync passing exactly at the threshold with a
-                             strong secondary lobe, and a margin one unit short
-                             that makes the component try again
-nh10_symbols                 NH10 sync with symbol changes in most windows, then
-                             soft symbol records
-cusum_pi_slip                a Doppler step that pushes the data error past a
-                             quarter cycle in TRACK_MODE 1, corrected by the
-                             CUSUM while the pilot error stays small
-modes_and_fallback           every mode entered and left by COMMAND 3 and by
-                             fallback, loss of lock by a dropout, lock and C/N0
-handoff_in_pullin            a handoff and a stop with a FLL or Costas job in
-                             flight
-search_cold                  a cold search that finds a signal, energies and
-                             peaks bit-exact
-search_quarter_chip          a signal a quarter chip and 250 Hz from the nearest
-                             cell, straddling two offset blocks
-search_straddle              the same over twelve terms with the signal at 250 Hz,
-                             the true cell within 1 dB of the model's
-                             zero-Doppler figure
-search_straddle_4khz         the same at 4 kHz, where the rounded start steps
-                             back a half chip within the terms
-search_two_wraps             a pilot-only job whose block 0 starts on half chip
-                             -1, so its replays wrap twice, with a secondary chip
-                             change at the second wrap
-search_nh_wrap               a pilot-only search of three bins over 1,023 chips
-                             at R = 18 with the signal's period and secondary chip
-                             ending at the capture wrap, after R = 19 is refused
-reacq_k100                   pilot reacquisition at K = 100 and M = 2 on 1,023
-                             chips at +4.6 kHz, the code start drifting across
-                             the capture start
-search_refused               every refusal rule, each seen on the next read, a
-                             refused push while jobs run and wait, and job
-                             numbers that count refused pushes
-search_stop                  stop on detection with a job queued behind it
-search_cancel                JOB_CANCEL during replays, then a new job with
-                             nothing stale
-search_cancel_restart        JOB_CANCEL in mid-group and a new job pushed at once,
-                             whose record equals that of the same job run alone
-search_queue_full            fifteen waiting jobs and a refused sixteenth push
-search_target                target 1: a 40-group window at M = 10 on a
-                             1,207-chip code, 1,216 cells a period, 400 periods
-record_contention            sixteen channels with records every period, TICs
-                             and search jobs, so the record sources contend
-reset_sequences              core and front-end resets back to back, nested and
-                             long, with samples presented during them
-core_reset_at_fe_release     core resets of 29, 31 and 33 clocks that fall one
-                             fe_clk edge before the front end leaves its own
-                             reset (seed 13 sets the clock phase for this), an
-                             APB access right after each, and SAMPLE_POS and
-                             PERIOD_COUNT counting every sample presented after
-                             the three quiet lines that follow the core reset
-arm_during_jobs              handoffs of six channels on a 200-chip code at
-                             swept clocks through their Track, FLL and Costas
-                             loop jobs, two of them repeated 0 to 92 clocks
-                             later while the init job waits, and every channel
-                             still running afterwards
-busy_sequencer_access        sixteen channels in pull-in and NH sync with one
-                             epoch sample on a 300-chip code, with register
-                             reads, handoffs and stops swept over the 2,000
-                             clocks after the epoch
-stop_at_epoch                stops of channels 0, 1, 7 and 8 on a 150-chip code
-                             at every clock of the lines around the epoch
-                             sample, then at later lines past the dump's
-                             delivery
-search_long_code_refused     CODE_LENGTH writes above 10,230 chips refused, and
-                             at 10,230 chips a job of R = 19 queued and one of
-                             R = 20 refused
-===========================  ====================================================
+==============================  ====================================================
+Case                            Checks
+==============================  ====================================================
+registers                       reset values, read-write registers, read-only,
+                                write-only and unmapped addresses, illegal values,
+                                and writes with PSTRB other than 4'b1111, which
+                                must error and change no register, counter, status
+                                bit or channel. Missed-arm handoffs overfill the
+                                output FIFO first, so the case runs with
+                                allow_drops.
+one_channel_track               one channel tracking with closed loops, its
+                                correlation, status and observables records
+sixteen_channels                all sixteen channels running together, half in open
+                                loop with rate writes and half in closed loop
+missed_arm                      handoffs whose arm time has passed by one period,
+                                by 32,767 periods or within the period, MISSED_ARM
+                                and the Idle status record, and arm times 32,768
+                                periods behind or later in the period, which wait
+handoff_stop_inflight           handoff and stop while a dump or loop job of the
+                                channel is in flight
+rate_epoch_tic                  TICs on and beside epoch samples, with RATE_CODE
+                                writes landing just before and just after the
+                                frame of the epoch sample
+tic_overrun                     a TIC three samples after the previous one while
+                                sixteen channels are read out, TIC_OVERRUN, and a
+                                later TIC that is taken again
+fifo_full                       a full output FIFO, dropped records and
+                                RECORD_DROPS, with allow_drops
+core_reset_midtraffic           a core reset while channels run, the registers
+                                after it, and counters and channels that restart
+                                from zero and a new handoff
+fe_reset_midtraffic             a front-end reset with the port quiet while
+                                channels run, SAMPLE_GAP, and channels and signal
+                                that continue where they stopped
+fe_reset_flowing                samples that run straight into a front-end reset,
+                                with every expected word masked to the bits on
+                                which all counts of samples lost in the crossing
+                                agree
+apb_no_samples                  reads, rate writes, a stop and a handoff while no
+                                sample reaches the core, once with the front end
+                                held in reset and once with the port idle
+blanking_histogram              blanking of pulse pairs and of strong tone bursts
+                                beside a weak tone that passes, the hold,
+                                BLANK_COUNT and both histograms, with blanking on,
+                                off and on again
+random_channels                 one to sixteen channels on a random code of 300 to
+                                1,023 chips with random taps, secondary codes and
+                                loop settings, rate writes, stops, restarts and
+                                TICs, under a random reader mode (seed 5)
+random_channels_seed7           the same with seed 7
+interrupts                      set, keep, mask and clear of every interrupt source
+                                that the block's own events raise, FIFO_LEVEL
+                                against its threshold, and the sources that no
+                                event of this build can raise staying 0
+interrupts_fifo                 FIFO_OVERFLOW and a clear of FIFO_LEVEL written
+                                while the FIFO stays full, with allow_drops
+interrupts_overrun              DUMP_OVERRUN and LOOP_LATE under sixteen channels on
+                                a 16-chip code, then two channels that lose nothing
+interrupts_lock                 LOCK_CHANGE when lock is gained and when it is lost
+pullin_250hz                    a handoff 250 Hz off with START_PULLIN through FLL,
+                                Costas, NH sync and Track to the true frequency
+pullin_260hz                    the same 260 Hz off, past the sign-free range
+nh20_threshold                  NH20 sync passing exactly at the threshold with a
+                                strong secondary lobe, and a margin one unit short
+                                that makes the component try again
+nh10_symbols                    NH10 sync with symbol changes in most windows, then
+                                soft symbol records
+cusum_pi_slip                   a Doppler step that pushes the data error past a
+                                quarter cycle in TRACK_MODE 1, corrected by the
+                                CUSUM while the pilot error stays small
+modes_and_fallback              every mode entered and left by COMMAND 3 and by
+                                fallback, loss of lock by a dropout, lock and C/N0
+handoff_in_pullin               a handoff and a stop with a FLL or Costas job in
+                                flight
+search_cold                     a cold search that finds a signal, energies and
+                                peaks bit-exact
+search_quarter_chip             a signal a quarter chip and 250 Hz from the nearest
+                                cell, straddling two offset blocks
+search_straddle                 the same over twelve terms with the signal at 250 Hz,
+                                the true cell within 1 dB of the model's
+                                zero-Doppler figure
+search_straddle_4khz            the same at 4 kHz, where the rounded start steps
+                                back a half chip within the terms
+search_two_wraps                a pilot-only job whose block 0 starts on half chip
+                                -1, so its replays wrap twice, with a secondary chip
+                                change at the second wrap
+search_nh_wrap                  a pilot-only search of three bins over 1,023 chips
+                                at R = 18 with the signal's period and secondary chip
+                                ending at the capture wrap, after R = 19 is refused
+reacq_k100                      pilot reacquisition at K = 100 and M = 2 on 1,023
+                                chips at +4.6 kHz, the code start drifting across
+                                the capture start
+search_refused                  every refusal rule, each seen on the next read, a
+                                refused push while jobs run and wait, and job
+                                numbers that count refused pushes
+search_stop                     stop on detection with a job queued behind it
+search_cancel                   JOB_CANCEL during replays, then a new job with
+                                nothing stale
+search_cancel_restart           JOB_CANCEL in mid-group and a new job pushed at once,
+                                whose record equals that of the same job run alone
+search_queue_full               fifteen waiting jobs and a refused sixteenth push
+search_target                   target 1: a 40-group window at M = 10 on a
+                                1,207-chip code, 1,216 cells a period, 400 periods
+record_contention               sixteen channels with records every period, TICs
+                                and search jobs, so the record sources contend
+reset_sequences                 core and front-end resets back to back, nested and
+                                long, with samples presented during them
+core_reset_at_fe_release        core resets of 29, 31 and 33 clocks that fall one
+                                fe_clk edge before the front end leaves its own
+                                reset (seed 13 sets the clock phase for this), an
+                                APB access right after each, and SAMPLE_POS and
+                                PERIOD_COUNT counting every sample presented after
+                                the three quiet lines that follow the core reset
+arm_during_jobs                 handoffs of six channels on a 200-chip code at
+                                swept clocks through their Track, FLL and Costas
+                                loop jobs, two of them repeated 0 to 92 clocks
+                                later while the init job waits, and every channel
+                                still running afterwards
+busy_sequencer_access           sixteen channels in pull-in and NH sync with one
+                                epoch sample on a 300-chip code, with register
+                                reads, handoffs and stops swept over the 2,000
+                                clocks after the epoch
+stop_at_epoch                   stops of channels 0, 1, 7 and 8 on a 150-chip code
+                                at every clock of the lines around the epoch
+                                sample, then at later lines past the dump's
+                                delivery
+search_long_code_refused        CODE_LENGTH writes above 10,230 chips refused, and
+                                at 10,230 chips a job of R = 19 queued and one of
+                                R = 20 refused
+core_reset_at_fe_release_seed1  the same core resets in another clock phase (seed
+                                1), with resets of 2 and 12 clocks added; a known
+                                failure, see the README
+search_auto_handoff             a cold search with stop on detection and automatic
+                                handoff, the signal found in a later group; the
+                                channel's INIT registers and ARM_TIME against the
+                                model and against the case's own calculation from
+                                the peak record, then Armed, Pull-in, NH sync and
+                                Track
+search_refine_handoff           a cold search without stop at a Doppler of a few
+                                kHz, a refine job at a third of the cold step around
+                                the early peak with the cold job's reference and
+                                automatic handoff, then pull-in and Track
+reacquire_found                 a locked channel with fallback 2 loses its signal,
+                                goes to Reacquire, its job's peak record bit-exact;
+                                the signal returns, the job detects and the channel
+                                goes through Armed and Pull-in back to Track
+reacquire_not_found             a reacquisition job that finds nothing (its window
+                                from block -3) stops the channel with an Idle record
+reacquire_stop_restart          a stop while the channel's job runs gives no record,
+                                SEARCH_DONE or handoff; a new handoff, a second loss
+                                and a bit-exact second job; a host job's automatic
+                                handoff dropped by a COMMAND to its channel
+reacquire_behind_host           a channel's request while a host job runs and
+                                fifteen wait starts right after the running job, and
+                                JOB_CANCEL leaves it running
+==============================  ====================================================
 
 dv/tests/cases/common.py is not a case. It holds the register names and
 the Case class that the scripts share.
