@@ -528,56 +528,57 @@ Ports
 
 dgn_acq_engine, the unit as seen by the top level:
 
-======================  =====  =====  ==================================================
-Port                    Dir    Width  Description
-======================  =====  =====  ==================================================
-clk, rst_n              in     1      core clock and synchronous reset
-s_frame_valid           in     1      frame bus, as in dgn_top
-s_frame_i, s_frame_q    in     4      sample
-s_frame_tic             in     1      TIC tag, not used
-s_frame_position        in     16     sample position
-s_frame_period          in     32     period count
-data_taps_a, _b         in     13     global code settings
-pilot_taps_a, _b        in     13
-code_length             in     14
-short_cycle             in     14
-sec_pilot               in     20
-sec_pilot_length        in     5      the engine uses the pilot secondary code
-s_cfg_valid             in     1      configuration bus slave, 0x200 window
-s_cfg_write             in     1
-s_cfg_addr              in     12
-s_cfg_wdata             in     32
-s_cfg_ack               out    1
-s_cfg_error             out    1
-s_cfg_rdata             out    32
-m_rec_valid             out    1      peak list records
-m_rec_ready             in     1
-m_rec_data              out    32
-m_rec_last              out    1
-search_done_event       out    1      a job ended
-search_skip_event       out    1      a replay was skipped
-job_refused_event       out    1      a pushed job or a channel's job was refused
-code_nominal            in     32     CODE_NOMINAL, for the handoff's code rate
-channel_generation      in     64     every channel's generation, 4 bits each
-s_reacq_valid, _ready   in/out 1      channel request, held until taken
-s_reacq_channel         in     4      channel
-s_reacq_generation      in     4      generation the request was formed with
-s_reacq_carrier_rate    in     32     channel's carrier rate r
-s_reacq_position        in     16     epoch position p of the dump
-s_reacq_period          in     16     low bits of the dump's period P
-s_reacq_pilot_index     in     5      pilot index n of the dump
-s_reacq_data_states     in     26     INIT_DATA_STATES, A in [12:0]
-s_reacq_pilot_states    in     26     INIT_PILOT_STATES, A in [12:0]
-m_handoff_valid, _ready out/in 1      handoff, held until taken
-m_handoff_channel       out    4      values as in Channel jobs and handoffs
-m_handoff_generation    out    4
-m_handoff_detected      out    1
-m_handoff_carrier_rate  out    32
-m_handoff_code_rate     out    32
-m_handoff_arm_time      out    32
-m_handoff_data_states   out    26
-m_handoff_pilot_states  out    26
-======================  =====  =====  ==================================================
+======================  ======  =====  ==================================================
+Port                    Dir     Width  Description
+======================  ======  =====  ==================================================
+clk, rst_n              in      1      core clock and synchronous reset
+s_frame_valid           in      1      frame bus, as in dgn_top
+s_frame_i, s_frame_q    in      4      sample
+s_frame_tic             in      1      TIC tag, not used
+s_frame_position        in      16     sample position
+s_frame_period          in      32     period count
+data_taps_a, _b         in      13     global code settings
+pilot_taps_a, _b        in      13
+code_length             in      14
+short_cycle             in      14
+sec_pilot               in      20
+sec_pilot_length        in      5      the engine uses the pilot secondary code
+s_cfg_valid             in      1      configuration bus slave, 0x200 window
+s_cfg_write             in      1
+s_cfg_addr              in      12
+s_cfg_wdata             in      32
+s_cfg_ack               out     1
+s_cfg_error             out     1
+s_cfg_rdata             out     32
+m_rec_valid             out     1      peak list records
+m_rec_ready             in      1
+m_rec_data              out     32
+m_rec_last              out     1
+search_done_event       out     1      a job ended
+search_skip_event       out     1      a replay was skipped
+job_refused_event       out     1      a pushed job or a channel's job was refused
+code_nominal            in      32     CODE_NOMINAL, for the handoff's code rate
+channel_generation      in      64     every channel's generation, 4 bits each
+s_reacq_valid, _ready   in/out  1      channel request, held until taken
+s_reacq_channel         in      4      channel
+s_reacq_generation      in      4      generation the request was formed with
+s_reacq_carrier_rate    in      32     channel's carrier rate r
+s_reacq_position        in      16     epoch position p of the dump
+s_reacq_period          in      16     low bits of the dump's period P
+s_reacq_pilot_index     in      5      pilot index n of the dump
+s_reacq_data_states     in      26     INIT_DATA_STATES, A in [12:0]
+s_reacq_pilot_states    in      26     INIT_PILOT_STATES, A in [12:0]
+m_handoff_valid         out     1      handoff, held until m_handoff_ready
+m_handoff_ready         in      1      the sequencer takes the handoff
+m_handoff_channel       out     4      values as in Channel jobs and handoffs
+m_handoff_generation    out     4
+m_handoff_detected      out     1
+m_handoff_carrier_rate  out     32
+m_handoff_code_rate     out     32
+m_handoff_arm_time      out     32
+m_handoff_data_states   out     26
+m_handoff_pilot_states  out     26
+======================  ======  =====  ==================================================
 
 dgn_acq_core adds to the frame bus and code settings these ports:
 
