@@ -708,6 +708,7 @@ mutants           not recorded     not measured            not measured
 coverage build    about 6 min      160 s                   about 100 s
 coverage cases    about 30 min     5 longest: 3,470 s CPU  about 1,150 s
 make ci           2,081 s          not run in full         about 22 min
+make ci (run)     2,081 s          .                       37 min measured
 ================  ===============  ======================  =================
 
 The coverage cases add up to about 9.7 million stream lines, and the five
@@ -719,6 +720,16 @@ add up to 2,373 s here (search_target is the longest at 222 s), and the
 suite takes about 5 minutes on 2 jobs of an idle machine. The other
 branch must finish elab, test, formal and mutants on 2 jobs within the
 coverage branch, and formal and mutants were not timed in this round.
+
+The first .ci/run of the merged design, in a fresh clone on 8 cores,
+took about 37 minutes. The branch of elab, test, formal and mutants on
+2 jobs ended last, with make mutants alone taking about 17 minutes, so
+the coverage branch's share of the jobs is larger than it needs to be and
+the half-hour aim is missed. That run failed only in the coverage report,
+on two waivers (a new file without points and a file with new points
+that was still excluded whole); the report passed once they were mended,
+on the same coverage data: 99.1% of lines and 96.8% of branches over 52
+cases.
 
 Loop accuracy
 -------------
