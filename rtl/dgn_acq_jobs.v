@@ -204,7 +204,6 @@ module dgn_acq_jobs #(
       (written_terms != 8'd0) && (written_coherent != 7'd0) &&
       (written_coherent <= MAX_COHERENT));
 
-
   // handoff flags of the queue rows
   //
   // a compare of the 4-bit generation at the start misses 16 advances, so
@@ -348,10 +347,7 @@ module dgn_acq_jobs #(
   // checks of the staged job at its push, and of a channel's job at its take
   // with R = c from row 17
   wire reacq_take = (state_reg == STATE_REACQ);
-  wire [3:0] reacq_blocks = row_data[AT_COUNTS+:4];
-
   wire [3:0] reacq_pairs = reacq_pairs_reg;
-  wire [3:0] unused_reacq_blocks = reacq_blocks;
   wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
   wire [4:0] staged_pairs = reacq_take ? {1'b0, reacq_pairs} : row_data[AT_COUNTS+:5];
   wire [7:0] staged_terms = row_data[AT_COUNTS+5+:8];

@@ -594,7 +594,7 @@ module dgn_acq_sched #(
         end
       end
 
-      // arm period p_last + 4, with the word 2 period plus K M from the product
+      // arm period: the word 2 period plus K M from the product, then the lead
       STATE_ARM: begin
         if (count_reg == 6'd0) begin
           period_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
