@@ -75,39 +75,72 @@ closer than ten clocks to the previous one. Sample, TIC tag, position and
 period are valid in that clock and held until the next frame. Position and
 period are those of the sample carried.
 
+Word streams
+~~~~~~~~~~~~
+
+The lane control operation, the loop job and the reacquisition request
+move as word streams of 32-bit words with valid, ready and last. The
+first word is a header, last marks the final word, and the length
+follows from the header's type. The receiver keeps ready registered. A
+sender raises valid with the header only in a clock where ready is high,
+and from then on presents one word a clock until last. A receiver that
+raises ready promises room for the longest payload of that stream, so
+it takes the header and may hold ready low after it only while its own
+memory port is taken by a host access, at most two clocks in a row. It
+never lowers ready because of its own work in progress. A sender that
+finds ready low does not wait for it: it keeps the work pending and
+tries again later. A receiver acts on an operation only when its last
+word has been taken, so nothing downstream ever sees half of one.
+
 Lane control port
 ~~~~~~~~~~~~~~~~~
 
-The sequencer drives one payload to all lanes with a valid per lane.
-s_ctl_ready is high in the clock the lane finishes the operation, so the
-sequencer knows the row is written. A COMMAND write completes on APB only after
-the lane has finished its ARM or STOP and a missed arm is known, two
-clocks after the ARM. ARM makes the lane clear the
-channel's enable, wait at least ten clocks so that any pipeline write-back
-of the row has landed, then write the start values of the interface
-specification with the new generation and the arm time. If the arm time
-has passed, the lane emits a MISSED event and leaves the channel stopped,
-otherwise a START event when the channel processes its first sample. STOP
-clears enable, writes the new generation and cancels a pending dump. RATE writes the pending rates
-when the generation matches and is otherwise dropped. HALF_DUMP sets or
-clears the half-period dump of a running channel and writes the
-operation's generation, which a fallback or mode change uses to renew a
-running channel's generation (indices recorded by SECONDARY and not yet
-taken are then discarded). ARM sets the half-period dump of a channel
-that starts in pull-in. SECONDARY records data or pilot indices (selected
-by s_ctl_secondary_mask) that the channel takes at its next epoch instead
-of the usual advance. It is checked against the generation like RATE, and
-when the channel's latest epoch is not s_ctl_period the index is taken
-one period further on and a LATE event is emitted. Operation codes 5 to
-7 are dropped. The LFSR state buses
+The sequencer drives one stream (m_ctl_data, m_ctl_last) to all lanes
+with a valid and a ready per lane. The header holds the operation, the
+channel's slot in the lane, the generation, the half-period dump flag,
+the secondary mask, SPACING and the period (DGN_CTL_* in
+rtl/dgn_defs.vh).
+
+==========  =====  ==================================================
+Operation   Words  Words after the header
+==========  =====  ==================================================
+ARM         8      carrier rate, code rate, code phase, data states,
+                   pilot states, secondary indices, arm time
+STOP        1
+RATE        3      carrier rate, code rate
+HALF_DUMP   1
+SECONDARY   2      secondary indices
+SPACING     1
+==========  =====  ==================================================
+
+ARM makes the lane clear the channel's enable, wait at least ten clocks
+so that any pipeline write-back of the row has landed, then write the
+start values of the interface specification with the new generation,
+SPACING and the arm time. If the arm time has passed, the lane emits a
+MISSED event and leaves the channel stopped, otherwise a START event when
+the channel processes its first sample. STOP clears enable, writes the
+new generation and cancels a pending dump. RATE writes the pending rates
+when the generation matches and is otherwise dropped, and both rates
+take effect at the same epoch. HALF_DUMP sets or clears the half-period
+dump of a running channel and writes the operation's generation, which a
+fallback or mode change uses to renew a running channel's generation
+(indices recorded by SECONDARY and not yet taken are then discarded). ARM
+sets the half-period dump of a channel that starts in pull-in. SECONDARY
+records data or pilot indices (selected by the secondary mask) that the
+channel takes at its next epoch instead of the usual advance. It is
+checked against the generation like RATE, and when the channel's latest
+epoch is not the header's period the index is taken one period further
+on and a LATE event is emitted. SPACING writes a running channel's
+early-late spacing when the generation matches, taking effect from the
+next sample. Operation codes 6 and 7 are dropped. The LFSR state words
 hold the first LFSR in bits [12:0] and the second in [25:13], and the
-secondary bus the data index in [4:0] and the pilot index in [9:5].
+secondary word the data index in [4:0] and the pilot index in [9:5].
 
 Loop rate port
 ~~~~~~~~~~~~~~
 
-The loop processor's rate write goes to the lane selected by the channel's
-upper bit. A write with a stale generation is dropped. s_rate_period is the
+The loop processor raises the rate valid of the lane that holds the
+channel (the channel's upper bit). A write with a stale generation is dropped. s_rate_period is the
 period of the epoch that ended the job's interval. When the channel's
 latest epoch is not that one, the write is still applied and the lane
 emits a LATE event and pulses late_event.
@@ -135,28 +168,48 @@ that arrives while tic_block is high and pulses tic_overrun_event.
 Loop jobs and results
 ~~~~~~~~~~~~~~~~~~~~~
 
-Job types are TRACK, INIT, STOP, FLL, COSTAS and RESUME. TRACK jobs
-carry the twelve coherent sums (32 bits each, DGN_SUM_* order),
-the flags from CONFIG and the period of the interval's last epoch. INIT
-jobs carry the start rates and flags, reset the channel's loop state and
-set its generation. STOP jobs set the generation only. FLL jobs also
-carry the first-half prompt sums on s_job_half_sums, the full-period sums
-being first half plus second half. RESUME follows a fallback or mode
-change: it sets the generation and clears the CUSUM, lock and C/N0 sums
-but keeps the integrators. FLL and COSTAS jobs end like TRACK jobs;
-INIT, STOP and RESUME write nothing. A result also carries the lock
-state, whether the job changed it, and the latest C/N0. A TRACK job whose
-generation is not the channel's current one is discarded. Each TRACK job
-ends with one rate write and then one result carrying the new rates and
-the job's period. The
-loop processor raises s_job_ready when the job has finished, so the
-sequencer holds the job's payload until then, and the rate write and the
-result come before the job handshake. A job reads both active aiding
-values as one pair, so an AIDING_COMMIT is seen whole or not at all. In the
-sequencer, INIT and STOP jobs wait in a pending flag per channel (the
-latest command wins) and hold back that channel's TRACK jobs, and an
-Armed record waits while an older job of its channel is still on the job
-port, so no record or job of an old generation follows the Armed record.
+Loop jobs move as a word stream (s_job_data, s_job_last). The header
+holds the type, channel, generation, flags from CONFIG and the period of
+the interval's last epoch (DGN_JOB_HDR_* in rtl/dgn_defs.vh).
+
+=======  =====  ===================================================
+Type     Words  Words after the header
+=======  =====  ===================================================
+TRACK    13     the twelve coherent sums, DGN_SUM_* order
+COSTAS   13     as TRACK
+FLL      17     the twelve full-period sums, then the first-half
+                prompts PI, PQ, DI, DQ (DGN_HALF_* order)
+INIT     3      start carrier rate, start code rate
+STOP     1
+RESUME   1
+=======  =====  ===================================================
+
+INIT jobs reset the channel's loop state and set its generation. STOP
+jobs set the generation only. RESUME follows a fallback or mode change:
+it sets the generation and clears the CUSUM, lock and C/N0 sums but
+keeps the integrators. FLL and COSTAS jobs end like TRACK jobs, and INIT,
+STOP and RESUME write nothing. The full-period sums of an FLL job are
+first half plus second half. A TRACK-class job whose generation is not
+the channel's current one is discarded. The loop processor writes each
+job into its own memory as the words arrive and runs a channel's jobs in
+arrival order. Each TRACK-class job ends with one rate write and then one
+result carrying the new rates, the job's period, the lock state, whether
+the job changed it, and the latest C/N0. A job reads both active aiding
+values as one pair, so an AIDING_COMMIT is seen whole or not at all.
+The loop processor picks the lane of a rate write itself, with a valid
+and a ready per lane.
+
+Reacquisition requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's request to the engine is a word stream of five words
+(m_reacq_data, m_reacq_last). The header holds the channel, the
+generation, the pilot index and the period of the reference epoch
+(DGN_REACQ_HDR_* in rtl/dgn_defs.vh). It is followed by the latest
+carrier rate, the reference epoch's sample position in bits [15:0], and
+the data and pilot LFSR states as in the lane control port. The engine
+raises ready when its channel request slot is free, and drops a request
+whose generation is no longer the channel's.
 
 Records
 ~~~~~~~

@@ -219,7 +219,8 @@ RATE_CARRIER       0x28    RW    [31:0] carrier rate to apply, staged
 RATE_CODE          0x2C    WO    [31:0] code rate; the write applies both rates
 CHANNEL_STATUS     0x30    RO    [2:0] state, [7:4] generation, [8] lock,
                                  [9] missed arm, [10] loop late, [11] inverted,
-                                 [12] pilot synchronized, [13] data synchronized
+                                 [12] pilot synchronized, [13] data synchronized,
+                                 [14] command pending
 PULLIN_CONFIG      0x34    RW    [7:0] FLL periods, [15:8] Costas periods,
                                  [17:16] fallback, [23:20] synchronization tries
 SYNC_CONFIG        0x38    RW    [7:0] windows W (1 to 255), [15:8] margin in 1/16,
@@ -511,9 +512,12 @@ jobs                                           drains, before any queued host jo
                                                queue does not hold the request back.
 Commands to one channel back to back           They are carried out in order. An APB
                                                write to COMMAND completes when the command
-                                               has been taken. Its outcome (state,
-                                               generation, missed arm) shows in
-                                               CHANNEL_STATUS within 1,000 core clocks.
+                                               has been written, within 48 clocks, and
+                                               sets CHANNEL_STATUS[14]. The bit clears
+                                               when the command has been carried out.
+                                               Its outcome (state, generation, missed
+                                               arm) shows in CHANNEL_STATUS within
+                                               1,000 core clocks.
 =============================================  ===========================================
 
 Loop processor

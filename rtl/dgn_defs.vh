@@ -246,4 +246,37 @@
 `define DGN_HALF_DQ            3
 `define DGN_CN0_W              16
 
+// word streams between units: 32-bit words, header first, last on the final word
+`define DGN_WORD_W             32
+
+// lane control stream header
+`define DGN_CTL_OP             2:0
+`define DGN_CTL_SLOT           5:3
+`define DGN_CTL_GENERATION     9:6
+`define DGN_CTL_HALF_DUMP      10
+`define DGN_CTL_SECONDARY_MASK 12:11
+`define DGN_CTL_SPACING        17:13
+`define DGN_CTL_PERIOD         31:16
+`define DGN_LANE_OP_SPACING    3'd5
+`define DGN_CTL_ARM_WORDS      8
+`define DGN_CTL_RATE_WORDS     3
+`define DGN_CTL_SECONDARY_WORDS 2
+
+// loop job stream header
+`define DGN_JOB_HDR_TYPE       2:0
+`define DGN_JOB_HDR_CHANNEL    6:3
+`define DGN_JOB_HDR_GENERATION 10:7
+`define DGN_JOB_HDR_FLAGS      15:11
+`define DGN_JOB_HDR_PERIOD     31:16
+`define DGN_JOB_SUM_WORDS      13
+`define DGN_JOB_FLL_WORDS      17
+`define DGN_JOB_INIT_WORDS     3
+
+// reacquisition request stream header
+`define DGN_REACQ_HDR_CHANNEL     3:0
+`define DGN_REACQ_HDR_GENERATION  7:4
+`define DGN_REACQ_HDR_PILOT_INDEX 12:8
+`define DGN_REACQ_HDR_PERIOD      31:16
+`define DGN_REACQ_WORDS           5
+
 `endif
