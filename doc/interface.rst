@@ -989,8 +989,9 @@ blocks (first block, count) of the code period captured at two samples per
 chip. Each (bin, block) pair is replayed R times per period at most. Each
 group of R pairs is replayed on M consecutive captures, so every cell gets
 exactly M noncoherent terms. K > 1 periods are summed coherently per term
-in pilot reacquisition. A job is refused at its push when R (2L + 63 + 64)
-exceeds 40 L. A job's NH phase and first block hold at its reference
+in pilot reacquisition. A job is refused at its push when
+R (max(2L, D) + 63 + 64) exceeds 40 L, where D is the drain of one replay's
+64 cells, 264 clocks with data and pilot and 136 with the pilot alone. A job's NH phase and first block hold at its reference
 period. When the job starts later, both are advanced by the periods that
 have passed, the code start by the bin's code Doppler and the NH phase by
 one per period. Within a replay the NH index steps at every crossing of

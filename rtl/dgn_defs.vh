@@ -279,4 +279,9 @@
 `define DGN_REACQ_HDR_PERIOD      31:16
 `define DGN_REACQ_WORDS           5
 
+// drain of one tap-sum bank through the squarer, in clocks
+`define DGN_DRAIN_CLOCKS_DUAL  264
+`define DGN_DRAIN_CLOCKS_PILOT 136
+`define DGN_REPLAY_SETUP       64
+
 `endif
