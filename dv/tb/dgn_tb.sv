@@ -8,6 +8,7 @@ module dgn_tb;
   localparam int FE_HALF = CORE_HALF * `DGN_FRAME_CLOCKS;
 
   localparam int ACCESS_LIMIT = 64;
+  localparam int CHANNEL_SOURCES = 16;
   localparam int RESET_SYNC_EDGES = 3;
   localparam int ERROR_LIMIT = 20;
   localparam int RESET_LINES = 8;
@@ -101,6 +102,8 @@ module dgn_tb;
   logic        [31:0] response_data = 0;
   logic               response_error = 0;
   int unsigned        random_reader = 0;
+  int                 response_clocks = 0;
+  int                 host_limit = ACCESS_LIMIT;
 
   // host operations and records
   host_op_t           host_ops             [   $];
@@ -113,6 +116,14 @@ module dgn_tb;
   longint             optional_missing = 0;
   int                 reset_lost = 0;
   logic        [15:0] next_sequence = 0;
+
+  // sequencer records of each channel received so far, by expect.txt line
+  typedef struct {
+    int line;
+    int generation;
+  } seen_t;
+  seen_t              seen_status          [CHANNEL_SOURCES] [$];
+  seen_t              seen_data            [2 * CHANNEL_SOURCES] [$];
 
   always @(posedge core_clk) core_clocks <= core_clocks + 1;
 
@@ -234,6 +245,23 @@ module dgn_tb;
       end else if (words[1] == "WAIT" && words.size() == 3 && is_decimal(words[2])) begin
         op.kind  = OP_WAIT;
         op.count = words[2].atoi();
+      end else if (words[1] == "POLL" && words.size() == 6 && is_hex(
+              words[2]
+          ) && is_hex(
+              words[3]
+          ) && is_hex(
+              words[4]
+          ) && is_decimal(
+              words[5]
+          )) begin
+        op.kind = OP_POLL;
+        op.address = 12'(words[2].atohex());
+        op.data = words[3].atohex();
+        op.mask = words[4].atohex();
+        op.count = words[5].atoi();
+      end else if (words[1] == "LIMIT" && words.size() == 3 && is_decimal(words[2])) begin
+        op.kind  = OP_LIMIT;
+        op.count = words[2].atoi();
       end else begin
         setup_error($sformatf(
                     "host.txt line %0d: cannot read '%s'", line, text.substr(0, text.len() - 2)));
@@ -248,6 +276,7 @@ module dgn_tb;
     int        file;
     int        line;
     int        slash;
+    int        generation[CHANNEL_SOURCES];
     string     text;
     string     words  [$];
     string     value;
@@ -258,6 +287,7 @@ module dgn_tb;
       return;
     end
     line = 0;
+    foreach (generation[channel]) generation[channel] = -1;
     while ($fgets(
         text, file
     ) != 0) begin
@@ -311,6 +341,17 @@ module dgn_tb;
           return;
         end
       end
+
+      // A symbol record has no generation field, so it takes that of the channel's
+      // record before it in the file.
+      record.generation = -1;
+      if (record.source < CHANNEL_SOURCES) begin
+        if (record.record_type == RECORD_STATUS && record.masks[0][7:4] == 4'hf)
+          generation[record.source] = int'(record.words[0][7:4]);
+        else if (record.record_type == RECORD_CORRELATION && record.masks[1][11:8] == 4'hf)
+          generation[record.source] = int'(record.words[1][11:8]);
+        record.generation = generation[record.source];
+      end
       expected[record.key()].push_back(record);
       expected_total++;
     end
@@ -326,7 +367,8 @@ module dgn_tb;
     budget = (longint'(RESET_LINES) * 2 + longint'(START_LINES) + SETTLE_LINES + last_line) * `DGN_FRAME_CLOCKS;
     foreach (host_ops[index]) begin
       budget += 4 * ACCESS_LIMIT;
-      if (host_ops[index].kind == OP_WAIT) budget += longint'(host_ops[index].count);
+      if (host_ops[index].kind == OP_WAIT || host_ops[index].kind == OP_POLL)
+        budget += longint'(host_ops[index].count);
       if (host_ops[index].kind == OP_CORE_RESET)
         budget += longint'(host_ops[index].count) + longint'(RESET_SYNC_EDGES);
     end
@@ -391,14 +433,15 @@ module dgn_tb;
         response_error = s_apb_pslverr;
       end
       accesses++;
+      response_clocks = clocks;
       request_valid = 1'b0;
       request_done  = 1'b1;
     end
   endtask
 
-  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
-                            input logic [3:0] strobe, output logic [31:0] read_data,
-                            output logic error);
+  task automatic apb_access(input bit host, input bit write, input logic [11:0] address,
+                            input logic [31:0] data, input logic [3:0] strobe,
+                            output logic [31:0] read_data, output logic error);
     request_write = write;
     request_address = address;
     request_data = data;
@@ -408,13 +451,21 @@ module dgn_tb;
     wait (request_done);
     read_data = response_data;
     error = response_error;
+    if (host && response_clocks > host_limit)
+      fail($sformatf(
+           "host %s of %03h took %0d core clocks, more than the %0d of LIMIT",
+           write ? "write" : "read",
+           address,
+           response_clocks,
+           host_limit
+           ));
     repeat (random_below(random_bus, 4)) @(posedge core_clk);
   endtask
 
   task automatic bus_read(input bit host, input logic [11:0] address, output logic [31:0] read_data,
                           output logic error);
     bus_acquire(host);
-    apb_access(1'b0, address, '0, 4'h0, read_data, error);
+    apb_access(host, 1'b0, address, '0, 4'h0, read_data, error);
     bus_busy = 0;
   endtask
 
@@ -422,11 +473,53 @@ module dgn_tb;
                            input logic [3:0] strobe, output logic error);
     logic [31:0] unused;
     bus_acquire(host);
-    apb_access(1'b1, address, data, strobe, unused, error);
+    apb_access(host, 1'b1, address, data, strobe, unused, error);
     bus_busy = 0;
   endtask
 
   // records
+
+  // A correlation or symbol record of a channel must not pass a status record of another
+  // generation in either direction. Records of one generation may come in any order
+  // across types, and observables records come from their own source.
+  function automatic void check_channel_order(input dgn_record got, input dgn_record matched);
+    int    channel;
+    int    slot;
+    string text;
+    channel = int'(got.source);
+    if (channel >= CHANNEL_SOURCES || matched.generation < 0) return;
+    text = $sformatf("%s record of expect.txt line %0d (generation %0d)", got.header_text(),
+                     matched.line, matched.generation);
+    if (got.record_type == RECORD_STATUS) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        slot = 2 * channel + kind;
+        for (int index = seen_data[slot].size() - 1; index >= 0; index--) begin
+          if (seen_data[slot][index].line < int'(matched.line)) break;
+          if (seen_data[slot][index].generation != matched.generation)
+            fail($sformatf(
+                 "%s arrived after the record of expect.txt line %0d (generation %0d)",
+                 text,
+                 seen_data[slot][index].line,
+                 seen_data[slot][index].generation
+                 ));
+        end
+      end
+      seen_status[channel].push_back('{line: int'(matched.line), generation: matched.generation});
+    end else if (got.record_type == RECORD_CORRELATION || got.record_type == RECORD_SYMBOL) begin
+      for (int index = seen_status[channel].size() - 1; index >= 0; index--) begin
+        if (seen_status[channel][index].line < int'(matched.line)) break;
+        if (seen_status[channel][index].generation != matched.generation)
+          fail($sformatf(
+               "%s arrived after the status record of expect.txt line %0d (generation %0d)",
+               text,
+               seen_status[channel][index].line,
+               seen_status[channel][index].generation
+               ));
+      end
+      slot = 2 * channel + (got.record_type == RECORD_SYMBOL ? 1 : 0);
+      seen_data[slot].push_back('{line: int'(matched.line), generation: matched.generation});
+    end
+  endfunction
 
   function automatic void score(input dgn_record got);
     int    key;
@@ -450,6 +543,7 @@ module dgn_tb;
     end
     if (!allow_drops) begin
       difference = got.compare(expected[key][0]);
+      check_channel_order(got, expected[key][0]);
       if (difference != "") begin
         fail($sformatf(
              "record %0d (sequence %0d) against expect.txt line %0d: %s",
@@ -481,6 +575,7 @@ module dgn_tb;
                expected[key][0]));
       return;
     end
+    check_channel_order(got, expected[key][match]);
     for (int index = 0; index < match; index++) begin
       if (expected[key][index].optional) optional_missing++;
       else missing_total++;
@@ -587,6 +682,8 @@ module dgn_tb;
     if (partial != null) reset_lost++;
     partial = null;
     next_sequence = 0;
+    for (int channel = 0; channel < CHANNEL_SOURCES; channel++) seen_status[channel].delete();
+    for (int slot = 0; slot < 2 * CHANNEL_SOURCES; slot++) seen_data[slot].delete();
   endtask
 
   task automatic run_host();
@@ -635,8 +732,34 @@ module dgn_tb;
           core_reset(op.count);
           bus_busy = 0;
         end
+        OP_POLL: begin
+          // reads until the value shows, each read starting within the given clocks
+          longint start;
+          start = core_clocks;
+          forever begin
+            bus_read(1'b1, op.address, data, error);
+            if (error !== 1'b0) begin
+              fail($sformatf("%s: poll of %03h gave PSLVERR %b", where, op.address, error));
+              break;
+            end
+            if (((data ^ op.data) & op.mask) == 0) break;
+            if (core_clocks - start >= longint'(op.count)) begin
+              fail($sformatf(
+                   "%s: %03h read %08h after %0d core clocks, expected %08h under mask %08h",
+                   where,
+                   op.address,
+                   data,
+                   core_clocks - start,
+                   op.data & op.mask,
+                   op.mask
+                   ));
+              break;
+            end
+          end
+        end
+        OP_LIMIT: host_limit = op.count;
         OP_READER: reader_enabled = op.count != 0;
-        default:   repeat (op.count) @(posedge core_clk);
+        default: repeat (op.count) @(posedge core_clk);
       endcase
     end
     host_done = 1;

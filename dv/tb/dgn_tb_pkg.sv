@@ -4,6 +4,9 @@ package dgn_tb_pkg;
 
   localparam int KEYS = 512;
   localparam logic [31:0] FULL_MASK = 32'hffff_ffff;
+  localparam int unsigned RECORD_CORRELATION = 1;
+  localparam int unsigned RECORD_SYMBOL = 2;
+  localparam int unsigned RECORD_STATUS = 4;
 
   // one record, from expect.txt or from the output fifo
   class dgn_record;
@@ -12,6 +15,7 @@ package dgn_tb_pkg;
     int unsigned        length;
     int unsigned        sequence_number;
     int unsigned        line;
+    int                 generation;
     bit                 optional;
     logic        [31:0] words           [$];
     logic        [31:0] masks           [$];
@@ -61,7 +65,9 @@ package dgn_tb_pkg;
     OP_READ_ERROR,
     OP_CORE_RESET,
     OP_READER,
-    OP_WAIT
+    OP_WAIT,
+    OP_POLL,
+    OP_LIMIT
   } op_kind_t;
 
   typedef struct {
