@@ -75,6 +75,11 @@ HANDOFF = 1
 STOP = 2
 MODE_CHANGE = 3
 
+# CHANNEL_STATUS fields
+COMMAND_PENDING = 1 << 14
+COMMAND_OUTCOME = 0x2F7
+COMMAND_CLOCKS = 1000
+
 # fallbacks
 FALLBACK_PULLIN = 0
 FALLBACK_CODE_ONLY = 1
@@ -320,6 +325,21 @@ class Case:
     def read_channel(self, channel, offset, mask=MASK32):
         return self.read(channel_register(channel, offset), mask)
 
+    def poll(self, address, mask, clocks):
+        """Reads until the model's value shows under the mask, each read starting within the
+        given core clocks of the first."""
+        self.sync()
+        data, error = self.model.read(address)
+        if error:
+            raise AssertionError("a poll of %03x, which the model answers with an error" % address)
+        self._op("POLL %03x %08x %08x %d" % (address, data & mask, mask, clocks))
+        self._collect()
+        return data
+
+    def limit(self, clocks):
+        """Fails every later host access that takes more than the given core clocks."""
+        self._op("LIMIT %d" % clocks)
+
     def core_reset(self, clocks=40):
         self._op("CORE_RESET %d" % clocks)
         self.model.core_reset()
@@ -467,6 +487,14 @@ def random_signal(rng, length=1023, short_cycle=1000, doppler=None):
                   symbols=[rng.choice((-1, 1)) for _ in range(8)])
 
 
+def command(case, channel, code, outcome=False):
+    """A COMMAND write, then reads of CHANNEL_STATUS until the command is carried out and,
+    with outcome set, its state, generation and missed arm show."""
+    case.write_channel(channel, COMMAND, code, expect_error=False)
+    mask = COMMAND_PENDING | (COMMAND_OUTCOME if outcome else 0)
+    case.poll(channel_register(channel, CHANNEL_STATUS), mask, COMMAND_CLOCKS)
+
+
 def prepare_handoff(case, channel, satellite, earliest, config, status_interval=0,
                     coefficients=(), block_offset=0, doppler_error=0.0):
     """Writes a channel's start registers for a signal, leaving the command to the caller."""
@@ -487,7 +515,7 @@ def hand_off(case, channel, satellite, earliest, config, status_interval=0, coef
     """Writes a channel's start registers for a signal and hands it off."""
     start = prepare_handoff(case, channel, satellite, earliest, config, status_interval,
                             coefficients, block_offset, doppler_error)
-    case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
+    command(case, channel, HANDOFF)
     return start
 
 
