@@ -61,6 +61,7 @@ class Channel:
         self.init_carrier = 0
         self.init_code = 0
         self.status_rates = (0, 0)
+        self.reacquire_carrier = 0
         self.clear_sync()
         self.clear_interval()
         self.jobs = 0
@@ -191,8 +192,10 @@ class Channel:
         return self._enter(TRACK, None, *self.pending_rates(), irq)
 
     def rate_write(self, code_rate):
+        """RATE_CODE; the written rates are the latest, so the next status record shows them."""
         if self.lane is not None:
             self.lane.set_pending(s32(self.regs[RATE_CARRIER]), code_rate)
+            self.status_rates = (self.regs[RATE_CARRIER] & MASK32, code_rate & MASK32)
 
     def commit_aiding(self):
         self.loop.carrier_aiding = s32(self.regs[CARRIER_AIDING])
@@ -262,7 +265,9 @@ class Channel:
         if not self.engine_built:
             raise NotBuiltError("aided reacquisition through the engine is not built")
         self.requested = False
-        return self._enter(REACQUIRE, period, *rates, irq)
+        emitted = self._enter(REACQUIRE, period, *rates, irq)
+        self.reacquire_carrier = self.status_rates[0]
+        return emitted
 
     def start(self, period):
         """The arm sample; returns (record, interrupt bits) pairs."""
@@ -301,7 +306,7 @@ class Channel:
         self.requested = True
         self.request = Reacquisition(self.index, self.generation, dump.position, dump.period,
                                      dump.pilot_index, code.sec_pilot_length, code.length,
-                                     s32(self.status_rates[0]),
+                                     s32(self.reacquire_carrier),
                                      split_pair(self.regs[INIT_DATA_STATES]),
                                      split_pair(self.regs[INIT_PILOT_STATES]), self.advances)
 

@@ -438,3 +438,13 @@ def test_arm_time_at_the_latest_sample_has_passed():
     starts = [r for r in by_type(dgn.records(), regs.RECORD_STATUS)
               if r.words[0] & 0xF == regs.TRACK]
     assert [(r.source, r.words[0] >> 16) for r in starts] == [(0, 0), (1, 0), (3, 1)]
+
+
+def test_commands_are_carried_out_at_once():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    start_channel(dgn, 0, make_config(), arm_time=lead_in(dgn) + (4 << 16))
+    for command in (regs.COMMAND_MODE, regs.COMMAND_STOP, regs.COMMAND_HANDOFF):
+        assert not channel_write(dgn, 0, regs.COMMAND, command)
+        status, error = channel_read(dgn, 0, regs.CHANNEL_STATUS)
+        assert not error and not status >> 14 & 1

@@ -61,6 +61,7 @@ def test_pull_in_with_no_periods_goes_straight_to_nh_sync():
     records = status_lines(dgn, 0)
     assert [r.words[0] & 0xFFFF for r in records] == [0x11, 0x12, 0x13]
     assert records[1].words[0] >> 16 == records[2].words[0] >> 16
+    assert not dgn.channels[0].lane.half_dumps
 
 
 def test_nh_sync_with_short_codes_reaches_track():
@@ -258,3 +259,26 @@ def test_mode_change_clears_the_lock():
     push(dgn, 4 * PERIOD, i=0, q=3)
     relocked = status_lines(dgn, 0)
     assert [r.words[0] & 0x1FF for r in relocked] == [0x124]
+
+
+def test_mode_change_sends_the_new_spacing_to_the_lane():
+    correlations = {}
+    for before, after in ((4, 16), (16, 16), (4, 4)):
+        dgn = new_block()
+        setup_code(dgn, length=16, data_taps=0x0123_0456, pilot_taps=0x0AB1_0CD3)
+        start_channel(dgn, 2, make_config(tp=1, records=True, spacing=before),
+                      arm_time=lead_in(dgn), code_rate=0x4000_0000, code_phase=0x3000_0000,
+                      data_states=0x0ACE_1357, pilot_states=0x1234_0765)
+        rng = np.random.default_rng(11)
+        dgn.samples(rng.integers(-8, 8, 2 * PERIOD + 20), rng.integers(-8, 8, 2 * PERIOD + 20))
+        dgn.records()
+        channel_write(dgn, 2, regs.CONFIG, make_config(tp=1, records=True, spacing=after))
+        assert not channel_write(dgn, 2, regs.COMMAND, regs.COMMAND_MODE)
+        dgn.samples(rng.integers(-8, 8, 4 * PERIOD), rng.integers(-8, 8, 4 * PERIOD))
+        records = by_type(dgn.records(), regs.RECORD_CORRELATION)
+        assert len(records) >= 3
+        correlations[before, after] = [r.words for r in records]
+
+    # from the first period after the change the lane correlates at the new spacing
+    assert correlations[4, 16] == correlations[16, 16]
+    assert correlations[4, 16] != correlations[4, 4]

@@ -32,7 +32,7 @@ def noise(dgn, count, seed):
     dgn.samples(rng.integers(-8, 8, count), rng.integers(-8, 8, count))
 
 
-def test_idle_after_rate_write_carries_the_track_record_rates():
+def test_idle_after_rate_write_carries_the_written_rates():
     dgn = new_block()
     setup_code(dgn, length=16)
     start_channel(dgn, 1, make_config(tp=1, records=False), arm_time=lead_in(dgn),
@@ -48,7 +48,8 @@ def test_idle_after_rate_write_carries_the_track_record_rates():
     assert not channel_write(dgn, 1, regs.COMMAND, regs.COMMAND_STOP)
     armed, track, idle = status_records(dgn, 1)
     assert [state_of(r) for r in (armed, track, idle)] == [regs.ARMED, regs.TRACK, regs.IDLE]
-    assert idle.words[1:3] == [0xFFFF_FFFB, 0x4000_0002]
+    assert track.words[1:3] == [0xFFFF_FFFB, 0x4000_0002]
+    assert idle.words[1:3] == [0x0100_0000, 0x4100_0000]
     assert idle.masks[0] == 0xFFFF
 
 
