@@ -51,6 +51,10 @@ QUEUE_DEPTH = 15
 MAX_REPLAYS = 19
 MAX_COHERENT = 100
 MAX_COHERENT_REPLAYS = 9
+
+# clocks to drain the 64 cells of one replay
+DRAIN_DUAL = 264
+DRAIN_PILOT = 136
 BLOCK = 64
 TAPS = 64
 HOST_SOURCE = 31
@@ -89,8 +93,11 @@ def requantize(pair_sum, threshold):
     return np.where(pair_sum >= 0, magnitude, -magnitude)
 
 
-def budget_fits(replays, length):
-    return replays * (2 * length + 63 + 64) <= 40 * length
+def budget_fits(replays, length, pilot_only=False):
+    """The period budget of R replays, each taking the longer of its 2L reads and the drain
+    of its 64 cells."""
+    drain = DRAIN_PILOT if pilot_only else DRAIN_DUAL
+    return replays * (max(2 * length, drain) + 63 + 64) <= 40 * length
 
 
 def code_blocks(length):
@@ -369,7 +376,7 @@ class Job:
         """The checks of a push, against the code length at the push."""
         if self.replays == 0 or self.replays > MAX_REPLAYS:
             return True
-        if not budget_fits(self.replays, length):
+        if not budget_fits(self.replays, length, self.mode == MODE_PILOT):
             return True
         if self.terms == 0 or self.bin_count == 0 or self.block_count == 0:
             return True

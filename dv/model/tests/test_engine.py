@@ -279,10 +279,15 @@ def run_periods(dgn, periods, length, rng, signal=None, amplitude=2.0):
 
 
 def test_budget_refusal():
-    for length, replays, refused in ((16, 4, False), (16, 5, True), (1207, 19, False),
-                                     (1206, 19, True)):
+    # short codes are held by the drain of a replay, 264 clocks with data and 136 without
+    for length, replays, mode, refused in ((16, 1, 0, False), (16, 2, 0, True),
+                                           (16, 2, 1, False), (16, 3, 1, True),
+                                           (63, 6, 0, False), (63, 7, 0, True),
+                                           (63, 9, 1, False), (63, 10, 1, True),
+                                           (100, 10, 0, False), (100, 11, 0, True),
+                                           (1207, 19, 0, False), (1206, 19, 0, True)):
         dgn = new_block(length)
-        stage(dgn, replays=replays, terms=1)
+        stage(dgn, replays=replays, terms=1, mode=mode)
         assert not dgn.write(eng.JOB_PUSH, 0)
         assert bool(status(dgn) & eng.STATUS_REFUSED) == refused
         assert bool(status(dgn) & eng.STATUS_BUSY) == (not refused)
@@ -605,7 +610,7 @@ def test_registers():
 
 
 def test_equal_energies_keep_the_earlier_cell():
-    length = 16
+    length = 64
     dgn = new_block(length)
     dgn.samples([1] * 8, [1] * 8)
     # three bins a few hertz apart see the same carrier states, so their cells tie

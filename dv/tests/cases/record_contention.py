@@ -52,7 +52,7 @@ for period in range(PERIODS):
                                                bin_count=1 + period % SIZES, bin_step=1000,
                                                first_block=period % 2,
                                                block_count=1 + (period // SIZES) % 2,
-                                               replays=6 - (period // 10) % 3, reference=count):
+                                               replays=3 - (period // 10) % 3, reference=count):
             case.write(address, data, expect_error=False)
         case.write(engine.JOB_PUSH, 0, expect_error=False)
         jobs += 1
