@@ -449,8 +449,8 @@ Memories
 
 dgn_ram_1p and dgn_ram_1r1w take DEPTH and WIDTH, and dgn_ram_1r1w also
 MACROS, which maps a smaller array to macros where its read multiplexer
-would make flops costly (the sequencer's status queue, written flags and
-latest rates, the histogram and the lane's dump banks). An array of more than 4,096 bits is built from
+would make flops costly (the sequencer's written flags, the histogram and
+the lane's dump banks). An array of more than 4,096 bits is built from
 ASAP7 fake macros (fakeram7 for one port, fakeregfile for one read and one
 write port with a write mask), tiled in depth and width. A smaller one is
 built from flops. Both have one clock of read latency, and the read data
@@ -475,8 +475,8 @@ fakeram7_2048x39    3,353.86
 ==================  ============  ==================  ============
 
 A 1,024 by 32 array (the output FIFO) therefore takes eight 128x64 register
-files instead of 32 of 32x46, and the sequencer's 256 by 64 sums two
-instead of 16. An array of a single tile row has no output
+files instead of 32 of 32x46, and the sequencer's 1,024 by 64 context
+memory eight instead of 64. An array of a single tile row has no output
 multiplexer. The choice is made by functions shared by both wrappers in
 rtl/dgn_ram_tiles.vh. Simulation models of the macros are in
 rtl/macros/.
@@ -484,242 +484,310 @@ rtl/macros/.
 Sequencer
 ---------
 
-The sequencer is a set of units that work in parallel. The per-channel
-state they share is held in flops, and the fields that an event reads once
-(configuration, start and latest rates, running sums, search progress) are
-kept in memories. dgn_chan_seq connects the units and owns the loop job
-port, where an INIT, STOP or RESUME job goes first and holds back the
-interval jobs of its channel.
+The sequencer is one serial processor. An arbiter takes one event at a
+time, and a microsequence chosen by the event's kind reads the channel's
+context from one memory, computes through one datapath and writes the
+context back before the next event is taken. The configuration bus has
+the memory ports ahead of the processor.
 
 ==================  =========================================================
 Module              Contents
 ==================  =========================================================
-dgn_seq_registers   channel register window, staging memory and its written
-                    flags, STATUS word, hand-off of COMMAND and RATE_CODE
-dgn_seq_control     staging memory and status queue arbitration, latest
-                    status rates, and the three units below
-dgn_seq_command     command executor (ARM, STOP, mode change, host rate
-                    write, automatic handoff) and the lane control port
-dgn_seq_background  loop results, Track and Pull-in records, INIT, STOP and
-                    RESUME jobs, fallbacks and state moves
-dgn_seq_channels    per-channel state flops, lane events, channel interrupts
-dgn_seq_sums        dump selection, sums pipeline, interval queue, finished
-                    interval and soft symbol registers
-dgn_seq_sync        pull-in period count and NH sync hypothesis search
-dgn_seq_reacq       reacquisition notes and the request to the engine
-dgn_seq_records     status queue and the record stream to the arbiter
+dgn_chan_seq        context memory, written flags, per-channel flops, the
+                    memory port select and the output streams
+dgn_seq_host        configuration bus side: decode, checks, staged writes,
+                    command and rate requests, CHANNEL_STATUS, the
+                    engine's automatic handoff
+dgn_seq_events      event arbiter and the held event
+dgn_seq_proc        microsequencer and datapath (adder, shifter,
+                    temporaries)
+dgn_seq_multiplier  shift-and-add multiplier with its compare
 ==================  =========================================================
 
-The staging memory serves the configuration bus, the command executor,
-the background work, the synchronization engine and the reacquisition
-request former in that order, and the lane control port the executor,
-the background work and the engine. Lane events are taken from every
-lane in the clock they appear. Dumps, events and results of an old
-generation are dropped by a compare with the generation flops.
+Events
+~~~~~~
+
+When the processor is idle, the arbiter takes the first of these that is
+waiting, in this order:
+
+==========  =================================================================
+Kind        Source
+==========  =================================================================
+lane event  START, MISSED or LATE of either lane, lane 0 first
+command     a channel with a COMMAND not yet carried out, in rotation after
+            the channel served last
+rate        a channel with a RATE_CODE write not yet applied, in rotation
+result      a loop result (parallel port)
+dump        a half or full dump of either lane (parallel port), the lanes
+            in rotation
+==========  =================================================================
+
+The dump, result and lane event ports are held by their sender
+until the microsequence ends, so the payload is read straight from the
+port and no copy is made. A lane presents one dump at a time and its
+dumps keep their order, and a loop result is taken before any dump that
+waits, which puts a result before the next dump of its channel. Events of
+one channel are therefore taken in the order of the periods they belong
+to. Every event checks its generation against the channel's and an old
+one is accepted and dropped in the prologue.
+
+Context memory
+~~~~~~~~~~~~~~
+
+All per-channel fields are in one dgn_ram_1r1w of 1,024 rows of 64 bits,
+64 rows a channel (row address {channel, row}). A row holds two 32-bit
+words, each written alone through the write mask. Word w of a channel is
+in row w / 2, in the low half when w is even.
+
+=======  ==========================  ======================================
+Words    Fields                      Writer
+=======  ==========================  ======================================
+0        command slots, two of 8     host side
+         bits ([1:0] command, [2]
+         automatic, [7:4]
+         generation of an
+         automatic handoff)
+1-15     staged host registers at    host side (RATE_CODE at 11), the
+         offset / 4                  engine's automatic handoff through
+                                     the host side
+16       status: CHANNEL_STATUS      processor
+         [13:0] layout
+17       active CONFIG, TRACK_MODE   processor
+         as in force (code only
+         after fallback 1)
+18       positions: period in        processor
+         interval, next symbol
+         index, pull-in job count,
+         first half seen, skip
+         period, pending work
+         (loop job, SECONDARY,
+         request), transition due
+19       [15:0] jobs since the       processor
+         periodic record, [31:16]
+         soft symbol records
+20, 21   latest carrier and code     processor
+         rates (results, RATE
+         writes, handoff)
+22, 23   rates of the latest         processor
+         status record
+24       [15:0] latest C/N0,         processor
+         [31:16] arm period
+25, 26   epoch and index words of    processor
+         the interval
+27       soft symbol sum             processor
+28, 29   pilot and data NH           processor
+         progress: k, k mod L,
+         tries, best j, accepted,
+         taken, best negative,
+         index to send
+30-33    pilot best and second,      processor
+         data best and second
+         energy
+36-47    coherent sums,              processor
+         DGN_SUM_* order
+48-51    first-half prompts PI, PQ,  processor
+         DI, DQ
+64-103   pilot hypotheses j = 0 to   processor
+         19, row 32 + j = {energy,
+         sum}
+104-123  data hypotheses j = 0 to    processor
+         9, row 52 + j
+=======  ==========================  ======================================
+
+The written flags (16 rows of 16 bits, MACROS=1) mark the host words
+written since reset, and a host word never written reads as its reset
+value, for the host and the processor alike. A flag is set through the
+write mask, and a channel's first write after reset replaces its whole
+flag row, so the flags need no read. The flags row is read with every
+read of a host row. The processor's own words are written before they are
+read, except the status word, which a sweep of the sixteen status words
+after reset clears before the first event is taken. A CHANNEL_STATUS read
+waits for the sweep, at most 20 clocks after reset.
+
+Hypothesis sums hold no start value. A hypothesis's first close (k below
+L) writes a zero sum and a zero energy instead of adding, so entering NH
+sync or restarting a component sets only the progress and best words.
+Coherent sums are written, not added, by the first period of an interval
+(first half in pull-in), and the data sums by the first of the interval's
+last min(TP, 10) periods.
 
 Per-channel flops
 ~~~~~~~~~~~~~~~~~
 
-=================  ====  ====================================================
-Unit               Bits  Fields
-=================  ====  ====================================================
-dgn_seq_channels   33    state, generation, interval TP, job flags, records,
-                         loop and symbols enables, start in pull-in, missed
-                         arm, late rate write, locked, inverted, pilot and
-                         data synchronized, record pending, job pending and
-                         its kind
-dgn_seq_sums       11    interval aligned, finished interval queued, first
-                         half seen, period skipped, symbol open and counted,
-                         one interval queue entry (channel and half flag)
-dgn_seq_sync       2     pull-in and sync progress rows valid
-dgn_seq_reacq      2     first Reacquire dump seen, request queued
-dgn_seq_registers  1     host row written since reset
-=================  ====  ====================================================
+Only these bits are kept in flops, because other units or the arbiter
+read them every clock:
 
-Memories
+====================  ====  ================================================
+Field                 Bits  Writer
+====================  ====  ================================================
+generation            4     processor (read by the engine every clock)
+commands written      2     host side
+commands taken        2     processor
+rate writes           1     host side (toggles)
+rates applied         1     processor (copies the toggle it applied)
+written since reset   1     host side
+====================  ====  ================================================
+
+A command is pending while the written and taken counts differ, which is
+CHANNEL_STATUS[14]. A channel holds two commands. The host side writes a
+COMMAND into slot (written count mod 2) and then advances the count, and
+the processor reads the slot of its taken count and advances that count
+at the end of the command. A COMMAND write to a channel with two commands
+pending returns an error and is not written.
+
+The engine's automatic handoff is taken by the host side, not the
+processor, because it writes staged words. When the handoff's generation
+is the channel's, a command slot is free and the processor is not in a
+command of that channel, the host side writes ARM_TIME, INIT_CARRIER_RATE,
+INIT_CODE_RATE, INIT_CODE_PHASE (0), INIT_DATA_STATES and
+INIT_PILOT_STATES with their flags (four clocks) and posts a command 1
+with the automatic bit and the handoff's generation, or a command 2 for an
+undetected job. Another generation is accepted and dropped. The processor
+compares the slot's generation again when it takes the command and drops
+a command whose generation has moved on meanwhile. A RATE_CODE write writes
+word 11 and toggles the channel's rate bit, and the processor copies the
+toggle value it read before it reads words 10 and 11, so a write that
+lands during the RATE microsequence is applied by the next one. The same
+rule of one writer per word, a request by count and a copy by the
+processor covers every staged word that an event copies.
+
+Memory ports
+~~~~~~~~~~~~
+
+A host access takes the memory for one clock (a read, or a write with its
+flag), and the processor holds its step in that clock. The memory output
+of a processor read that arrives in a held clock is kept in a holding
+register, so a host read never replaces it. An access is answered within
+four clocks of its valid whatever the processor does.
+
+Datapath
 ~~~~~~~~
 
-=============  ==========  ====  ============================================
-Memory         Words       Port  Macros
-=============  ==========  ====  ============================================
-staging        512 x 32    1p    2 fakeram7_256x32
-written flags  16 x 16     1r1w  1 fakeregfile_32x46 (MACROS=1)
-latest rates   16 x 64     1r1w  2 fakeregfile_32x46 (MACROS=1)
-sums           256 x 64    1r1w  2 fakeregfile_128x64
-hypotheses     1,024 x 64  1r1w  8 fakeregfile_128x64
-status queue   32 x 116    1r1w  3 fakeregfile_32x46 (MACROS=1)
-notes          16 x 41     1r1w  1 fakeregfile_32x46 (MACROS=1)
-=============  ==========  ====  ============================================
+================  ==========================================================
+Part              Contents
+================  ==========================================================
+adder             32 bits with carry out, add or subtract, which also
+                  compares (carry and zero) and clamps
+operand select    dump sum (twelve of the held dump, chosen by the step),
+                  memory word, temporaries, constants
+shifter           arithmetic right shift by SYNC_CONFIG[19:16] with the
+                  clamp to [-32768, 32767]
+temporaries       status, active CONFIG, positions, progress, best and
+                  second, the closing sum and a stream word
+multiplier        32 by 16 bits, one bit a clock, 48-bit product, with a
+                  40-bit compare against 16 times the best energy
+================  ==========================================================
 
-A channel has 32 staging rows. Rows 1 to 15 hold the staged host registers
-at their byte offset divided by four. Row 0 counts the loop jobs since the
-last periodic status record, and rows 16 to 21 hold the start carrier and
-code rates, the arm time, the latest carrier and code rates and the latest
-C/N0. A host row that was never written since reset reads as its reset
-value. Only writes to host rows (from the bus or an automatic handoff)
-set a written flag, because the sequencer writes its own rows before it
-reads them, and the first such write to a channel after reset replaces
-the channel's whole flag row.
+A memory read is issued in one clock and its data pass through the adder
+into the write port in the next, so a read-modify-write sweep takes one
+row a clock. The dump sum is negated by the adder when its chip value and
+the channel's inversion call for it.
 
-A channel has 16 sums rows of two 32-bit words, each written alone under
-the write mask. Words 0 to 11 are the coherent sums, 12 and 13 the epoch
-and index words of the interval, 14 and 15 the soft symbol sum and count,
-and 16 to 19 the first-half prompts of a pull-in period. Word 20 is the
-interval context, with the period within the interval in bits [6:0] and
-the next symbol index in bits [12:8].
+Microsequences
+~~~~~~~~~~~~~~
 
-The hypotheses memory has 32 rows per channel and component. Rows 0 to 19
-hold the hypotheses ({energy, last window negative, sum}) and row 31 the
-component's progress. The latest rates are those of each channel's latest
-status record, for the Idle record of a STOP. The status queue head is read
-straight from the macro's output, which holds because no other read is
-issued until the head is popped.
+Every microsequence starts with the prologue (reads of rows 8 and 9, 3
+clocks) and ends by writing back the words it changed. The clocks below
+are without host holds and record grant waits.
 
-Processing
+===================  ======  ===================================================
+Event                Clocks  Steps
+===================  ======  ===================================================
+Track dump           14      six sum rows read, added and written, symbol
+                             sum, positions
+  at interval end    +31     loop job (13), correlation record (15), soft
+                             symbol record (3)
+half dump            12      six sum rows and two prompt rows written
+pull-in dump         29      six sum rows added, FLL (17) or Costas (13) job
+NH sync dump         135     config and progress rows (5), sums written (6),
+                             Costas job (13), pilot sweep (21), data sweep
+                             (11), two closes (2 x 22: shift and clamp,
+                             square in 16, energy add, best and second), two
+                             decisions (2 x 14: threshold, margin product in
+                             8, compare, SECONDARY), write-back (4)
+Reacquire dump       25      request (5 words) when not yet sent, coast job
+                             (13)
+loop result          25      job count, latest rates and C/N0, periodic and
+                             transition records (2 x 5), lane operation and
+                             loop job of a fallback
+ARM                  30      eight staged words, lane ARM (8), INIT job (3),
+                             Armed record (5), context writes
+STOP                 14      lane STOP, STOP job, Idle record
+mode change          16      CONFIG copy, HALF_DUMP, SPACING, RESUME job,
+                             status record
+rate                 10      words 10 and 11, lane RATE (3), latest rates
+lane event           10      START or MISSED record, state
+===================  ======  ===================================================
+
+A pull-in or NH sync dump that decides a move (to NH sync, to Track, or a
+fallback after failed tries) notes the move in the positions word, and
+the loop result of the dump's job carries it out, so the status record
+carries that job's rates as the specification requires. A move on loss of
+lock is decided by the result itself. A dump that arrives while a move is
+noted is dropped. That happens only when the result is later than the
+next epoch, which the lane reports as LATE. Entering Pull-in with both
+pull-in counts at 0 writes the Pull-in and the NH sync records at once and
+leaves the half dumps off.
+
+Streams
+~~~~~~~
+
+The loop job, the lane control operation and the reacquisition request
+are sent only when the receiver's ready is high in the header's clock, one
+word a clock from the memory output or from the held dump. When ready is
+low the work is marked pending in the positions word and tried again first
+thing at the channel's next dump. A job that still finds ready low there
+is dropped and the channel's loop late bit is set, because the next
+interval's sums are about to replace it. A pending SECONDARY keeps its
+header period, so the lane takes the index one period further on and
+emits LATE. A pending reacquisition request is formed from the dump at
+which it is sent.
+
+Records are the one stream that waits. The arbiter serves its sources in
+rotation, and it drops a record that does not fit rather than holding it,
+so a record's header waits at most for one observables record (7 words)
+and one peak list (13 words), 24 clocks with arbitration.
+
+In Reacquire every full dump sends a coast job, a TRACK job with
+TRACK_MODE 2 and twelve zero sums. Its discriminators are zero, so the
+loop processor writes the rates of the aiding and the code integrator to
+the lane, and an aiding committed in Reacquire takes effect from the job
+after the commit.
+
+Worst load
 ~~~~~~~~~~
 
-The sums unit takes one dump at a time, lowest lane first. A dump waits
-while its channel has a finished interval queued or a soft symbol record
-is held. A dump that carries no work (an old generation, a skipped period,
-a half dump outside pull-in, or a state without sums) is accepted two
-clocks after it is selected. Otherwise the unit reads the interval context
-word and steps through the dump's words one per clock through a read, add
-and write pipeline. The read data is registered ahead of the adder, and a
-sum is negated a stage after its selection when the secondary chip (in
-Track only) and the channel's inversion differ. A Track or half dump writes
-16 words and a pull-in or NH sync dump 14, and the context word is written
-back once the pipeline has drained.
+A lane holds one dump per channel, so a channel's dump must be taken
+before its next one, a period (40 L clocks) later, or half a period in
+pull-in. The heaviest period is sixteen channels in NH sync whose pilot
+and data windows close and decide at one epoch of both lanes, each with
+its loop result and two records behind a full output FIFO:
 
-A pull-in or NH sync dump visits the synchronization engine first. For a
-pull-in dump the engine counts the period in its progress row and returns
-the job type (FLL or COSTAS) and the move to NH sync. For an NH sync dump
-it reads three configuration words and then works on the pilot and then
-the data component. It reads the progress row and sweeps the hypotheses
-one per clock. The prompt's sign is chosen by the code chip at issue, so
-only the add follows the memory read, and the shift and clamp, the square,
-the energy update and the ranking take one stage each. When a window
-closes, the best energy is compared with the threshold and with the margin
-times the second energy, a product formed by shift and add over eight
-clocks. An accepted component issues a SECONDARY lane operation.
+  16 x (135 + 25 + 2 x 24 + 4 host holds) = 3,392 clocks
 
-A finished interval is queued, one entry per channel, and read out when no
-dump is waiting. Its 14 words (18 with the first-half prompts of pull-in)
-are loaded into a 20-word output register, which is held until both the
-loop job and the correlation record have been taken.
+Sixteen channels in pull-in load a half period with at most
 
-The background unit serves pending Track and Pull-in records first, then
-loop results, then INIT, STOP and RESUME jobs. A loop result reads the job
-count, the status interval and the pull-in configuration, writes the job
-count, the latest rates and the C/N0, pushes a periodic or lock record when
-due, and then applies the move or fallback that the job carries. A state
-change or fallback therefore acts when the loop result of the deciding job
-arrives, and its status record carries that job's rates. A fallback also
-issues a STOP or HALF_DUMP lane operation.
+  16 x (29 + 25 + 24 + 12) = 1,440 clocks
 
-ARM reads eight staging rows, issues the lane ARM when the last read
-lands, writes seven rows (start and latest rates, arm time, and a cleared
-C/N0 and job count) and pushes the Armed record. It completes two clocks
-after the lane's ready, so that a MISSED event is seen and its Idle record
-pushed before the COMMAND write completes. STOP issues the lane STOP at once and, for a running channel, pushes
-the Idle record with the latest status rates. A mode change reads four
-rows, issues a HALF_DUMP with the next generation and pushes the new
-status record. A host rate write becomes a lane RATE.
+(a full dump, its result with a record, and the next half dump). With a
+margin of a third, 40 L >= 1.33 x 3,392 and 20 L >= 1.33 x 1,440 give
+L >= 113 and L >= 96, so the specification states that sixteen channels
+are served without a lost dump from a code length of 128 chips.
 
-A fallback to Reacquire is carried out as the other fallbacks are. A
-channel that falls back from NH sync with fallback 2 is given fallback 0
-instead, because it has no pilot index yet, and the pull-in moves and
-status record follow from that. The HALF_DUMP of a fallback to Reacquire clears the half-period dump, so the lane keeps its rates and
-dumps whole periods with the new generation, and its status record
-carries the deciding job's rates, which the result has also written to
-the latest carrier rate row. The sums unit drops the dumps of a channel
-in Reacquire, but passes the first whole-period dump of the current
-generation to dgn_seq_reacq. That unit writes the dump's generation,
-epoch word and pilot index to the channel's note and marks the channel
-queued. When its payload is free, the request former takes the first
-queued channel in rotation after the channel it took last (channel 15
-after a core reset, so channel 0 comes first), reads the note and three staging rows (latest carrier
-rate, INIT_DATA_STATES and INIT_PILOT_STATES) with the lowest staging
-priority, and raises m_reacq_valid. No other note is read until the
-engine takes the request, so generation, position, period and pilot
-index come straight from the memory output. A clear of the channel
-removes its note from the queue. A request on the port is held until it
-is taken, and the engine drops it if its generation is old. Because the
-channel is chosen when the payload frees and not when the engine takes it,
-a channel queued while a request waits on the port is served after that
-request even when it comes earlier in the rotation. A mode change
-treats Reacquire as a running state.
-
-The executor takes a handoff from the engine ahead of a host COMMAND and
-compares its generation in the next clock. A handoff of another
-generation than the channel's is accepted and dropped, and an undetected
-one is carried out as a STOP. A detected one first writes six staging
-rows of the channel (INIT_CARRIER_RATE, INIT_CODE_RATE, INIT_CODE_PHASE
-as 0, ARM_TIME, INIT_DATA_STATES and INIT_PILOT_STATES) from the handoff
-payload and then runs an ARM as a COMMAND of 1, with START_PULLIN taken
-as set. The writes set the rows' written flags, so the host reads the
-new values. The background work on the channel is held off from the
-clock the handoff is taken, so that no fallback changes the generation
-between the check and the ARM. s_handoff_ready is a registered pulse, one clock
-after the handoff is dropped or its STOP or ARM starts.
-
-The clocks below are counted from an item's selection to its ready with the
-staging memory and lane port free. The checker prints the worst waits.
-
-==================  ==========  =============================================
-Item                Clocks      Notes
-==================  ==========  =============================================
-Track or half dump  22          worst wait 22 in sixteen_channels
-pull-in dump        27          7 in the synchronization engine, worst wait
-                                27 in handoff_in_pullin
-NH sync dump        75 to 93    9 more for each component that decides,
-                                worst wait 84 in nh10_symbols, 166 in
-                                nh20_threshold (two lanes dump in one clock)
-loop result         11          more with a record or lane operation, worst
-                                wait 27 in modes_and_fallback
-finished interval   16          20 with the first-half prompts
-ARM                 9 + lane    done two clocks after the lane's ready
-STOP                1 + lane
-mode change         7 + lane
-handoff write       6           then an ARM
-==================  ==========  =============================================
-
-The lane's part of an ARM or STOP is a drain of ten clocks and a wait for a
-free row slot. A dump must be served within one code period of its
-channel, because a lane holds one pending dump per channel. Sixteen NH sync
-dumps in one epoch take about 1,500 clocks, against a period of 40 L
-clocks for a code of L chips. Sixteen loop jobs of up to 1,000 clocks fit
-a 1,023-chip period (40,920 clocks). The cases run sixteen channels on
-codes of 300 chips and more (busy_sequencer_access, random_channels).
-Shorter codes can lose dumps and deliver loop results late, which
-DUMP_OVERRUN and LOOP_LATE report.
+Loop results are in time when the sixteenth job of an epoch ends before
+the next epoch. With the loop job budget of 1,000 clocks and the first
+job sent about 100 clocks after the epoch, 16 x 1,000 + 100 <= 40 L needs
+L >= 403. The sequencer sends each job once and takes each result
+whenever it comes, so a longer job makes a result late (LOOP_LATE) but
+never a second job or a lost interval.
 
 Area
 ~~~~
 
-The figures are from a synthesis of dgn_chan_seq alone with syn/unit.sdc.
-Cells are assigned to a part by instance name, and the combinational cells
-that synthesis leaves without a name are listed apart.
-
-==================  ======  =========  ======================================
-Part                Cells   Registers  Macros
-==================  ======  =========  ======================================
-dgn_seq_sums        4,233   1,052      2 fakeregfile_128x64
-dgn_seq_sync        3,314   686        8 fakeregfile_128x64
-dgn_seq_channels    2,317   537
-dgn_seq_background  907     280
-dgn_seq_command     751     292
-dgn_seq_control     188     11         2 fakeregfile_32x46
-dgn_seq_registers   756     100        2 fakeram7_256x32, 1 fakeregfile_32x46
-dgn_seq_records     238     24         3 fakeregfile_32x46
-dgn_seq_reacq       545     179        1 fakeregfile_32x46
-dgn_chan_seq        2       2
-unnamed logic       3,306   0
-total               16,557  3,163      19 macros, 4,017 um2
-==================  ======  =========  ======================================
-
-The largest parts are the finished interval's output register in
-dgn_seq_sums (640 flops, kept because the loop job port is parallel) and
-the multiplexers of the per-channel flops, most of which have many writers.
+The unit figures will be those of a synthesis of dgn_chan_seq alone with
+syn/unit.sdc. The context memory takes eight fakeregfile_128x64 (2,202
+um2) and the written flags one fakeregfile_32x46 (82 um2), against 4,017
+um2 before.
 
 Loop processor
 --------------
