@@ -442,7 +442,11 @@ them, so the full-period dump then covers the second half. Secondary
 indices, symbols and rates do not change at a half dump.
 
 A lane delivers every dump to the sequencer within a small part of a
-period in normal operation. If delivery is held off past the channel's
+period in normal operation. Sixteen channels are served without a lost
+dump at code lengths of 128 chips and more, in every state and with the
+output FIFO full. A loop job takes at most 1,000 core clocks, so the
+loop results of sixteen channels reach their lanes before the next epoch
+at code lengths of 403 chips and more. If delivery is held off past the channel's
 next epoch, a dump can be lost. Each lost dump sets DUMP_OVERRUN and
 counts in DUMP_LOSSES, the dumps that are delivered keep their order,
 and which of the held dumps is lost depends on the lane's buffering.
@@ -514,7 +518,11 @@ Commands to one channel back to back           They are carried out in order. An
                                                write to COMMAND completes when the command
                                                has been written, within 48 clocks, and
                                                sets CHANNEL_STATUS[14]. The bit clears
-                                               when the command has been carried out.
+                                               when every command written has been
+                                               carried out. A channel holds two commands
+                                               not yet carried out, and a COMMAND write
+                                               while two are pending returns an error and
+                                               is not written.
                                                Its outcome (state, generation, missed
                                                arm) shows in CHANNEL_STATUS within
                                                1,000 core clocks.
@@ -776,19 +784,27 @@ record.
 Aided reacquisition
 ~~~~~~~~~~~~~~~~~~~
 
-Fallback 2 puts the channel in Reacquire. The lane keeps running at the
-rates of the Reacquire status record, which are the channel's latest
-rates, and the channel gives no loop job, lock test, correlation record or
-soft symbol in this state. A RATE_CODE write applies to the lane as for
-any running channel and does not change the job, and committed aiding is
-used from the next handoff on. A channel that falls back from NH sync,
+Fallback 2 puts the channel in Reacquire, where the lane coasts on the
+channel's aiding. Every full-period dump of the channel in Reacquire
+gives one coast job, a loop job in code-only mode on twelve zero sums.
+Its discriminators are zero, so it writes the carrier rate sat32(carrier
+aiding) and the code rate of Filters and rates with out_d = w1d, and
+those rates are applied at the next epoch as any loop result is. The
+active aiding is that of the job, so an AIDING_COMMIT completed in
+Reacquire takes effect from the next coast job. The Reacquire status
+record carries the deciding job's rates. A coast job gives no status
+record, lock change or fallback, and the channel gives no correlation
+record or soft symbol in this state. A RATE_CODE write applies to the
+lane as for any running channel until the next coast job, and does not
+change the reacquisition job. A channel that falls back from NH sync,
 because its synchronization failed, has no valid pilot index, so it takes
 fallback 0 in place of fallback 2. A channel in Track has one, whether it
 came through NH sync or was handed off straight into Track with its
 INIT_SECONDARY. The sequencer asks the engine for one pilot
 reacquisition job, formed from the first full-period dump of the channel
-in Reacquire. With p the dump's epoch position, P its period count and n
-its pilot index:
+in Reacquire at which the engine's channel request slot is free (a dump
+that finds it taken leaves the request to the next one). With p the
+dump's epoch position, P its period count and n its pilot index:
 
 - q = p + 1 is the position of the first sample of the next code period,
   which lies in period Q = P, or q = 0 and Q = P + 1 when p + 1 = N.
