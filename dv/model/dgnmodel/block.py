@@ -189,7 +189,10 @@ class Dgn:
             return
 
         requests, self._requests = self._requests, []
-        for k, request in sorted(requests, key=lambda item: item[0]):
+        for k, request in sorted(requests, key=lambda item: (item[0], item[1].channel)):
+            if not self.engine.slot_free():
+                continue
+            self.channels[request.channel].requested = True
             self._engine_events(self.engine.request(request, int(period[k]),
                                                     self.code_setup()))
         self._engine_events(self.engine.frames(block.i[begin:end], block.q[begin:end],

@@ -671,6 +671,10 @@ class Engine:
             self._start_next(period, code, events)
         return events
 
+    def slot_free(self):
+        """The engine holds one channel request that waits to be taken."""
+        return not self.requests
+
     def retire(self, channel, advances, code):
         """Drops the requests and the job of a channel formed before its latest generation
         advance.

@@ -290,6 +290,11 @@ class Channel:
                 self.half = dump
             return []
         if self.state == REACQUIRE:
+            # the coast job: code-only on zero sums, so the lane runs on the aiding
+            carrier_rate, code_rate, _, _ = self.loop.job(
+                [0] * 12, self.coefficients(), code_nominal, self.config,
+                track_mode=TRACK_CODE_ONLY)
+            self.lane.set_pending(carrier_rate, code_rate)
             if not self.requested:
                 self._request(dump)
             return []
@@ -301,9 +306,9 @@ class Channel:
         return self._track(dump, sums, code_nominal)
 
     def _request(self, dump):
-        """The reacquisition request of the first full-period dump in Reacquire."""
+        """The reacquisition request of a full-period dump in Reacquire; the engine takes
+        it only into a free request slot, and otherwise the next dump tries again."""
         code = self.lane.code
-        self.requested = True
         self.request = Reacquisition(self.index, self.generation, dump.position, dump.period,
                                      dump.pilot_index, code.sec_pilot_length, code.length,
                                      s32(self.reacquire_carrier),

@@ -638,3 +638,96 @@ def test_late_handoff_misses_its_arm_and_a_stale_one_is_dropped():
     assert [r.words[0] & 0x2FF for r in status] == [0x11, 0x210]
     assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_MISSED_ARM
     assert scene.read(regs.ARM_TIME) == 8 << 16 | 20
+
+
+# coasting on the aiding
+
+def test_reacquire_coasts_on_the_aiding_and_takes_a_commit():
+    scene = Scene(threshold=0xFFFF_FFFF, config=eng.reacq_config(coherent=40))
+    dgn = scene.dgn
+    assert not scene.write(regs.CARRIER_AIDING, 1000)
+    assert not scene.write(regs.CODE_AIDING, -700 & regs.MASK32)
+    assert not scene.write(regs.AIDING_COMMIT, 0)
+    scene.lose_lock()
+    channel = dgn.channels[scene.channel]
+    reacquire = [r for r in scene.records(regs.RECORD_STATUS, scene.channel)][-1]
+    assert state_of(reacquire) == regs.REACQUIRE
+    scene.run(2)
+    lane = channel.lane
+    w1d = channel.loop.w1d
+
+    # code only on zero sums: the carrier is the aiding, the code loop holds w1d
+    aid = (1000 * 37347542) >> 32 if channel.config.carrier_aided else 0
+    assert lane.carrier_rate == 1000
+    assert lane.code_rate == 0x4000_0000 - 700 + aid + w1d
+    assert [r.words[1:3] for r in by(dgn.records(), regs.RECORD_STATUS, scene.channel)] == []
+
+    # a commit applies from the next coast job, which the following epoch takes
+    assert not scene.write(regs.CARRIER_AIDING, -2500 & regs.MASK32)
+    assert not scene.write(regs.CODE_AIDING, 300)
+    assert not scene.write(regs.AIDING_COMMIT, 0)
+    assert lane.carrier_rate == 1000
+    scene.run(2)
+    aid = (-2500 * 37347542) >> 32 if channel.config.carrier_aided else 0
+    assert (signed(lane.carrier_rate), lane.code_rate) == (-2500, 0x4000_0000 + 300 + aid + w1d)
+    assert channel.loop.w1d == w1d
+    # the job keeps the rate of the Reacquire record, doubled by the request arithmetic
+    assert dgn.engine.run.job.request.rate == 2 * signed(reacquire.words[1])
+
+
+def test_rate_write_in_reacquire_holds_until_the_next_coast_job():
+    scene = Scene(threshold=0xFFFF_FFFF, config=eng.reacq_config(coherent=40))
+    dgn = scene.dgn
+    scene.lose_lock()
+    scene.run(1)
+    channel = dgn.channels[scene.channel]
+    coast = (channel.lane.pending_carrier, channel.lane.pending_code)
+    assert not scene.write(regs.RATE_CARRIER, 77)
+    assert not scene.write(regs.RATE_CODE, 0x4000_1000)
+    assert (channel.lane.pending_carrier, channel.lane.pending_code) == (77, 0x4000_1000)
+    # the period's epoch takes the write, and its dump's coast job writes the aiding again
+    scene.run(1)
+    assert (channel.lane.carrier_rate, channel.lane.code_rate) == (77, 0x4000_1000)
+    assert (channel.lane.pending_carrier, channel.lane.pending_code) == coast
+
+
+def test_a_taken_request_slot_leaves_the_request_to_a_later_dump():
+    # two channels on one signal, the second dumping a quarter period after the first
+    scene = Scene(threshold=0xFFFF_FFFF, config=eng.reacq_config(coherent=3))
+    dgn = scene.dgn
+    other = 6
+    for offset in (regs.LOCK_CONFIG, regs.PULLIN_CONFIG, regs.SYNC_CONFIG,
+                   regs.STATUS_INTERVAL):
+        assert not scene.write(offset, scene.read(offset), channel=other)
+    push_host_job(dgn, 40)
+    scene.hand_off()
+    for address, data in scene.start.writes(other):
+        assert not dgn.write(address, data)
+    assert not scene.write(regs.ARM_TIME, scene.read(regs.ARM_TIME) + scene.samples // 4,
+                           channel=other)
+    assert not scene.write(regs.INIT_CODE_PHASE, 0, channel=other)
+    assert not scene.write(regs.CONFIG, scene.read(regs.CONFIG), channel=other)
+    assert not scene.write(regs.COMMAND, regs.COMMAND_HANDOFF, channel=other)
+    scene.lock()
+    scene.run(1)
+    scene.turned = True
+    scene.run(3)
+    channels = [dgn.channels[c] for c in (scene.channel, other)]
+    assert [c.state for c in channels] == [regs.REACQUIRE] * 2
+    # the host job still runs, the first channel holds the slot, the second waits for it
+    assert len(dgn.engine.requests) == 1
+    assert [c.requested for c in channels] == [True, False]
+    waiting = dgn.engine.requests[0]
+    scene.run(60)
+    records = dgn.records()
+    peaks = [by(records, regs.RECORD_PEAKS, c) for c in (scene.channel, other)]
+    assert [len(p) for p in peaks] == [1, 1]
+    first, second = (runs[0] for runs in ([r for r in dgn.engine.finished_runs
+                                           if r.job.request is not None
+                                           and r.job.source == c]
+                                          for c in (scene.channel, other)))
+    assert first.job.request is waiting
+    # the second request comes from the dump that found the slot free, after the first
+    # channel's job was taken
+    assert second.job.request.reference > first.job.request.reference + 10
+    assert peaks[1][0].words[1] > peaks[0][0].words[1]
