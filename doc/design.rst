@@ -99,7 +99,9 @@ The sequencer drives one stream (m_ctl_data, m_ctl_last) to all lanes
 with a valid and a ready per lane. The header holds the operation, the
 channel's slot in the lane, the generation, the half-period dump flag,
 the secondary mask, SPACING and the period (DGN_CTL_* in
-rtl/dgn_defs.vh).
+rtl/dgn_defs.vh). SPACING and the period share bits [17:16]. The period
+is sent only in RATE and SECONDARY headers, SPACING in the others, and a
+lane reads each only from those operations.
 
 ==========  =====  ==================================================
 Operation   Words  Words after the header

@@ -125,7 +125,8 @@ read as zero and ignore writes.
 The longest access completes within 64 core clocks, whether or not samples
 are arriving. Accesses to global registers complete in two cycles. An
 access to a unit window that gets no answer within 64 clocks completes
-with an error.
+with an error. An access to a channel register completes within 48 core
+clocks, whatever the channel or the loop processor is doing.
 
 Register map
 ------------
@@ -658,7 +659,9 @@ same secondary chip and data symbol. No secondary chip is wiped in
 pull-in. Each period ends with one loop job of the channel, a FLL job for
 the first FLL periods (PULLIN_CONFIG[7:0]) and a Costas job for the next
 Costas periods (PULLIN_CONFIG[15:8]). The channel then goes to NH sync
-and the half dumps stop.
+and the half dumps stop. With both counts at 0 the channel enters Pull-in
+and NH sync on the same sample, with a status record for each, and makes
+no half dump.
 
 A FLL job uses the prompt sums of the two halves, (PI1, PQ1, DI1, DQ1)
 and (PI2, PQ2, DI2, DQ2). They are shifted right by the smallest s >= 0
@@ -793,7 +796,7 @@ those rates are applied at the next epoch as any loop result is. The
 active aiding is that of the job, so an AIDING_COMMIT completed in
 Reacquire takes effect from the next coast job. The Reacquire status
 record carries the deciding job's rates. A coast job gives no status
-record, lock change or fallback, and the channel gives no correlation
+record, lock change or fallback, does not count towards STATUS_INTERVAL, and the channel gives no correlation
 record or soft symbol in this state. A RATE_CODE write applies to the
 lane as for any running channel until the next coast job, and does not
 change the reacquisition job. A channel that falls back from NH sync,
@@ -956,7 +959,7 @@ an idle channel advances the generation and gives no record. The period
 field of an Armed record, and of an Idle record after a stop or a missed
 arm, is the period count when the event was handled, so only their order
 is defined. An Idle record carries the rates of the channel's latest
-status record.
+status record, or those of a RATE_CODE write made after it.
 
 Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number (the
 generation for a channel's reacquisition job) and [4] detected, word 2 the period count at the start of the last group,
