@@ -33,6 +33,7 @@ rtl/dgn_loop_cusum.v
 rtl/dgn_loop_status.v
 rtl/dgn_loop_operation.v
 rtl/dgn_loop_carry_select.v
+rtl/dgn_loop_receive.v
 rtl/dgn_loop_proc.v
 rtl/dgn_acq_capture.v
 rtl/dgn_acq_replay.v

@@ -2,7 +2,8 @@
 `include "dgn_loop_defs.vh"
 
 module dgn_loop_proc #(
-    parameter CHANNELS = `DGN_CHANNELS
+    parameter CHANNELS = `DGN_CHANNELS,
+    parameter LANES    = `DGN_LANES
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -16,21 +17,14 @@ module dgn_loop_proc #(
     output wire                   s_cfg_error,
     output wire [`DGN_DATA_W-1:0] s_cfg_rdata,
 
-    input  wire                            s_job_valid,
-    output wire                            s_job_ready,
-    input  wire [     `DGN_JOB_TYPE_W-1:0] s_job_type,
-    input  wire [      `DGN_CHANNEL_W-1:0] s_job_channel,
-    input  wire [          `DGN_GEN_W-1:0] s_job_generation,
-    input  wire [    `DGN_JOB_FLAGS_W-1:0] s_job_flags,
-    input  wire [   `DGN_PERIOD_LOW_W-1:0] s_job_period,
-    input  wire [`DGN_COHERENT_SUMS_W-1:0] s_job_sums,
-    input  wire [    `DGN_HALF_SUMS_W-1:0] s_job_half_sums,
-    input  wire [         `DGN_RATE_W-1:0] s_job_init_carrier,
-    input  wire [         `DGN_RATE_W-1:0] s_job_init_code,
+    input  wire                   s_job_valid,
+    output wire                   s_job_ready,
+    input  wire [`DGN_WORD_W-1:0] s_job_data,
+    input  wire                   s_job_last,
 
-    output wire                         m_rate_valid,
-    input  wire                         m_rate_ready,
-    output wire [   `DGN_CHANNEL_W-1:0] m_rate_channel,
+    output wire [            LANES-1:0] m_rate_valid,
+    input  wire [            LANES-1:0] m_rate_ready,
+    output wire [      `DGN_SLOT_W-1:0] m_rate_slot,
     output wire [       `DGN_GEN_W-1:0] m_rate_generation,
     output wire [      `DGN_RATE_W-1:0] m_rate_carrier,
     output wire [      `DGN_RATE_W-1:0] m_rate_code,
@@ -214,6 +208,59 @@ module dgn_loop_proc #(
   localparam [STATE_W-1:0] CHECK_GENERATION = `DGN_LOOP_CHECK_GENERATION;
   localparam [STATE_W-1:0] WRITE_GENERATION = `DGN_LOOP_WRITE_GENERATION;
 
+
+  // job words
+  wire                            receive_busy;
+  wire                            job_valid;
+  wire                            job_done;
+  wire [     `DGN_JOB_TYPE_W-1:0] job_type;
+  wire [      `DGN_CHANNEL_W-1:0] job_channel;
+  wire [          `DGN_GEN_W-1:0] job_generation;
+  wire [    `DGN_JOB_FLAGS_W-1:0] job_flags;
+  wire [   `DGN_PERIOD_LOW_W-1:0] job_period;
+  wire [`DGN_COHERENT_SUMS_W-1:0] job_sums;
+  wire [    `DGN_HALF_SUMS_W-1:0] job_half_sums;
+  wire [         `DGN_RATE_W-1:0] job_init_carrier;
+  wire [         `DGN_RATE_W-1:0] job_init_code;
+
+  dgn_loop_receive u_receive (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_job_valid     (s_job_valid),
+      .s_job_ready     (s_job_ready),
+      .s_job_data      (s_job_data),
+      .s_job_last      (s_job_last),
+      .busy            (receive_busy),
+      .job_valid       (job_valid),
+      .job_done        (job_done),
+      .job_type        (job_type),
+      .job_channel     (job_channel),
+      .job_generation  (job_generation),
+      .job_flags       (job_flags),
+      .job_period      (job_period),
+      .job_sums        (job_sums),
+      .job_half_sums   (job_half_sums),
+      .job_init_carrier(job_init_carrier),
+      .job_init_code   (job_init_code)
+  );
+
+  // job activity, read only by the bound checker and the unit testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire job_idle;
+  wire job_running;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // rate writes go to the lane that holds the channel
+  wire rate_valid;
+  wire rate_ready = |(m_rate_ready & m_rate_valid);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rate
+      assign m_rate_valid[lane] = rate_valid && (job_channel[`DGN_CHANNEL_W-1:`DGN_SLOT_W] == lane);
+    end
+  endgenerate
+
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [STEP_W-1:0] step_reg;
@@ -275,23 +322,23 @@ module dgn_loop_proc #(
   reg [CN0_W-1:0] cn0_next;
 
   // job fields
-  wire [`DGN_JOB_FLAGS_W-1:0] flags = s_job_flags;
-  wire is_track = s_job_type == `DGN_JOB_TRACK;
-  wire is_init = s_job_type == `DGN_JOB_INIT;
-  wire is_stop = s_job_type == `DGN_JOB_STOP;
-  wire is_fll = s_job_type == `DGN_JOB_FLL;
-  wire is_costas = s_job_type == `DGN_JOB_COSTAS;
-  wire is_resume = s_job_type == `DGN_JOB_RESUME;
+  wire [`DGN_JOB_FLAGS_W-1:0] flags = job_flags;
+  wire is_track = job_type == `DGN_JOB_TRACK;
+  wire is_init = job_type == `DGN_JOB_INIT;
+  wire is_stop = job_type == `DGN_JOB_STOP;
+  wire is_fll = job_type == `DGN_JOB_FLL;
+  wire is_costas = job_type == `DGN_JOB_COSTAS;
+  wire is_resume = job_type == `DGN_JOB_RESUME;
   wire carrier_aided = flags[`DGN_JOB_CARRIER_AIDED];
   wire carrier_order3 = is_track && flags[`DGN_JOB_CARRIER_ORDER3];
   wire code_order2 = flags[`DGN_JOB_CODE_ORDER2];
   wire code_only = is_track && flags[`DGN_JOB_TRACK_MODE] == `DGN_TRACK_CODE_ONLY;
   wire dual_carrier = is_track && flags[`DGN_JOB_TRACK_MODE] == `DGN_TRACK_DUAL_CUSUM;
 
-  wire [SUM_W-1:0] sum_ppi = s_job_sums[`DGN_SUM_PPI*SUM_W+:SUM_W];
-  wire [SUM_W-1:0] sum_ppq = s_job_sums[`DGN_SUM_PPQ*SUM_W+:SUM_W];
-  wire [SUM_W-1:0] sum_dpi = s_job_sums[`DGN_SUM_DPI*SUM_W+:SUM_W];
-  wire [SUM_W-1:0] sum_dpq = s_job_sums[`DGN_SUM_DPQ*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] sum_ppi = job_sums[`DGN_SUM_PPI*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] sum_ppq = job_sums[`DGN_SUM_PPQ*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] sum_dpi = job_sums[`DGN_SUM_DPI*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] sum_dpq = job_sums[`DGN_SUM_DPQ*SUM_W+:SUM_W];
 
   // normalization shifts from the spread of the values seen
   reg [SHIFT_W-1:0] code_shift;
@@ -325,8 +372,8 @@ module dgn_loop_proc #(
       .MUL_W   (MUL_W)
   ) u_select (
       .clk             (clk),
-      .sums            (s_job_sums),
-      .half_sums       (s_job_half_sums),
+      .sums            (job_sums),
+      .half_sums       (job_half_sums),
       .select          (select_reg),
       .difference_index(difference_reg),
       .shift           (shift_reg),
@@ -422,7 +469,7 @@ module dgn_loop_proc #(
   wire [`DGN_DATA_W-1:0] ram_rdata;
   // rows below the generation row are never filled, so they read as zero until the first INIT
   wire [`DGN_DATA_W-1:0] read_data = read_zero_reg ? {`DGN_DATA_W{1'b0}} : ram_rdata;
-  wire current = read_data[GEN_W-1:0] == s_job_generation;
+  wire current = read_data[GEN_W-1:0] == job_generation;
 
   // cusum on the data minus pilot phase
   wire cusum_step = (state_reg >= READ_DRIFT) && (state_reg <= CUSUM_ERROR);
@@ -615,8 +662,8 @@ module dgn_loop_proc #(
       ({ACC_W{|(planned_source & SOURCE_CODE_RATE)}} &
        {{HEAD_W{code_rate_reg[RATE_W-1]}}, code_rate_reg}) |
       ({ACC_W{|(planned_source & SOURCE_INIT_CARRIER)}} &
-       {{HEAD_W{s_job_init_carrier[RATE_W-1]}}, s_job_init_carrier}) |
-      ({ACC_W{|(planned_source & SOURCE_INIT_CODE)}} & {{HEAD_W{1'b0}}, s_job_init_code}) |
+       {{HEAD_W{job_init_carrier[RATE_W-1]}}, job_init_carrier}) |
+      ({ACC_W{|(planned_source & SOURCE_INIT_CODE)}} & {{HEAD_W{1'b0}}, job_init_code}) |
       ({ACC_W{|(planned_source & SOURCE_Z)}} &
        {{(ACC_W - ANGLE_W) {cordic_z[ANGLE_W-1]}}, cordic_z}) |
       ({ACC_W{|(planned_source & SOURCE_ANGLE)}} &
@@ -670,7 +717,7 @@ module dgn_loop_proc #(
       .job_ram_request (ram_request),
       .job_ram_priority(state_reg == READ_CODE_AIDING),
       .job_ram_write   (ram_write),
-      .job_ram_channel (s_job_channel),
+      .job_ram_channel (job_channel),
       .job_ram_row     (ram_row),
       .job_ram_wdata   (ram_wdata),
       .job_ram_grant   (ram_grant),
@@ -693,7 +740,7 @@ module dgn_loop_proc #(
       .is_fll     (is_fll),
       .is_costas  (is_costas),
       .saturated  (acc_sat),
-      .generation (s_job_generation),
+      .generation (job_generation),
       .h_reg      (h_reg),
       .moment2_reg(moment2_reg),
       .moment4_reg(moment4_reg),
@@ -712,7 +759,7 @@ module dgn_loop_proc #(
   always @(*) begin
     state_next          = state_reg;
     read_pending_next   = ram_grant && !ram_write;
-    read_zero_next      = (ram_row < GENERATION_ROW) && !started_reg[s_job_channel];
+    read_zero_next      = (ram_row < GENERATION_ROW) && !started_reg[job_channel];
     read_dest_next      = ram_dest;
     shift_next          = shift_reg;
     spread_next         = spread_reg;
@@ -807,7 +854,7 @@ module dgn_loop_proc #(
       IDLE: begin
         toggled_next = 1'b0;
         change_next  = 1'b0;
-        if (s_job_valid) begin
+        if (job_valid) begin
           if (is_init) state_next = READ_CARRIER_AIDING;
           else if (is_resume) state_next = READ_LOCK;
           else if (is_stop) state_next = WRITE_GENERATION;
@@ -1007,7 +1054,7 @@ module dgn_loop_proc #(
       WRITE_W2C:         if (ram_grant) state_next = WRITE_GP;
 
       // rate write
-      SEND_RATE: if (m_rate_ready) state_next = is_track ? READ_LOCK_CONFIG : SEND_RESULT;
+      SEND_RATE: if (rate_ready) state_next = is_track ? READ_LOCK_CONFIG : SEND_RESULT;
 
       // phase lock test
       READ_LOCK_CONFIG: if (ram_grant) state_next = READ_CN0_CONFIG;
@@ -1247,30 +1294,32 @@ module dgn_loop_proc #(
   end
 
   // whether a channel's loop state rows hold anything yet
-  wire job_start = state_reg == IDLE && s_job_valid;
+  wire job_start = state_reg == IDLE && job_valid;
   always @(posedge clk) begin
     if (!rst_n) begin
       started_reg <= {CHANNELS{1'b0}};
     end else if (job_start && is_init) begin
-      started_reg[s_job_channel] <= 1'b1;
+      started_reg[job_channel] <= 1'b1;
     end
   end
 
-  assign s_job_ready           = state_reg == DONE;
+  assign job_done              = state_reg == DONE;
+  assign job_idle              = !receive_busy && (state_reg == IDLE);
+  assign job_running           = state_reg != IDLE;
 
-  assign m_rate_valid          = state_reg == SEND_RATE;
-  assign m_rate_channel        = s_job_channel;
-  assign m_rate_generation     = s_job_generation;
+  assign rate_valid            = state_reg == SEND_RATE;
+  assign m_rate_slot           = job_channel[`DGN_SLOT_W-1:0];
+  assign m_rate_generation     = job_generation;
   assign m_rate_carrier        = carrier_rate_reg;
   assign m_rate_code           = code_rate_reg;
-  assign m_rate_period         = s_job_period;
+  assign m_rate_period         = job_period;
 
   assign m_result_valid        = state_reg == SEND_RESULT;
-  assign m_result_channel      = s_job_channel;
-  assign m_result_generation   = s_job_generation;
+  assign m_result_channel      = job_channel;
+  assign m_result_generation   = job_generation;
   assign m_result_carrier_rate = carrier_rate_reg;
   assign m_result_code_rate    = code_rate_reg;
-  assign m_result_period       = s_job_period;
+  assign m_result_period       = job_period;
   assign m_result_lock         = is_track && locked_reg;
   assign m_result_lock_change  = is_track && change_reg;
   assign m_result_cn0          = cn0_reg;

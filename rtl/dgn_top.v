@@ -116,9 +116,7 @@ module dgn_top #(
   wire [      `DGN_PERIOD_LOW_W-1:0] ctl_period;
 
   // rate writes from the loop processor
-  wire                               rate_valid;
-  wire                               rate_ready;
-  wire [         `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [            `DGN_SLOT_W-1:0] rate_slot;
   wire [             `DGN_GEN_W-1:0] rate_generation;
   wire [            `DGN_RATE_W-1:0] rate_carrier;
   wire [            `DGN_RATE_W-1:0] rate_code;
@@ -163,15 +161,8 @@ module dgn_top #(
   // loop jobs and results
   wire                               job_valid;
   wire                               job_ready;
-  wire [        `DGN_JOB_TYPE_W-1:0] job_type;
-  wire [         `DGN_CHANNEL_W-1:0] job_channel;
-  wire [             `DGN_GEN_W-1:0] job_generation;
-  wire [       `DGN_JOB_FLAGS_W-1:0] job_flags;
-  wire [      `DGN_PERIOD_LOW_W-1:0] job_period;
-  wire [   `DGN_COHERENT_SUMS_W-1:0] job_sums;
-  wire [       `DGN_HALF_SUMS_W-1:0] job_half_sums;
-  wire [            `DGN_RATE_W-1:0] job_init_carrier;
-  wire [            `DGN_RATE_W-1:0] job_init_code;
+  wire [            `DGN_WORD_W-1:0] job_data;
+  wire                               job_last;
 
   wire                               result_valid;
   wire                               result_ready;
@@ -256,9 +247,6 @@ module dgn_top #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign lane_rate_valid[lane] = rate_valid &&
-          (rate_channel[`DGN_CHANNEL_W-1:`DGN_SLOT_W] == lane);
-
       dgn_lane #(
           .LANE    (lane),
           .CHANNELS(LANE_CHANNELS)
@@ -299,7 +287,7 @@ module dgn_top #(
           .s_ctl_period        (ctl_period),
           .s_rate_valid        (lane_rate_valid[lane]),
           .s_rate_ready        (lane_rate_ready[lane]),
-          .s_rate_channel      (rate_channel[`DGN_SLOT_W-1:0]),
+          .s_rate_channel      (rate_slot),
           .s_rate_generation   (rate_generation),
           .s_rate_carrier      (rate_carrier),
           .s_rate_code         (rate_code),
@@ -339,8 +327,6 @@ module dgn_top #(
       );
     end
   endgenerate
-
-  assign rate_ready = |(lane_rate_ready & lane_rate_valid);
 
   dgn_chan_seq #(
       .LANES        (LANES),
@@ -395,15 +381,8 @@ module dgn_top #(
       .m_ctl_period         (ctl_period),
       .m_job_valid          (job_valid),
       .m_job_ready          (job_ready),
-      .m_job_type           (job_type),
-      .m_job_channel        (job_channel),
-      .m_job_generation     (job_generation),
-      .m_job_flags          (job_flags),
-      .m_job_period         (job_period),
-      .m_job_sums           (job_sums),
-      .m_job_half_sums      (job_half_sums),
-      .m_job_init_carrier   (job_init_carrier),
-      .m_job_init_code      (job_init_code),
+      .m_job_data           (job_data),
+      .m_job_last           (job_last),
       .s_result_valid       (result_valid),
       .s_result_ready       (result_ready),
       .s_result_channel     (result_channel),
@@ -444,7 +423,10 @@ module dgn_top #(
       .missed_arm_event     (missed_arm_event)
   );
 
-  dgn_loop_proc u_loop_proc (
+  dgn_loop_proc #(
+      .CHANNELS(LANES * LANE_CHANNELS),
+      .LANES   (LANES)
+  ) u_loop_proc (
       .clk                  (core_clk),
       .rst_n                (core_rst_sync_n),
       .code_nominal         (code_nominal),
@@ -457,18 +439,11 @@ module dgn_top #(
       .s_cfg_rdata          (cfg_loop_rdata),
       .s_job_valid          (job_valid),
       .s_job_ready          (job_ready),
-      .s_job_type           (job_type),
-      .s_job_channel        (job_channel),
-      .s_job_generation     (job_generation),
-      .s_job_flags          (job_flags),
-      .s_job_period         (job_period),
-      .s_job_sums           (job_sums),
-      .s_job_half_sums      (job_half_sums),
-      .s_job_init_carrier   (job_init_carrier),
-      .s_job_init_code      (job_init_code),
-      .m_rate_valid         (rate_valid),
-      .m_rate_ready         (rate_ready),
-      .m_rate_channel       (rate_channel),
+      .s_job_data           (job_data),
+      .s_job_last           (job_last),
+      .m_rate_valid         (lane_rate_valid),
+      .m_rate_ready         (lane_rate_ready),
+      .m_rate_slot          (rate_slot),
       .m_rate_generation    (rate_generation),
       .m_rate_carrier       (rate_carrier),
       .m_rate_code          (rate_code),

@@ -53,19 +53,12 @@ module dgn_loop_tb;
 
   logic s_job_valid = 1'b0;
   logic s_job_ready;
-  logic [`DGN_JOB_TYPE_W-1:0] s_job_type = '0;
-  logic [`DGN_CHANNEL_W-1:0] s_job_channel = '0;
-  logic [`DGN_GEN_W-1:0] s_job_generation = '0;
-  logic [`DGN_JOB_FLAGS_W-1:0] s_job_flags = '0;
-  logic [`DGN_PERIOD_LOW_W-1:0] s_job_period = '0;
-  logic [`DGN_COHERENT_SUMS_W-1:0] s_job_sums = '0;
-  logic [`DGN_HALF_SUMS_W-1:0] s_job_half_sums = '0;
-  logic [`DGN_RATE_W-1:0] s_job_init_carrier = '0;
-  logic [`DGN_RATE_W-1:0] s_job_init_code = '0;
+  logic [`DGN_WORD_W-1:0] s_job_data = '0;
+  logic s_job_last = 1'b0;
 
-  logic m_rate_valid;
-  logic m_rate_ready = 1'b0;
-  logic [`DGN_CHANNEL_W-1:0] m_rate_channel;
+  logic [`DGN_LANES-1:0] m_rate_valid;
+  logic [`DGN_LANES-1:0] m_rate_ready = '0;
+  logic [`DGN_SLOT_W-1:0] m_rate_slot;
   logic [`DGN_GEN_W-1:0] m_rate_generation;
   logic [`DGN_RATE_W-1:0] m_rate_carrier;
   logic [`DGN_RATE_W-1:0] m_rate_code;
@@ -97,18 +90,11 @@ module dgn_loop_tb;
       .s_cfg_rdata          (s_cfg_rdata),
       .s_job_valid          (s_job_valid),
       .s_job_ready          (s_job_ready),
-      .s_job_type           (s_job_type),
-      .s_job_channel        (s_job_channel),
-      .s_job_generation     (s_job_generation),
-      .s_job_flags          (s_job_flags),
-      .s_job_period         (s_job_period),
-      .s_job_sums           (s_job_sums),
-      .s_job_half_sums      (s_job_half_sums),
-      .s_job_init_carrier   (s_job_init_carrier),
-      .s_job_init_code      (s_job_init_code),
+      .s_job_data           (s_job_data),
+      .s_job_last           (s_job_last),
       .m_rate_valid         (m_rate_valid),
       .m_rate_ready         (m_rate_ready),
-      .m_rate_channel       (m_rate_channel),
+      .m_rate_slot          (m_rate_slot),
       .m_rate_generation    (m_rate_generation),
       .m_rate_carrier       (m_rate_carrier),
       .m_rate_code          (m_rate_code),
@@ -149,7 +135,8 @@ module dgn_loop_tb;
   // random backpressure on both output ports
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    m_rate_ready <= $urandom_range(99) < ready_percent;
+    for (int lane = 0; lane < `DGN_LANES; lane++)
+    m_rate_ready[lane] <= $urandom_range(99) < ready_percent;
     m_result_ready <= $urandom_range(99) < ready_percent;
   end
 
@@ -177,8 +164,18 @@ module dgn_loop_tb;
   bit rate_stalled = 1'b0;
   bit result_stalled = 1'b0;
 
+  wire rate_any = |m_rate_valid;
+  wire rate_fire = |(m_rate_valid & m_rate_ready);
+  wire rate_lane = m_rate_valid[1];
+  wire [`DGN_CHANNEL_W-1:0] m_rate_channel = {rate_lane, m_rate_slot};
   wire [127:0] rate_payload = {
-    40'd0, m_rate_channel, m_rate_generation, m_rate_carrier, m_rate_code, m_rate_period
+    38'd0,
+    m_rate_valid,
+    m_rate_channel,
+    m_rate_generation,
+    m_rate_carrier,
+    m_rate_code,
+    m_rate_period
   };
   wire [127:0] result_payload = {
     22'd0,
@@ -194,16 +191,17 @@ module dgn_loop_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rate_stalled && (!m_rate_valid || rate_payload != rate_held))
+      if (rate_stalled && (!rate_any || rate_payload != rate_held))
         fail("rate write changed while stalled");
+      if ($countones(m_rate_valid) > 1) fail("rate write to two lanes");
       if (result_stalled && (!m_result_valid || result_payload != result_held))
         fail("result changed while stalled");
-      rate_stalled <= m_rate_valid && !m_rate_ready;
+      rate_stalled <= rate_any && !rate_fire;
       result_stalled <= m_result_valid && !m_result_ready;
       rate_held <= rate_payload;
       result_held <= result_payload;
 
-      if (m_rate_valid && m_rate_ready) begin
+      if (rate_fire) begin
         if (!job_open) fail("rate write without a job");
         rate_fires <= rate_fires + 1;
         rate_cycle <= cycle;
@@ -259,36 +257,78 @@ module dgn_loop_tb;
   task automatic run_job(input logic [31:0] field[JobFields]);
     int clocks = 0;
     int held = 0;
-    @(negedge clk);
-    s_job_valid = 1'b1;
-    s_job_type = field[FieldType][`DGN_JOB_TYPE_W-1:0];
-    s_job_channel = field[FieldChannel][`DGN_CHANNEL_W-1:0];
-    s_job_generation = field[FieldGeneration][`DGN_GEN_W-1:0];
-    s_job_flags = field[FieldFlags][`DGN_JOB_FLAGS_W-1:0];
-    s_job_period = field[FieldPeriod][`DGN_PERIOD_LOW_W-1:0];
-    for (int k = 0; k < `DGN_SUMS; k++)
-      s_job_sums[k*`DGN_COHERENT_W+:`DGN_COHERENT_W] = field[FieldSums+k];
-    for (int k = 0; k < 4; k++) s_job_half_sums[k*32+:32] = field[FieldHalf+k];
-    s_job_init_carrier = field[FieldInitCarrier];
-    s_job_init_code = field[FieldInitCode];
+    int count;
+    int sent = 0;
+    logic [`DGN_WORD_W-1:0] words[`DGN_JOB_FLL_WORDS];
+    logic [`DGN_JOB_TYPE_W-1:0] job_type;
+
+    // header and payload words
+    job_type = field[FieldType][`DGN_JOB_TYPE_W-1:0];
+    words[0] = '0;
+    words[0][`DGN_JOB_HDR_TYPE] = job_type;
+    words[0][`DGN_JOB_HDR_CHANNEL] = field[FieldChannel][`DGN_CHANNEL_W-1:0];
+    words[0][`DGN_JOB_HDR_GENERATION] = field[FieldGeneration][`DGN_GEN_W-1:0];
+    words[0][`DGN_JOB_HDR_FLAGS] = field[FieldFlags][`DGN_JOB_FLAGS_W-1:0];
+    words[0][`DGN_JOB_HDR_PERIOD] = field[FieldPeriod][`DGN_PERIOD_LOW_W-1:0];
+    for (int k = 0; k < `DGN_SUMS; k++) words[1+k] = field[FieldSums+k];
+    for (int k = 0; k < 4; k++) words[1+`DGN_SUMS+k] = field[FieldHalf+k];
+    case (job_type)
+      `DGN_JOB_TRACK, `DGN_JOB_COSTAS: count = `DGN_JOB_SUM_WORDS;
+      `DGN_JOB_FLL: count = `DGN_JOB_FLL_WORDS;
+      `DGN_JOB_INIT: begin
+        count = `DGN_JOB_INIT_WORDS;
+        words[1] = field[FieldInitCarrier];
+        words[2] = field[FieldInitCode];
+      end
+      default: count = 1;
+    endcase
+
     rate_fires = 0;
     result_fires = 0;
     job_open = 1'b1;
-    forever begin
-      @(posedge clk);
+
+    // the header waits for ready, then one word a clock while ready stays high
+    @(negedge clk);
+    while (!s_job_ready) begin
+      @(negedge clk);
       clocks++;
-      if ((m_rate_valid && !m_rate_ready) || (m_result_valid && !m_result_ready)) held++;
-      if (s_job_ready) break;
+      if (clocks > JobClocks) begin
+        fail("job never taken");
+        break;
+      end
+    end
+    while (sent < count) begin
+      bit taken;
+      s_job_valid = 1'b1;
+      s_job_data = words[sent];
+      s_job_last = sent == count - 1;
+      taken = s_job_ready;
+      @(negedge clk);
+      clocks++;
+      if (taken) sent++;
+      if (clocks > JobClocks) begin
+        fail("job words not taken");
+        break;
+      end
+    end
+    s_job_valid = 1'b0;
+    s_job_last  = 1'b0;
+    s_job_data  = $urandom;
+
+    // a job is finished when the processor has nothing left to do
+    forever begin
+      if ((rate_any && !rate_fire) || (m_result_valid && !m_result_ready)) held++;
+      if (dut.job_idle) break;
+      @(negedge clk);
+      clocks++;
       if (clocks > JobClocks) begin
         fail("job did not finish");
         break;
       end
     end
-    @(negedge clk);
-    s_job_valid = 1'b0;
     job_open = 1'b0;
     jobs++;
-    if (clocks - held > longest[s_job_type]) longest[s_job_type] = clocks - held;
+    if (clocks - held > longest[job_type]) longest[job_type] = clocks - held;
 
     if (field[FieldOutputs] == 0) begin
       compare("rate writes", rate_fires, 0);
