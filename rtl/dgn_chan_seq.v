@@ -57,17 +57,10 @@ module dgn_chan_seq #(
     output wire [                   1:0] m_ctl_secondary_mask,
     output wire [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
 
-    output wire                            m_job_valid,
-    input  wire                            m_job_ready,
-    output wire [     `DGN_JOB_TYPE_W-1:0] m_job_type,
-    output wire [      `DGN_CHANNEL_W-1:0] m_job_channel,
-    output wire [          `DGN_GEN_W-1:0] m_job_generation,
-    output wire [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
-    output wire [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
-    output wire [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
-    output wire [    `DGN_HALF_SUMS_W-1:0] m_job_half_sums,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_code,
+    output wire                   m_job_valid,
+    input  wire                   m_job_ready,
+    output wire [`DGN_WORD_W-1:0] m_job_data,
+    output wire                   m_job_last,
 
     input  wire                         s_result_valid,
     output wire                         s_result_ready,
@@ -209,6 +202,19 @@ module dgn_chan_seq #(
   wire [              `DGN_RATE_W-1:0] status_code;
   wire [               `DGN_CN0_W-1:0] status_cn0;
   wire                                 clear_skip;
+
+  // job held for the loop processor until it is finished
+  wire                                 held_job_valid;
+  wire                                 held_job_ready;
+  wire [          `DGN_JOB_TYPE_W-1:0] held_job_type;
+  wire [           `DGN_CHANNEL_W-1:0] held_job_channel;
+  wire [               `DGN_GEN_W-1:0] held_job_generation;
+  wire [         `DGN_JOB_FLAGS_W-1:0] held_job_flags;
+  wire [        `DGN_PERIOD_LOW_W-1:0] held_job_period;
+  wire [     `DGN_COHERENT_SUMS_W-1:0] held_job_sums;
+  wire [         `DGN_HALF_SUMS_W-1:0] held_job_half_sums;
+  wire [              `DGN_RATE_W-1:0] held_job_init_carrier;
+  wire [              `DGN_RATE_W-1:0] held_job_init_code;
 
   // loop jobs of the executor
   wire                                 exec_job_valid;
@@ -554,9 +560,9 @@ module dgn_chan_seq #(
       .m_rec_ready     (m_rec_ready),
       .m_rec_data      (m_rec_data),
       .m_rec_last      (m_rec_last),
-      .job_valid       (m_job_valid),
-      .job_channel     (m_job_channel),
-      .job_generation  (m_job_generation)
+      .job_valid       (held_job_valid),
+      .job_channel     (held_job_channel),
+      .job_generation  (held_job_generation)
   );
 
   // loop job port, INIT, STOP and RESUME jobs go first and hold back the channel's
@@ -567,7 +573,7 @@ module dgn_chan_seq #(
 
   reg [1:0] job_owner_reg;
   reg [1:0] job_owner_next;
-  wire job_transfer = m_job_valid && m_job_ready;
+  wire job_transfer = held_job_valid && held_job_ready;
   wire job_exec = job_owner_reg == JOB_EXEC;
   wire job_track = job_owner_reg == JOB_TRACK;
 
@@ -589,24 +595,45 @@ module dgn_chan_seq #(
     end
   end
 
-  assign m_job_valid = job_owner_reg != JOB_NONE;
-  assign m_job_type = job_exec ? exec_job_type : out_indices[31:29];
-  assign m_job_channel = job_exec ? exec_job_channel : out_channel;
-  assign m_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
-  assign m_job_flags = job_exec ? exec_job_flags : out_flags;
-  assign m_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
-  assign m_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
-  assign m_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
+  assign held_job_valid = job_owner_reg != JOB_NONE;
+  assign held_job_type = job_exec ? exec_job_type : out_indices[31:29];
+  assign held_job_channel = job_exec ? exec_job_channel : out_channel;
+  assign held_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
+  assign held_job_flags = job_exec ? exec_job_flags : out_flags;
+  assign held_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
+  assign held_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
+  assign held_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
 
   // a result belongs to the interval job still on the port
   assign job_transition = (job_track && (s_result_channel == out_channel)) ?
       out_indices[22:21] : 2'd0;
-  assign m_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
-  assign m_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
+  assign held_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
+  assign held_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
 
   assign exec_job_ready = job_exec && job_transfer;
   assign track_ready = job_track && job_transfer;
   assign track_locked = job_track;
 
+  dgn_seq_job_words u_job_words (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_job_valid       (held_job_valid),
+      .s_job_ready       (held_job_ready),
+      .s_job_type        (held_job_type),
+      .s_job_channel     (held_job_channel),
+      .s_job_generation  (held_job_generation),
+      .s_job_flags       (held_job_flags),
+      .s_job_period      (held_job_period),
+      .s_job_sums        (held_job_sums),
+      .s_job_half_sums   (held_job_half_sums),
+      .s_job_init_carrier(held_job_init_carrier),
+      .s_job_init_code   (held_job_init_code),
+      .result_fire       (s_result_valid && s_result_ready),
+      .result_channel    (s_result_channel),
+      .m_job_valid       (m_job_valid),
+      .m_job_ready       (m_job_ready),
+      .m_job_data        (m_job_data),
+      .m_job_last        (m_job_last)
+  );
 
 endmodule
