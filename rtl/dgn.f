@@ -21,6 +21,7 @@ rtl/dgn_seq_background.v
 rtl/dgn_seq_control.v
 rtl/dgn_seq_sync.v
 rtl/dgn_seq_reacq.v
+rtl/dgn_seq_job_words.v
 rtl/dgn_chan_seq.v
 rtl/dgn_multiplier.v
 rtl/dgn_cordic.v
@@ -33,6 +34,7 @@ rtl/dgn_loop_cusum.v
 rtl/dgn_loop_status.v
 rtl/dgn_loop_operation.v
 rtl/dgn_loop_carry_select.v
+rtl/dgn_loop_receive.v
 rtl/dgn_loop_proc.v
 rtl/dgn_acq_capture.v
 rtl/dgn_acq_replay.v
