@@ -250,9 +250,10 @@ Every address, enable and mask input of both memories comes from a
 register through at most one gate, and so does the pipeline's write data.
 A data bit that both the pipeline and ARM write passes one multiplexer
 whose select is one of 16 copies of a register, and every other bit has a
-single writer. The command port's data comes from the operation's payload,
-which is held until the operation is answered. Requests are therefore
-decided one clock before they reach a memory. To keep the phase carry out
+single writer. The command port's data comes from the control words it has
+taken, or from the loop rate port's payload, which is held until the write
+is answered. Requests are therefore decided one clock before they reach a
+memory. To keep the phase carry out
 of a 32-bit increment, a row holds the carrier cycle count one sample
 behind together with that sample's step (0, +1 or -1).
 
@@ -281,8 +282,7 @@ the pipeline needs no forwarding. The pipeline writes rows
 in clocks 3 to 10. A command port write is accepted one clock before it
 lands, in one of the two other clocks and only on a row that the read port
 does not address in that clock. One of the two always qualifies.
-s_ctl_ready or s_rate_ready is high in the landing clock, while the payload
-is still held. When no frame has started for ten clocks and the pipeline
+s_rate_ready is high in the landing clock, while the payload is still held. When no frame has started for ten clocks and the pipeline
 has drained, every clock is a spare slot, so configuration and readout
 complete while the front end is silent or in reset.
 
@@ -297,6 +297,32 @@ land between a read and its write-back, because they clear enable first
 and finish only after the drain, by which time any dump of the row is
 pending and can be cancelled.
 
+Control words
+~~~~~~~~~~~~~
+
+The command port takes control words into registers of its own, one per
+word position (header, carrier rate, code rate, code phase, data states,
+pilot states, secondary indices, arm time). The indices word of SECONDARY
+goes to the register of the ARM indices word. The operation is held from
+the clock after its last word until it is answered, and only then does the
+lane clear an enable, write a row or check a generation, so a RATE whose
+words straddle the channel's epoch read is applied whole at one epoch.
+The row cannot take the words as they arrive, because the pipeline holds
+the write port in eight clocks of every ten while the stream delivers a
+word every clock.
+
+s_ctl_ready is high while no operation is held, through every word of one
+being received, and in the clock that answers a held operation, so a
+sender can start the next header there. An operation is answered in the
+clock of its row write (ARM, RATE, HALF_DUMP, SECONDARY, SPACING), at the
+end of the drain (STOP) or one clock after it was found stale or unknown.
+The lane reads the header's SPACING field only for ARM and SPACING and
+its period only for RATE and SECONDARY, because the two fields share bits
+16 and 17 of the header.
+
+SPACING writes only the spacing field of the row, so the pipeline uses the
+new spacing from the first sample it reads after the landing clock.
+
 Field ownership
 ~~~~~~~~~~~~~~~
 
@@ -308,8 +334,8 @@ Agent               Fields
 ==================  ==========================================================
 pipeline            running state, active rates at an epoch, TIC fields on a
                     TIC frame, the dump bank
-command port        pending rates, half-period dump, recorded indices, and the
-                    start values of ARM
+command port        pending rates, half-period dump, spacing, recorded indices,
+                    and the start values of ARM
 ==================  ==========================================================
 
 ARM writes the running state and rates only after the drain, while the

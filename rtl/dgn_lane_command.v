@@ -8,22 +8,10 @@ module dgn_lane_command #(
     input wire clk,
     input wire rst_n,
 
-    input  wire                          s_ctl_valid,
-    output wire                          s_ctl_ready,
-    input  wire [    `DGN_LANE_OP_W-1:0] s_ctl_op,
-    input  wire [       `DGN_SLOT_W-1:0] s_ctl_channel,
-    input  wire [        `DGN_GEN_W-1:0] s_ctl_generation,
-    input  wire [       `DGN_RATE_W-1:0] s_ctl_carrier_rate,
-    input  wire [       `DGN_RATE_W-1:0] s_ctl_code_rate,
-    input  wire [      `DGN_PHASE_W-1:0] s_ctl_code_phase,
-    input  wire [     2*`DGN_LFSR_W-1:0] s_ctl_data_states,
-    input  wire [     2*`DGN_LFSR_W-1:0] s_ctl_pilot_states,
-    input  wire [2*`DGN_SEC_INDEX_W-1:0] s_ctl_secondary,
-    input  wire [                  31:0] s_ctl_arm_time,
-    input  wire [    `DGN_SPACING_W-1:0] s_ctl_spacing,
-    input  wire                          s_ctl_half_dump,
-    input  wire [                   1:0] s_ctl_secondary_mask,
-    input  wire [ `DGN_PERIOD_LOW_W-1:0] s_ctl_period,
+    input  wire                   s_ctl_valid,
+    output wire                   s_ctl_ready,
+    input  wire [`DGN_WORD_W-1:0] s_ctl_data,
+    input  wire                   s_ctl_last,
 
     input  wire                         s_rate_valid,
     output wire                         s_rate_ready,
@@ -40,10 +28,11 @@ module dgn_lane_command #(
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
 
-    input wire [       `DGN_GEN_W-1:0] ctl_row_generation,
-    input wire [       `DGN_GEN_W-1:0] rate_row_generation,
-    input wire [`DGN_PERIOD_LOW_W-1:0] ctl_row_epoch,
-    input wire [`DGN_PERIOD_LOW_W-1:0] rate_row_epoch,
+    output wire [      `DGN_SLOT_W-1:0] ctl_channel,
+    input  wire [       `DGN_GEN_W-1:0] ctl_row_generation,
+    input  wire [       `DGN_GEN_W-1:0] rate_row_generation,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] ctl_row_epoch,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] rate_row_epoch,
 
     input wire                   read_next_busy,
     input wire [`DGN_SLOT_W-1:0] read_next_channel,
@@ -95,6 +84,7 @@ module dgn_lane_command #(
   localparam [ROW_W-1:0] MASK_START = (ONES >> (ROW_W - `DGN_ROW_CONFIG_END)) & ~MASK_SUMS;
   localparam [ROW_W-1:0] MASK_PENDING = (ONES >> (ROW_W - 2 * RATE_W)) << `DGN_ROW_PENDING_CARRIER;
   localparam [ROW_W-1:0] MASK_HALF_DUMP = {{(ROW_W - 1) {1'b0}}, 1'b1} << `DGN_ROW_HALF_DUMP;
+  localparam [ROW_W-1:0] MASK_SPACING = (ONES >> (ROW_W - `DGN_SPACING_W)) << `DGN_ROW_SPACING;
   localparam [ROW_W-1:0] MASK_TAKE_DATA = (ONES >> (ROW_W - INDEX_W)) << `DGN_ROW_TAKE_DATA;
   localparam [ROW_W-1:0] MASK_TAKE_PILOT = (ONES >> (ROW_W - INDEX_W)) << `DGN_ROW_TAKE_PILOT;
 
@@ -105,6 +95,73 @@ module dgn_lane_command #(
   localparam STATE_RATE = 3'd4;
   localparam STATE_LAND = 3'd5;
 
+  // operation words, held until the operation is answered
+  localparam WORD_W = `DGN_WORD_W;
+  localparam INDEX_COUNT_W = 3;
+
+  reg                       ready_reg;
+  reg                       held_reg;
+  reg  [ INDEX_COUNT_W-1:0] word_reg;
+  reg  [        WORD_W-1:0] header_reg;
+  reg  [        RATE_W-1:0] carrier_reg;
+  reg  [        RATE_W-1:0] code_reg;
+  reg  [  `DGN_PHASE_W-1:0] phase_reg;
+  reg  [      STATES_W-1:0] data_states_reg;
+  reg  [      STATES_W-1:0] pilot_states_reg;
+  reg  [     2*INDEX_W-1:0] secondary_reg;
+  reg  [        WORD_W-1:0] arm_time_reg;
+  wire                      ctl_done;
+  wire                      ctl_done_next;
+
+  wire                      word_take = s_ctl_valid && ready_reg;
+  wire                      operation_end = word_take && s_ctl_last;
+  wire                      held_next = operation_end || (held_reg && !ctl_done);
+
+  wire [`DGN_LANE_OP_W-1:0] ctl_op = header_reg[`DGN_CTL_OP];
+  wire [    `DGN_GEN_W-1:0] ctl_generation = header_reg[`DGN_CTL_GENERATION];
+  wire                      ctl_half_dump = header_reg[`DGN_CTL_HALF_DUMP];
+  wire [               1:0] ctl_secondary_mask = header_reg[`DGN_CTL_SECONDARY_MASK];
+  wire [`DGN_SPACING_W-1:0] ctl_spacing = header_reg[`DGN_CTL_SPACING];
+  wire [      PERIOD_W-1:0] ctl_period = header_reg[`DGN_CTL_PERIOD];
+
+  assign ctl_channel = header_reg[`DGN_CTL_SLOT];
+
+  // ready stays high through an operation, so it promises room for the longest one, and
+  // rises in the clock that answers the held one
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+      held_reg  <= 1'b0;
+      word_reg  <= {INDEX_COUNT_W{1'b0}};
+    end else begin
+      ready_reg <= !held_next || ctl_done_next;
+      held_reg  <= held_next;
+      if (word_take) word_reg <= s_ctl_last ? {INDEX_COUNT_W{1'b0}} : word_reg + 1'b1;
+    end
+  end
+
+  assign s_ctl_ready = ready_reg;
+
+  // each word has one register, the secondary word of SECONDARY shares that of ARM
+  wire word_secondary = (word_reg == 3'd6) ||
+      ((word_reg == 3'd1) && (ctl_op == `DGN_LANE_OP_SECONDARY));
+
+  always @(posedge clk) begin
+    if (word_take) begin
+      case (word_reg)
+        3'd0: header_reg <= s_ctl_data;
+        3'd1: carrier_reg <= s_ctl_data;
+        3'd2: code_reg <= s_ctl_data;
+        3'd3: phase_reg <= s_ctl_data;
+        3'd4: data_states_reg <= s_ctl_data[STATES_W-1:0];
+        3'd5: pilot_states_reg <= s_ctl_data[STATES_W-1:0];
+        3'd7: arm_time_reg <= s_ctl_data;
+        default: ;
+      endcase
+      if (word_secondary) secondary_reg <= s_ctl_data[2*INDEX_W-1:0];
+    end
+  end
+
   reg  [        2:0] state_reg;
   reg  [        2:0] state_next;
   reg  [COUNT_W-1:0] count_reg;
@@ -113,44 +170,45 @@ module dgn_lane_command #(
   reg                rate_turn_next;
 
   // requests
-  wire               ctl_is_arm = (s_ctl_op == `DGN_LANE_OP_ARM);
-  wire               ctl_is_stop = (s_ctl_op == `DGN_LANE_OP_STOP);
-  wire               ctl_is_rate = (s_ctl_op == `DGN_LANE_OP_RATE);
-  wire               ctl_is_half = (s_ctl_op == `DGN_LANE_OP_HALF_DUMP);
-  wire               ctl_is_secondary = (s_ctl_op == `DGN_LANE_OP_SECONDARY);
+  wire               ctl_is_arm = (ctl_op == `DGN_LANE_OP_ARM);
+  wire               ctl_is_stop = (ctl_op == `DGN_LANE_OP_STOP);
+  wire               ctl_is_rate = (ctl_op == `DGN_LANE_OP_RATE);
+  wire               ctl_is_half = (ctl_op == `DGN_LANE_OP_HALF_DUMP);
+  wire               ctl_is_secondary = (ctl_op == `DGN_LANE_OP_SECONDARY);
+  wire               ctl_is_spacing = (ctl_op == `DGN_LANE_OP_SPACING);
   wire               ctl_is_unknown;
   localparam integer COUNT = CHANNELS;
   localparam [`DGN_SLOT_W:0] CHANNEL_COUNT = COUNT[`DGN_SLOT_W:0];
 
   assign ctl_is_unknown = !(ctl_is_arm || ctl_is_stop || ctl_is_rate || ctl_is_half ||
-      ctl_is_secondary);
+      ctl_is_secondary || ctl_is_spacing);
 
-  wire ctl_known = ({1'b0, s_ctl_channel} < CHANNEL_COUNT);
+  wire ctl_known = ({1'b0, ctl_channel} < CHANNEL_COUNT);
   wire rate_known = ({1'b0, s_rate_channel} < CHANNEL_COUNT);
 
   // operations that can raise an event wait for the held event to leave
-  wire ctl_eligible = s_ctl_valid && !((ctl_is_arm || ctl_is_secondary) && event_full);
+  wire ctl_eligible = held_reg && !((ctl_is_arm || ctl_is_secondary) && event_full);
   wire rate_eligible = s_rate_valid && !event_full;
   wire take_rate = rate_eligible && (!ctl_eligible || rate_turn_reg);
   wire take_ctl = ctl_eligible && !take_rate;
 
-  wire ctl_current = ctl_known && (s_ctl_generation == ctl_row_generation);
+  wire ctl_current = ctl_known && (ctl_generation == ctl_row_generation);
   wire rate_current = rate_known && (s_rate_generation == rate_row_generation);
 
   // a spare write lands in the next clock and must not meet a read of the same row there
-  wire ctl_slot = !write_next_busy && !(read_next_busy && (read_next_channel == s_ctl_channel));
+  wire ctl_slot = !write_next_busy && !(read_next_busy && (read_next_channel == ctl_channel));
   wire rate_slot = !write_next_busy && !(read_next_busy && (read_next_channel == s_rate_channel));
 
   // missed arm against the latest frame, before any frame the next sample is (0, 0)
-  wire [PERIOD_W-1:0] arm_period = s_ctl_arm_time[POSITION_W+:PERIOD_W];
-  wire [POSITION_W-1:0] arm_position = s_ctl_arm_time[0+:POSITION_W];
+  wire [PERIOD_W-1:0] arm_period = arm_time_reg[POSITION_W+:PERIOD_W];
+  wire [POSITION_W-1:0] arm_position = arm_time_reg[0+:POSITION_W];
   wire [PERIOD_W-1:0] period_gap = frame_period - arm_period;
   wire arm_missed = ((period_gap != {PERIOD_W{1'b0}}) && !period_gap[PERIOD_W-1]) ||
       (frame_seen && (period_gap == {PERIOD_W{1'b0}}) && (frame_position >= arm_position));
 
   // outcomes
   wire config_drop = !ctl_known || ctl_is_unknown ||
-      ((ctl_is_rate || ctl_is_secondary) && !ctl_current);
+      ((ctl_is_rate || ctl_is_secondary || ctl_is_spacing) && !ctl_current);
   wire config_go = (state_reg == STATE_CONFIG) && !config_drop && ctl_slot;
   wire arm_go = (state_reg == STATE_ARM) && ctl_slot;
   wire rate_drop = !rate_current;
@@ -168,6 +226,7 @@ module dgn_lane_command #(
   reg [START_COPIES-1:0] start_copies_reg;
   reg land_pending_reg;
   reg land_half_reg;
+  reg land_spacing_reg;
   reg land_take_data_reg;
   reg land_take_pilot_reg;
   reg [`DGN_SLOT_W-1:0] land_channel_reg;
@@ -177,7 +236,7 @@ module dgn_lane_command #(
   reg rate_drop_reg;
 
   assign write_go = config_go || arm_go || rate_go;
-  assign write_go_channel = rate_go ? s_rate_channel : s_ctl_channel;
+  assign write_go_channel = rate_go ? s_rate_channel : ctl_channel;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -187,6 +246,7 @@ module dgn_lane_command #(
       start_copies_reg    <= {START_COPIES{1'b0}};
       land_pending_reg    <= 1'b0;
       land_half_reg       <= 1'b0;
+      land_spacing_reg    <= 1'b0;
       land_take_data_reg  <= 1'b0;
       land_take_pilot_reg <= 1'b0;
       land_channel_reg    <= {`DGN_SLOT_W{1'b0}};
@@ -199,8 +259,9 @@ module dgn_lane_command #(
       start_copies_reg    <= {START_COPIES{arm_go}};
       land_pending_reg    <= rate_go || arm_go || (config_go && ctl_is_rate);
       land_half_reg       <= arm_go || (config_go && ctl_is_half);
-      land_take_data_reg  <= config_go && ctl_is_secondary && s_ctl_secondary_mask[0];
-      land_take_pilot_reg <= config_go && ctl_is_secondary && s_ctl_secondary_mask[1];
+      land_spacing_reg    <= config_go && ctl_is_spacing;
+      land_take_data_reg  <= config_go && ctl_is_secondary && ctl_secondary_mask[0];
+      land_take_pilot_reg <= config_go && ctl_is_secondary && ctl_secondary_mask[1];
       land_channel_reg    <= write_go_channel;
       ctl_drop_reg        <= (state_reg == STATE_CONFIG) && config_drop;
       rate_drop_reg       <= (state_reg == STATE_RATE) && rate_drop;
@@ -211,7 +272,9 @@ module dgn_lane_command #(
   wire rate_write = land_reg && land_rate_reg;
   wire config_write = land_reg && !land_rate_reg && !land_start_reg;
 
-  assign s_ctl_ready  = stop_done || (land_reg && !land_rate_reg) || ctl_drop_reg;
+  assign ctl_done = stop_done || (land_reg && !land_rate_reg) || ctl_drop_reg;
+  assign ctl_done_next = (write_go && !rate_go) || ((state_reg == STATE_CONFIG) && config_drop) ||
+      ((state_next == STATE_DRAIN) && (count_next == {COUNT_W{1'b0}}) && !ctl_is_arm);
   assign s_rate_ready = rate_write || rate_drop_reg;
 
   always @* begin
@@ -272,36 +335,36 @@ module dgn_lane_command #(
   // channel flag updates
   assign disable_valid = (state_reg == STATE_IDLE) && take_ctl && ctl_known &&
       (ctl_is_arm || ctl_is_stop);
-  assign disable_channel = s_ctl_channel;
+  assign disable_channel = ctl_channel;
   assign finish_valid = stop_done || arm_write;
-  assign finish_channel = s_ctl_channel;
+  assign finish_channel = ctl_channel;
   assign finish_enable = arm_write && !arm_missed;
-  assign finish_generation = s_ctl_generation;
+  assign finish_generation = ctl_generation;
 
   assign generation_valid = config_write && ctl_is_half;
-  assign generation_channel = s_ctl_channel;
-  assign generation_value = s_ctl_generation;
+  assign generation_channel = ctl_channel;
+  assign generation_value = ctl_generation;
   assign secondary_valid = config_write && ctl_is_secondary;
-  assign secondary_channel = s_ctl_channel;
-  assign secondary_mask = s_ctl_secondary_mask;
+  assign secondary_channel = ctl_channel;
+  assign secondary_mask = ctl_secondary_mask;
 
   // events
   wire rate_late = rate_write && (s_rate_period != rate_row_epoch);
-  wire ctl_late = (s_ctl_period != ctl_row_epoch);
+  wire ctl_late = (ctl_period != ctl_row_epoch);
   wire secondary_late = secondary_valid && ctl_late;
 
   assign event_valid = (arm_write && arm_missed) || rate_late || secondary_late;
   assign event_type = (rate_late || secondary_late) ? `DGN_LANE_EVENT_LATE : `DGN_LANE_EVENT_MISSED;
-  assign event_channel = rate_late ? s_rate_channel : s_ctl_channel;
-  assign event_generation = rate_late ? s_rate_generation : s_ctl_generation;
+  assign event_channel = rate_late ? s_rate_channel : ctl_channel;
+  assign event_generation = rate_late ? s_rate_generation : ctl_generation;
   always @(posedge clk) begin
     if (!rst_n) late_event <= 1'b0;
     else late_event <= rate_late || secondary_late;
   end
 
   // a late index is taken one epoch later and moves on by one period
-  wire [INDEX_W-1:0] data_given = s_ctl_secondary[0+:INDEX_W];
-  wire [INDEX_W-1:0] pilot_given = s_ctl_secondary[INDEX_W+:INDEX_W];
+  wire [INDEX_W-1:0] data_given = secondary_reg[0+:INDEX_W];
+  wire [INDEX_W-1:0] pilot_given = secondary_reg[INDEX_W+:INDEX_W];
   wire [INDEX_W:0] data_given_up = {1'b0, data_given} + 1'b1;
   wire [INDEX_W:0] pilot_given_up = {1'b0, pilot_given} + 1'b1;
   wire [INDEX_W-1:0] data_late_index =
@@ -327,36 +390,37 @@ module dgn_lane_command #(
   assign wr_mask = start_mask |
       (land_pending_reg ? MASK_PENDING : {ROW_W{1'b0}}) |
       (land_half_reg ? MASK_HALF_DUMP : {ROW_W{1'b0}}) |
+      (land_spacing_reg ? MASK_SPACING : {ROW_W{1'b0}}) |
       (land_take_data_reg ? MASK_TAKE_DATA : {ROW_W{1'b0}}) |
       (land_take_pilot_reg ? MASK_TAKE_PILOT : {ROW_W{1'b0}});
 
-  wire data_first_chip = s_ctl_data_states[LFSR_W-1] ^ s_ctl_data_states[STATES_W-1];
-  wire pilot_first_chip = s_ctl_pilot_states[LFSR_W-1] ^ s_ctl_pilot_states[STATES_W-1];
+  wire data_first_chip = data_states_reg[LFSR_W-1] ^ data_states_reg[STATES_W-1];
+  wire pilot_first_chip = pilot_states_reg[LFSR_W-1] ^ pilot_states_reg[STATES_W-1];
 
   // every field from the held payload, the mask picks the ones written
   always @* begin
     wr_data = {ROW_W{1'b0}};
 
     // start values, the late chip before the first boundary is chip 0
-    wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = s_ctl_code_phase;
-    wr_data[`DGN_ROW_DATA_STATES+:STATES_W] = s_ctl_data_states;
-    wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = s_ctl_pilot_states;
+    wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = phase_reg;
+    wr_data[`DGN_ROW_DATA_STATES+:STATES_W] = data_states_reg;
+    wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = pilot_states_reg;
     wr_data[`DGN_ROW_DATA_PREV] = data_first_chip;
     wr_data[`DGN_ROW_PILOT_PREV] = pilot_first_chip;
-    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s_ctl_secondary[0+:INDEX_W];
-    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s_ctl_secondary[INDEX_W+:INDEX_W];
+    wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = secondary_reg[0+:INDEX_W];
+    wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = secondary_reg[INDEX_W+:INDEX_W];
     wr_data[`DGN_ROW_RESTART] = 1'b1;
-    wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = s_ctl_carrier_rate;
-    wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = s_ctl_code_rate;
-    wr_data[`DGN_ROW_SPACING+:`DGN_SPACING_W] = s_ctl_spacing;
-    wr_data[`DGN_ROW_ARM_TIME+:POSITION_W+PERIOD_W] = s_ctl_arm_time;
-    wr_data[`DGN_ROW_INIT_DATA+:STATES_W] = s_ctl_data_states;
-    wr_data[`DGN_ROW_INIT_PILOT+:STATES_W] = s_ctl_pilot_states;
+    wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = carrier_reg;
+    wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = code_reg;
+    wr_data[`DGN_ROW_SPACING+:`DGN_SPACING_W] = ctl_spacing;
+    wr_data[`DGN_ROW_ARM_TIME+:POSITION_W+PERIOD_W] = arm_time_reg;
+    wr_data[`DGN_ROW_INIT_DATA+:STATES_W] = data_states_reg;
+    wr_data[`DGN_ROW_INIT_PILOT+:STATES_W] = pilot_states_reg;
 
     // configuration
-    wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = land_rate_reg ? s_rate_carrier : s_ctl_carrier_rate;
-    wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = land_rate_reg ? s_rate_code : s_ctl_code_rate;
-    wr_data[`DGN_ROW_HALF_DUMP] = s_ctl_half_dump;
+    wr_data[`DGN_ROW_PENDING_CARRIER+:RATE_W] = land_rate_reg ? s_rate_carrier : carrier_reg;
+    wr_data[`DGN_ROW_PENDING_CODE+:RATE_W] = land_rate_reg ? s_rate_code : code_reg;
+    wr_data[`DGN_ROW_HALF_DUMP] = ctl_half_dump;
     wr_data[`DGN_ROW_TAKE_DATA+:INDEX_W] = data_take;
     wr_data[`DGN_ROW_TAKE_PILOT+:INDEX_W] = pilot_take;
   end

@@ -64,20 +64,22 @@ module dgn_lane_checker #(
     input logic [`DGN_LANE_EVENT_W-1:0] command_event_type,
     input logic                         late_event,
 
-    input logic                          s_ctl_valid,
-    input logic                          s_ctl_ready,
-    input logic [    `DGN_LANE_OP_W-1:0] s_ctl_op,
-    input logic [       `DGN_SLOT_W-1:0] s_ctl_channel,
-    input logic [        `DGN_GEN_W-1:0] s_ctl_generation,
-    input logic [                   1:0] s_ctl_secondary_mask,
-    input logic [ `DGN_PERIOD_LOW_W-1:0] s_ctl_period,
-    input logic [2*`DGN_SEC_INDEX_W-1:0] s_ctl_secondary,
-    input logic                          s_rate_valid,
-    input logic                          s_rate_ready,
-    input logic [       `DGN_SLOT_W-1:0] s_rate_channel,
-    input logic [        `DGN_GEN_W-1:0] s_rate_generation,
-    input logic [     2*`DGN_RATE_W-1:0] s_rate_rates,
-    input logic [ `DGN_PERIOD_LOW_W-1:0] s_rate_period,
+    input logic                         s_ctl_valid,
+    input logic                         s_ctl_ready,
+    input logic [      `DGN_WORD_W-1:0] s_ctl_data,
+    input logic                         s_ctl_last,
+    input logic                         ctl_held,
+    input logic                         ctl_done,
+    input logic                         ctl_disable,
+    input logic                         land_rate,
+    input logic [   `DGN_LANE_OP_W-1:0] ctl_op,
+    input logic [`DGN_PERIOD_LOW_W-1:0] ctl_period,
+    input logic                         s_rate_valid,
+    input logic                         s_rate_ready,
+    input logic [      `DGN_SLOT_W-1:0] s_rate_channel,
+    input logic [       `DGN_GEN_W-1:0] s_rate_generation,
+    input logic [    2*`DGN_RATE_W-1:0] s_rate_rates,
+    input logic [`DGN_PERIOD_LOW_W-1:0] s_rate_period,
 
     input logic                         m_dump_valid,
     input logic                         m_dump_ready,
@@ -164,8 +166,8 @@ module dgn_lane_checker #(
       command_event_valid && (command_event_type == `DGN_LANE_EVENT_LATE));
 
   a_secondary_after_epoch_late :
-  assert property (landing_after_epoch && s_ctl_ready && (s_ctl_op == `DGN_LANE_OP_SECONDARY) &&
-      (s_ctl_period != frame_period) |->
+  assert property (landing_after_epoch && ctl_done && (ctl_op == `DGN_LANE_OP_SECONDARY) &&
+      (ctl_period != frame_period) |->
       command_event_valid && (command_event_type == `DGN_LANE_EVENT_LATE));
 
   // STOP and ARM finish only after every enabled read of the row has been written back
@@ -304,17 +306,70 @@ module dgn_lane_checker #(
   a_generation_one_source :
   assert property (!(generation_valid && finish_valid));
 
-  // handshakes
-  a_ctl_ready_with_valid :
-  assert property (s_ctl_ready |-> s_ctl_valid);
+  // control words: ready holds from the header to the last word, and the operation's length
+  // follows from its header
+  localparam logic [ROW_W-1:0] MASK_PENDING_CARRIER = (ONES >> (ROW_W - RATE_W)) <<
+      `DGN_ROW_PENDING_CARRIER;
+  localparam logic [ROW_W-1:0] MASK_PENDING_CODE = (ONES >> (ROW_W - RATE_W)) <<
+      `DGN_ROW_PENDING_CODE;
 
+  int unsigned ctl_words;
+  int unsigned ctl_length;
+  wire ctl_take = s_ctl_valid && s_ctl_ready;
+
+  function automatic int unsigned operation_words(logic [`DGN_LANE_OP_W-1:0] op);
+    case (op)
+      `DGN_LANE_OP_ARM: return `DGN_CTL_ARM_WORDS;
+      `DGN_LANE_OP_RATE: return `DGN_CTL_RATE_WORDS;
+      `DGN_LANE_OP_SECONDARY: return `DGN_CTL_SECONDARY_WORDS;
+      default: return 1;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_words <= 0;
+    end else if (ctl_take) begin
+      if (ctl_words == 0) ctl_length <= operation_words(s_ctl_data[`DGN_CTL_OP]);
+      ctl_words <= s_ctl_last ? 0 : ctl_words + 1;
+    end
+  end
+
+  a_ctl_ready_in_operation :
+  assert property (ctl_words != 0 |-> s_ctl_ready);
+
+  a_ctl_length :
+  assert property (ctl_take && s_ctl_last |-> ((ctl_words == 0) ? operation_words(
+      s_ctl_data[`DGN_CTL_OP]
+  ) : ctl_length) == ctl_words + 1);
+
+  // nothing of an operation happens before its last word, and one operation is held at a time
+  a_ctl_act_when_held :
+  assert property ((ctl_disable || finish_valid || generation_valid || secondary_valid ||
+      (command_wr_en && !land_rate)) |-> ctl_held);
+
+  a_ctl_done_held :
+  assert property (ctl_done |-> ctl_held);
+
+  a_ctl_no_header_while_held :
+  assert property (ctl_held && !ctl_done |-> !s_ctl_ready);
+
+  // both pending rates move in one write, so an epoch never pairs a new rate with an old one
+  a_pending_rates_together :
+  assert property (command_wr_en |->
+      ((command_wr_mask & MASK_PENDING_CARRIER) == '0) ==
+      ((command_wr_mask & MASK_PENDING_CODE) == '0));
+
+  // handshakes
   a_rate_ready_with_valid :
   assert property (s_rate_ready |-> s_rate_valid);
 
-  a_ctl_hold :
-  assert property (s_ctl_valid && !s_ctl_ready |=> s_ctl_valid && $stable(
-      {s_ctl_op, s_ctl_channel, s_ctl_generation, s_ctl_secondary_mask, s_ctl_period, s_ctl_secondary}
-  ));
+  // the sender starts an operation only while ready is high and then sends a word a clock
+  a_ctl_header_when_ready :
+  assert property (s_ctl_valid && (ctl_words == 0) |-> s_ctl_ready);
+
+  a_ctl_words_back_to_back :
+  assert property (ctl_words != 0 |-> s_ctl_valid);
 
   a_rate_hold :
   assert property (s_rate_valid && !s_rate_ready |=> s_rate_valid && $stable(
@@ -351,86 +406,88 @@ endmodule
 bind dgn_lane dgn_lane_checker #(
     .CHANNELS(CHANNELS)
 ) u_lane_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s_frame_valid       (s_frame_valid),
-    .frame_tic           (frame_tic_reg),
-    .age                 (age_reg),
-    .read_busy           (read_busy),
-    .read_channel        (read_channel),
-    .enable              (enable_reg),
-    .started             (started_reg),
-    .epoch_ahead         (epoch_ahead_reg),
-    .tic_active          (tic_active_reg),
-    .take_data           (take_data_reg),
-    .take_pilot          (take_pilot_reg),
-    .sec_data_length     (sec_data_length),
-    .sec_pilot_length    (sec_pilot_length),
-    .ram_rd_en           (ram_rd_en),
-    .ram_rd_addr         (ram_rd_addr),
-    .rd_data             (rd_data),
-    .ram_wr_en           (ram_wr_en),
-    .ram_wr_addr         (ram_wr_addr),
-    .ram_wr_data         (ram_wr_data),
-    .ram_wr_mask         (ram_wr_mask),
-    .pipe_wr_en          (pipe_wr_en),
-    .s2_epoch            (u_pipe.s2_epoch_reg),
-    .s1_take_data        (u_pipe.s1_take_data_reg),
-    .s1_take_pilot       (u_pipe.s1_take_pilot_reg),
-    .s1_valid            (s1_valid),
-    .s1_channel          (s1_channel),
-    .dump_pending        (dump_pending_reg),
-    .dump_clear          (dump_clear),
-    .dump_clear_channel  (dump_clear_channel),
-    .s2_dump             (s2_dump),
-    .s2_overrun          (s2_overrun),
-    .s2_channel          (s2_channel),
-    .bank_rd_en          (bank_rd_en),
-    .bank_wr_en          (bank_wr_en),
-    .command_wr_en       (command_wr_en),
-    .command_wr_channel  (command_wr_channel),
-    .command_wr_mask     (command_wr_mask),
-    .secondary_valid     (secondary_valid),
-    .secondary_channel   (secondary_channel),
-    .secondary_mask      (secondary_mask),
-    .generation_valid    (generation_valid),
-    .finish_valid        (finish_valid),
-    .finish_channel      (finish_channel),
-    .read_epoch          (read_epoch),
-    .s1_enable           (u_pipe.s1_enable_reg),
-    .frame_period        (frame_period_reg),
-    .command_epoch       (latest_epoch_reg[command_wr_channel]),
-    .command_event_valid (command_event_valid),
-    .command_event_type  (command_event_type),
-    .late_event          (late_event),
-    .s_ctl_valid         (s_ctl_valid),
-    .s_ctl_ready         (s_ctl_ready),
-    .s_ctl_op            (s_ctl_op),
-    .s_ctl_channel       (s_ctl_channel),
-    .s_ctl_generation    (s_ctl_generation),
-    .s_ctl_secondary_mask(s_ctl_secondary_mask),
-    .s_ctl_period        (s_ctl_period),
-    .s_ctl_secondary     (s_ctl_secondary),
-    .s_rate_valid        (s_rate_valid),
-    .s_rate_ready        (s_rate_ready),
-    .s_rate_channel      (s_rate_channel),
-    .s_rate_generation   (s_rate_generation),
-    .s_rate_rates        ({s_rate_code, s_rate_carrier}),
-    .s_rate_period       (s_rate_period),
-    .m_dump_valid        (m_dump_valid),
-    .m_dump_ready        (m_dump_ready),
-    .m_dump_sums         (m_dump_sums),
-    .m_dump_channel      (m_dump_channel),
-    .m_dump_generation   (m_dump_generation),
-    .m_dump_position     (m_dump_position),
-    .m_tic_valid         (m_tic_valid),
-    .m_tic_ready         (m_tic_ready),
-    .m_tic_channel       (m_tic_channel),
-    .m_tic_active        (m_tic_active),
-    .m_tic_fraction      (m_tic_fraction),
-    .m_event_valid       (m_event_valid),
-    .m_event_ready       (m_event_ready),
-    .m_event_type        (m_event_type),
-    .m_event_channel     (m_event_channel),
-    .m_event_generation  (m_event_generation)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_frame_valid      (s_frame_valid),
+    .frame_tic          (frame_tic_reg),
+    .age                (age_reg),
+    .read_busy          (read_busy),
+    .read_channel       (read_channel),
+    .enable             (enable_reg),
+    .started            (started_reg),
+    .epoch_ahead        (epoch_ahead_reg),
+    .tic_active         (tic_active_reg),
+    .take_data          (take_data_reg),
+    .take_pilot         (take_pilot_reg),
+    .sec_data_length    (sec_data_length),
+    .sec_pilot_length   (sec_pilot_length),
+    .ram_rd_en          (ram_rd_en),
+    .ram_rd_addr        (ram_rd_addr),
+    .rd_data            (rd_data),
+    .ram_wr_en          (ram_wr_en),
+    .ram_wr_addr        (ram_wr_addr),
+    .ram_wr_data        (ram_wr_data),
+    .ram_wr_mask        (ram_wr_mask),
+    .pipe_wr_en         (pipe_wr_en),
+    .s2_epoch           (u_pipe.s2_epoch_reg),
+    .s1_take_data       (u_pipe.s1_take_data_reg),
+    .s1_take_pilot      (u_pipe.s1_take_pilot_reg),
+    .s1_valid           (s1_valid),
+    .s1_channel         (s1_channel),
+    .dump_pending       (dump_pending_reg),
+    .dump_clear         (dump_clear),
+    .dump_clear_channel (dump_clear_channel),
+    .s2_dump            (s2_dump),
+    .s2_overrun         (s2_overrun),
+    .s2_channel         (s2_channel),
+    .bank_rd_en         (bank_rd_en),
+    .bank_wr_en         (bank_wr_en),
+    .command_wr_en      (command_wr_en),
+    .command_wr_channel (command_wr_channel),
+    .command_wr_mask    (command_wr_mask),
+    .secondary_valid    (secondary_valid),
+    .secondary_channel  (secondary_channel),
+    .secondary_mask     (secondary_mask),
+    .generation_valid   (generation_valid),
+    .finish_valid       (finish_valid),
+    .finish_channel     (finish_channel),
+    .read_epoch         (read_epoch),
+    .s1_enable          (u_pipe.s1_enable_reg),
+    .frame_period       (frame_period_reg),
+    .command_epoch      (latest_epoch_reg[command_wr_channel]),
+    .command_event_valid(command_event_valid),
+    .command_event_type (command_event_type),
+    .late_event         (late_event),
+    .s_ctl_valid        (s_ctl_valid),
+    .s_ctl_ready        (s_ctl_ready),
+    .s_ctl_data         (s_ctl_data),
+    .s_ctl_last         (s_ctl_last),
+    .ctl_held           (u_command.held_reg),
+    .ctl_done           (u_command.ctl_done),
+    .ctl_disable        (disable_valid),
+    .land_rate          (u_command.land_rate_reg),
+    .ctl_op             (u_command.ctl_op),
+    .ctl_period         (u_command.ctl_period),
+    .s_rate_valid       (s_rate_valid),
+    .s_rate_ready       (s_rate_ready),
+    .s_rate_channel     (s_rate_channel),
+    .s_rate_generation  (s_rate_generation),
+    .s_rate_rates       ({s_rate_code, s_rate_carrier}),
+    .s_rate_period      (s_rate_period),
+    .m_dump_valid       (m_dump_valid),
+    .m_dump_ready       (m_dump_ready),
+    .m_dump_sums        (m_dump_sums),
+    .m_dump_channel     (m_dump_channel),
+    .m_dump_generation  (m_dump_generation),
+    .m_dump_position    (m_dump_position),
+    .m_tic_valid        (m_tic_valid),
+    .m_tic_ready        (m_tic_ready),
+    .m_tic_channel      (m_tic_channel),
+    .m_tic_active       (m_tic_active),
+    .m_tic_fraction     (m_tic_fraction),
+    .m_event_valid      (m_event_valid),
+    .m_event_ready      (m_event_ready),
+    .m_event_type       (m_event_type),
+    .m_event_channel    (m_event_channel),
+    .m_event_generation (m_event_generation)
 );

@@ -1,4 +1,5 @@
 `include "dgn_defs.vh"
+`include "dgn_lane_row.vh"
 
 module dgn_lane_slot_tb;
 
@@ -18,6 +19,11 @@ module dgn_lane_slot_tb;
   localparam int KIND_RATE = 0;
   localparam int KIND_SECONDARY = 1;
   localparam int KIND_STOP = 2;
+  localparam int KIND_CONTROL_RATE = 3;
+
+  // carrier rates before and after a RATE, which must change at the same epoch as the code rate
+  localparam logic [31:0] ARM_CARRIER = 32'h0001_0000;
+  localparam logic [31:0] NEW_CARRIER = 32'h0002_0000;
 
   // recorded indices, far from the advance of a channel armed at index 0
   localparam int DATA_GIVEN = 6;
@@ -36,9 +42,8 @@ module dgn_lane_slot_tb;
 
   logic ctl_valid;
   logic ctl_ready;
-  logic [`DGN_LANE_OP_W-1:0] ctl_op;
-  logic [`DGN_SLOT_W-1:0] ctl_channel;
-  logic [`DGN_GEN_W-1:0] ctl_generation;
+  logic [`DGN_WORD_W-1:0] ctl_data;
+  logic ctl_last;
   logic [`DGN_RATE_W-1:0] ctl_code_rate;
   logic [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
   logic [31:0] ctl_arm_time;
@@ -84,79 +89,67 @@ module dgn_lane_slot_tb;
       .LANE    (0),
       .CHANNELS(CHANNELS)
   ) u_lane (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_frame_valid       (frame_valid),
-      .s_frame_i           (frame_i),
-      .s_frame_q           (frame_q),
-      .s_frame_tic         (1'b0),
-      .s_frame_position    (frame_position),
-      .s_frame_period      (frame_period),
-      .data_taps_a         (13'h1B09),
-      .data_taps_b         (13'h1C21),
-      .pilot_taps_a        (13'h1C21),
-      .pilot_taps_b        (13'h0B35),
-      .code_length         (14'(LENGTH)),
-      .short_cycle         (14'd7),
-      .sec_data            (20'h002B0),
-      .sec_data_length     (5'(DATA_LENGTH)),
-      .sec_pilot           (20'h72B20),
-      .sec_pilot_length    (5'(PILOT_LENGTH)),
-      .s_ctl_valid         (ctl_valid),
-      .s_ctl_ready         (ctl_ready),
-      .s_ctl_op            (ctl_op),
-      .s_ctl_channel       (ctl_channel),
-      .s_ctl_generation    (ctl_generation),
-      .s_ctl_carrier_rate  (32'h0001_0000),
-      .s_ctl_code_rate     (ctl_code_rate),
-      .s_ctl_code_phase    (32'h0),
-      .s_ctl_data_states   (26'h0155_5001),
-      .s_ctl_pilot_states  (26'h00AA_A001),
-      .s_ctl_secondary     (ctl_secondary),
-      .s_ctl_arm_time      (ctl_arm_time),
-      .s_ctl_spacing       (5'd8),
-      .s_ctl_half_dump     (1'b0),
-      .s_ctl_secondary_mask(ctl_secondary_mask),
-      .s_ctl_period        (ctl_period),
-      .s_rate_valid        (rate_valid),
-      .s_rate_ready        (rate_ready),
-      .s_rate_channel      (rate_channel),
-      .s_rate_generation   (rate_generation),
-      .s_rate_carrier      (rate_carrier),
-      .s_rate_code         (rate_code),
-      .s_rate_period       (rate_period),
-      .m_dump_valid        (dump_valid),
-      .m_dump_ready        (dump_ready),
-      .m_dump_channel      (dump_channel),
-      .m_dump_generation   (dump_generation),
-      .m_dump_half         (),
-      .m_dump_sums         (),
-      .m_dump_data_chip    (),
-      .m_dump_pilot_chip   (),
-      .m_dump_data_index   (dump_data_index),
-      .m_dump_pilot_index  (dump_pilot_index),
-      .m_dump_position     (dump_position),
-      .m_dump_period       (dump_period),
-      .m_event_valid       (event_valid),
-      .m_event_ready       (1'b1),
-      .m_event_type        (event_type),
-      .m_event_channel     (event_channel),
-      .m_event_generation  (event_generation),
-      .m_tic_valid         (),
-      .m_tic_ready         (1'b1),
-      .m_tic_channel       (),
-      .m_tic_active        (),
-      .m_tic_last          (),
-      .m_tic_chip          (),
-      .m_tic_fraction      (),
-      .m_tic_phase         (),
-      .m_tic_cycles        (),
-      .m_tic_data_index    (),
-      .m_tic_pilot_index   (),
-      .m_tic_symbols       (),
-      .m_tic_generation    (),
-      .overrun_event       (overrun_event),
-      .late_event          (late_event)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_frame_valid     (frame_valid),
+      .s_frame_i         (frame_i),
+      .s_frame_q         (frame_q),
+      .s_frame_tic       (1'b0),
+      .s_frame_position  (frame_position),
+      .s_frame_period    (frame_period),
+      .data_taps_a       (13'h1B09),
+      .data_taps_b       (13'h1C21),
+      .pilot_taps_a      (13'h1C21),
+      .pilot_taps_b      (13'h0B35),
+      .code_length       (14'(LENGTH)),
+      .short_cycle       (14'd7),
+      .sec_data          (20'h002B0),
+      .sec_data_length   (5'(DATA_LENGTH)),
+      .sec_pilot         (20'h72B20),
+      .sec_pilot_length  (5'(PILOT_LENGTH)),
+      .s_ctl_valid       (ctl_valid),
+      .s_ctl_ready       (ctl_ready),
+      .s_ctl_data        (ctl_data),
+      .s_ctl_last        (ctl_last),
+      .s_rate_valid      (rate_valid),
+      .s_rate_ready      (rate_ready),
+      .s_rate_channel    (rate_channel),
+      .s_rate_generation (rate_generation),
+      .s_rate_carrier    (rate_carrier),
+      .s_rate_code       (rate_code),
+      .s_rate_period     (rate_period),
+      .m_dump_valid      (dump_valid),
+      .m_dump_ready      (dump_ready),
+      .m_dump_channel    (dump_channel),
+      .m_dump_generation (dump_generation),
+      .m_dump_half       (),
+      .m_dump_sums       (),
+      .m_dump_data_chip  (),
+      .m_dump_pilot_chip (),
+      .m_dump_data_index (dump_data_index),
+      .m_dump_pilot_index(dump_pilot_index),
+      .m_dump_position   (dump_position),
+      .m_dump_period     (dump_period),
+      .m_event_valid     (event_valid),
+      .m_event_ready     (1'b1),
+      .m_event_type      (event_type),
+      .m_event_channel   (event_channel),
+      .m_event_generation(event_generation),
+      .m_tic_valid       (),
+      .m_tic_ready       (1'b1),
+      .m_tic_channel     (),
+      .m_tic_active      (),
+      .m_tic_last        (),
+      .m_tic_chip        (),
+      .m_tic_fraction    (),
+      .m_tic_phase       (),
+      .m_tic_cycles      (),
+      .m_tic_data_index  (),
+      .m_tic_pilot_index (),
+      .m_tic_symbols     (),
+      .m_tic_generation  (),
+      .overrun_event     (overrun_event),
+      .late_event        (late_event)
   );
 
   int failures;
@@ -164,6 +157,9 @@ module dgn_lane_slot_tb;
   int early_landings;
   int late_landings;
   int inflight_landings;
+  int straddles;
+  int mixed_rates;
+  int new_rate_epochs;
 
   task automatic fail(input string message);
     failures++;
@@ -204,22 +200,66 @@ module dgn_lane_slot_tb;
     if (rst_n && late_event) lates++;
   end
 
+  // rates written at an epoch, new carrier with new code rate or neither
+  wire [`DGN_RATE_W-1:0] epoch_carrier = u_lane.ram_wr_data[`DGN_ROW_CARRIER_RATE+:`DGN_RATE_W];
+  wire [`DGN_RATE_W-1:0] epoch_code = u_lane.ram_wr_data[`DGN_ROW_CODE_RATE+:`DGN_RATE_W];
+
+  always @(posedge clk) begin
+    if (rst_n && u_lane.pipe_wr_en && u_lane.u_pipe.s2_epoch_reg) begin
+      if ((epoch_carrier == NEW_CARRIER) != (epoch_code == FAST_CODE)) mixed_rates++;
+      if (epoch_carrier == NEW_CARRIER) new_rate_epochs++;
+    end
+  end
+
   task automatic wait_clock(input int target);
     while (cycle < target) @(posedge clk);
   endtask
 
-  // a control operation raised in the given clock, returns the clock it lands in
+  // a control operation whose header is raised in the given clock, one word a clock after it,
+  // returns the clock it lands in, where ready comes back
   task automatic control(input int op, input int channel, input int generation, input int raise,
                          output int landing);
+    logic [`DGN_WORD_W-1:0] header;
+    logic [`DGN_WORD_W-1:0] words  [$];
+
+    // the payload fields were set with nonblocking assignments in this clock
     wait_clock(raise - 1);
-    ctl_op <= 3'(op);
-    ctl_channel <= 3'(channel);
-    ctl_generation <= 4'(generation);
-    ctl_valid <= 1'b1;
+    #1;
+    header = '0;
+    header[`DGN_CTL_OP] = 3'(op);
+    header[`DGN_CTL_SLOT] = 3'(channel);
+    header[`DGN_CTL_GENERATION] = 4'(generation);
+    header[`DGN_CTL_SECONDARY_MASK] = ctl_secondary_mask;
+    if (op == `DGN_LANE_OP_ARM) header[`DGN_CTL_SPACING] = 5'd8;
+    else header[`DGN_CTL_PERIOD] = ctl_period;
+    words.push_back(header);
+    if (op == `DGN_LANE_OP_ARM) begin
+      words.push_back(ARM_CARRIER);
+      words.push_back(ctl_code_rate);
+      words.push_back(32'h0);
+      words.push_back(32'h0155_5001);
+      words.push_back(32'h00AA_A001);
+      words.push_back(32'(ctl_secondary));
+      words.push_back(ctl_arm_time);
+    end else if (op == `DGN_LANE_OP_RATE) begin
+      words.push_back(NEW_CARRIER);
+      words.push_back(FAST_CODE);
+    end else if (op == `DGN_LANE_OP_SECONDARY) begin
+      words.push_back(32'(ctl_secondary));
+    end
+
+    if (!ctl_ready) fail($sformatf("control port not ready at clock %0d", cycle));
+    foreach (words[index]) begin
+      ctl_valid <= 1'b1;
+      ctl_data  <= words[index];
+      ctl_last  <= (index == words.size() - 1);
+      @(posedge clk);
+      while (!ctl_ready) @(posedge clk);
+    end
+    ctl_valid <= 1'b0;
     @(posedge clk);
     while (!ctl_ready) @(posedge clk);
     landing = cycle;
-    ctl_valid <= 1'b0;
   endtask
 
   task automatic loop_rate(input int channel, input int generation, input int period,
@@ -306,6 +346,15 @@ module dgn_lane_slot_tb;
       given_period = period_of(newer_period ? epochs[1] : epochs[0]);
       if (kind == KIND_RATE) begin
         loop_rate(channel, generation, given_period, epochs[1] * FRAME_CLOCKS + offset, landing);
+      end else if (kind == KIND_CONTROL_RATE) begin
+        // the three words straddle the epoch read for some offsets
+        control(`DGN_LANE_OP_RATE, channel, generation, epochs[1] * FRAME_CLOCKS + offset, landing);
+        if (epochs[1] * FRAME_CLOCKS + offset < read_clock(
+                epochs[1], channel
+            ) && read_clock(
+                epochs[1], channel
+            ) <= epochs[1] * FRAME_CLOCKS + offset + 2)
+          straddles++;
       end else begin
         ctl_secondary <= 10'(DATA_GIVEN | PILOT_GIVEN << 5);
         ctl_secondary_mask <= 2'b11;
@@ -321,14 +370,15 @@ module dgn_lane_slot_tb;
       if (reached) late_landings++;
       else early_landings++;
       latest = period_of(reached ? epochs[1] : epochs[0]);
-      late   = (given_period != latest);
+      late   = (kind != KIND_CONTROL_RATE) && (given_period != latest);
       taken  = reached ? 2 : 1;
 
       // a rate is taken at the first epoch read after it lands, and so is an index that
       // is late by one period, moved on by one
       for (int index = 2; index < 4; index++)
       epochs[index] = epochs[index-1] +
-          ((kind == KIND_RATE && index - 1 >= taken) ? FAST_EPOCH : SLOW_EPOCH);
+          (((kind == KIND_RATE || kind == KIND_CONTROL_RATE) && index - 1 >= taken) ?
+          FAST_EPOCH : SLOW_EPOCH);
       for (int index = 0; index < 4; index++) begin
         expected_samples.push_back(epochs[index]);
         if (kind == KIND_SECONDARY && index > taken) begin
@@ -415,9 +465,8 @@ module dgn_lane_slot_tb;
     frames_on = 1'b0;
     cycle = 0;
     ctl_valid = 1'b0;
-    ctl_op = '0;
-    ctl_channel = '0;
-    ctl_generation = '0;
+    ctl_data = '0;
+    ctl_last = 1'b0;
     ctl_code_rate = SLOW_CODE;
     ctl_secondary = '0;
     ctl_arm_time = '0;
@@ -445,11 +494,16 @@ module dgn_lane_slot_tb;
         run_case(KIND_SECONDARY, channel_list[pick], offset, 1'b0, generation[channel_list[pick]]);
         run_case(KIND_SECONDARY, channel_list[pick], offset, 1'b1, generation[channel_list[pick]]);
         run_case(KIND_STOP, channel_list[pick], offset, 1'b0, generation[channel_list[pick]]);
+        run_case(KIND_CONTROL_RATE, channel_list[pick], offset, 1'b0,
+                 generation[channel_list[pick]]);
       end
     end
 
     // the write-back comes two clocks after the read, so a landing in the clock between is
     // the case in question
+    if (straddles == 0) fail("no RATE straddled an epoch read");
+    if (new_rate_epochs == 0) fail("no epoch took a new rate");
+    if (mixed_rates != 0) fail($sformatf("%0d epochs took one new rate and one old", mixed_rates));
     if (early_landings == 0 || late_landings == 0 || inflight_landings == 0)
       fail($sformatf(
            "landings before the read %0d, after it %0d, before its write-back %0d",
@@ -459,6 +513,7 @@ module dgn_lane_slot_tb;
            ));
     $display("lane slots: %0d cases, %0d landings before the epoch read, %0d after, %0d %s", cases,
              early_landings, late_landings, inflight_landings, "of them before its write-back");
+    $display("lane slots: %0d streamed RATEs straddled an epoch read", straddles);
     $display("lane slots: %0d passed, %0d failed", failures == 0, failures != 0);
     $finish;
   end

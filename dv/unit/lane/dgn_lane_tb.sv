@@ -47,18 +47,8 @@ module dgn_lane_tb;
   // control port
   logic ctl_valid;
   logic ctl_ready;
-  logic [`DGN_LANE_OP_W-1:0] ctl_op;
-  logic [`DGN_SLOT_W-1:0] ctl_channel;
-  logic [`DGN_GEN_W-1:0] ctl_generation;
-  logic [`DGN_RATE_W-1:0] ctl_carrier_rate;
-  logic [`DGN_RATE_W-1:0] ctl_code_rate;
-  logic [`DGN_PHASE_W-1:0] ctl_code_phase;
-  logic [2*`DGN_LFSR_W-1:0] ctl_data_states;
-  logic [2*`DGN_LFSR_W-1:0] ctl_pilot_states;
-  logic [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
-  logic [31:0] ctl_arm_time;
-  logic [`DGN_SPACING_W-1:0] ctl_spacing;
-  logic ctl_half_dump;
+  logic [`DGN_WORD_W-1:0] ctl_data;
+  logic ctl_last;
 
   // loop rate port
   logic rate_valid;
@@ -132,20 +122,8 @@ module dgn_lane_tb;
       .sec_pilot_length  (sec_pilot_length),
       .s_ctl_valid       (ctl_valid),
       .s_ctl_ready       (ctl_ready),
-      .s_ctl_op          (ctl_op),
-      .s_ctl_channel     (ctl_channel),
-      .s_ctl_generation  (ctl_generation),
-      .s_ctl_carrier_rate(ctl_carrier_rate),
-      .s_ctl_code_rate   (ctl_code_rate),
-      .s_ctl_code_phase  (ctl_code_phase),
-      .s_ctl_data_states (ctl_data_states),
-      .s_ctl_pilot_states(ctl_pilot_states),
-      .s_ctl_secondary   (ctl_secondary),
-      .s_ctl_arm_time    (ctl_arm_time),
-      .s_ctl_spacing     (ctl_spacing),
-      .s_ctl_half_dump   (ctl_half_dump),
-      .s_ctl_secondary_mask(2'b00),
-      .s_ctl_period        ({`DGN_PERIOD_LOW_W{1'b0}}),
+      .s_ctl_data        (ctl_data),
+      .s_ctl_last        (ctl_last),
       .s_rate_valid      (rate_valid),
       .s_rate_ready      (rate_ready),
       .s_rate_channel    (rate_channel),
@@ -420,6 +398,8 @@ module dgn_lane_tb;
     logic [`DGN_PERIOD_LOW_W-1:0] period;
     logic hold;
     int offset;
+    logic [`DGN_WORD_W-1:0] header;
+    logic [`DGN_WORD_W-1:0] words[$];
 
     fd = $fopen({case_dir, "/ops.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open ops.txt");
@@ -460,25 +440,44 @@ module dgn_lane_tb;
       #1;
 
       if (kind == OP_CTL) begin
-        ctl_valid = 1'b1;
-        ctl_op = op;
-        ctl_channel = channel;
-        ctl_generation = generation;
-        ctl_carrier_rate = carrier;
-        ctl_code_rate = code;
-        ctl_code_phase = code_phase;
-        ctl_data_states = data_states;
-        ctl_pilot_states = pilot_states;
-        ctl_secondary = secondary;
-        ctl_arm_time = arm_time;
-        ctl_spacing = spacing;
-        ctl_half_dump = half;
-        @(posedge clk);
+        words.delete();
+        header = '0;
+        header[`DGN_CTL_OP] = op;
+        header[`DGN_CTL_SLOT] = channel;
+        header[`DGN_CTL_GENERATION] = generation;
+        header[`DGN_CTL_HALF_DUMP] = half;
+        if (op == `DGN_LANE_OP_ARM || op == `DGN_LANE_OP_SPACING) header[`DGN_CTL_SPACING] = spacing;
+        words.push_back(header);
+        if (op == `DGN_LANE_OP_ARM) begin
+          words.push_back(carrier);
+          words.push_back(code);
+          words.push_back(code_phase);
+          words.push_back(32'(data_states));
+          words.push_back(32'(pilot_states));
+          words.push_back(32'(secondary));
+          words.push_back(arm_time);
+        end else if (op == `DGN_LANE_OP_RATE) begin
+          words.push_back(carrier);
+          words.push_back(code);
+        end
+
+        // the header waits for ready, then a word a clock; the operation is done when
+        // ready returns
         while (!ctl_ready) @(posedge clk);
+        for (int index = 0; index < words.size(); index++) begin
+          #1;
+          ctl_valid = 1'b1;
+          ctl_data  = words[index];
+          ctl_last  = (index == words.size() - 1);
+          @(posedge clk);
+          while (!ctl_ready) @(posedge clk);
+        end
         #1;
         ctl_valid = 1'b0;
-        ctl_op = `DGN_LANE_OP_W'($urandom);
-        ctl_channel = `DGN_SLOT_W'($urandom);
+        ctl_data  = $urandom;
+        ctl_last  = 1'($urandom);
+        @(posedge clk);
+        while (!ctl_ready) @(posedge clk);
       end else if (kind == OP_LOOP) begin
         rate_valid = 1'b1;
         rate_channel = channel;
@@ -755,18 +754,8 @@ module dgn_lane_tb;
     frame_position = '0;
     frame_period = '0;
     ctl_valid = 1'b0;
-    ctl_op = '0;
-    ctl_channel = '0;
-    ctl_generation = '0;
-    ctl_carrier_rate = '0;
-    ctl_code_rate = '0;
-    ctl_code_phase = '0;
-    ctl_data_states = '0;
-    ctl_pilot_states = '0;
-    ctl_secondary = '0;
-    ctl_arm_time = '0;
-    ctl_spacing = '0;
-    ctl_half_dump = 1'b0;
+    ctl_data = '0;
+    ctl_last = 1'b0;
     rate_valid = 1'b0;
     rate_channel = '0;
     rate_generation = '0;

@@ -18,6 +18,7 @@ OP_ARM = 0
 OP_STOP = 1
 OP_RATE = 2
 OP_HALF_DUMP = 3
+OP_SPACING = 5
 
 EVENT_START = 0
 EVENT_MISSED = 1
@@ -137,7 +138,7 @@ class LaneScenario:
                                     arm=(arm_period & 0xFFFF) << 16 | arm_position,
                                     spacing=spacing, half=0))
 
-    def control(self, op, channel, generation, carrier=None, code=None, half=0):
+    def control(self, op, channel, generation, carrier=None, code=None, half=0, spacing=None):
         fields = dict(op=op, channel=channel, generation=generation,
                       carrier=self.rng.getrandbits(32) if carrier is None else carrier,
                       code=self.rng.getrandbits(32) if code is None else code,
@@ -145,7 +146,8 @@ class LaneScenario:
                       data_states=self.rng.getrandbits(26),
                       pilot_states=self.rng.getrandbits(26),
                       secondary=self.rng.getrandbits(10), arm=self.rng.getrandbits(32),
-                      spacing=self.rng.getrandbits(5), half=half)
+                      spacing=self.rng.getrandbits(5) if spacing is None else spacing,
+                      half=half)
         self._op(KIND_CONTROL, fields)
 
     def loop_rate(self, channel, generation, carrier, code, period):
@@ -271,6 +273,9 @@ class LaneScenario:
         elif op == OP_RATE:
             if channel.lane is not None and fields["generation"] == channel.generation:
                 channel.lane.set_pending(fields["carrier"], fields["code"])
+        elif op == OP_SPACING:
+            if channel.lane is not None and fields["generation"] == channel.generation:
+                channel.lane.spacing = fields["spacing"]
 
     def _close_hold(self):
         """Marks the held dumps that may be lost with the number of the hold.
@@ -429,14 +434,19 @@ def build(seed):
     scenario = LaneScenario(seed)
     rng = scenario.rng
     generation = [0] * CHANNELS
+    spacings = [0] * CHANNELS
 
     def arm(channel, period, position, hertz, spacing=None):
         generation[channel] = (generation[channel] + 1) & 0xF
         carrier, code = doppler_rates(rng, hertz)
+        spacings[channel] = rng.randint(4, 16) if spacing is None else spacing
         scenario.arm(channel, generation[channel], carrier, code, rng.getrandbits(32),
                      rng.getrandbits(26) | 1, rng.getrandbits(26) | 1, rng.randrange(10),
                      rng.randrange(20), (FIRST_PERIOD + period) & 0xFFFF, position,
-                     rng.randint(4, 16) if spacing is None else spacing)
+                     spacings[channel])
+
+    def other_spacing(channel):
+        return rng.choice([value for value in range(4, 17) if value != spacings[channel]])
 
     # channels start in period 1, epochs early in the period
     scenario.frames(20)
@@ -492,7 +502,12 @@ def build(seed):
     scenario.until(6, 300)
     scenario.gap(40)
     scenario.control(OP_STOP, 5, generation[5])
-    scenario.gap(40)
+    scenario.gap(20)
+    # a new early-late spacing from the next sample, and one with a stale generation
+    scenario.control(OP_SPACING, 0, generation[0], spacing=other_spacing(0))
+    scenario.gap(20)
+    scenario.control(OP_SPACING, 1, (generation[1] + 1) & 0xF, spacing=other_spacing(1))
+    scenario.gap(20)
     arm(5, 8, 30, 4200.0)
     scenario.gap(40)
 
