@@ -254,6 +254,7 @@ module dgn_seq_sums #(
     end
   end
 
+  wire dump_current = s_dump_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W] == generation_of[channel_reg];
   wire [`DGN_TP_W-1:0] found_interval = interval_of[found_channel];
   wire out_busy;
   wire fifo_empty = fifo_level_reg == 0;
@@ -325,7 +326,11 @@ module dgn_seq_sums #(
         last_next = (kind_reg != KIND_TRACK) || ((found_period + 1'b1) == interval_found_reg);
         data_first_next = (kind_reg != KIND_TRACK) ? {`DGN_TP_W{1'b0}} :
             (interval_found_reg > 7'd10) ? interval_found_reg - 7'd10 : 7'd0;
-        if ((kind_reg == KIND_PULLIN) || (kind_reg == KIND_SYNC)) sums_state_next = S_SYNC;
+        // a handoff or fallback since the dump was taken leaves it to be dropped here, so
+        // the synchronization engine never counts it for the new generation
+        if (((kind_reg == KIND_PULLIN) || (kind_reg == KIND_SYNC)) && !dump_current)
+          sums_state_next = S_DROP;
+        else if ((kind_reg == KIND_PULLIN) || (kind_reg == KIND_SYNC)) sums_state_next = S_SYNC;
         else sums_state_next = S_DUMP;
       end
 
@@ -592,7 +597,6 @@ module dgn_seq_sums #(
   end
 
   // interval end and queue
-  wire dump_current = s_dump_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W] == generation_of[channel_reg];
   wire dump_done = (sums_state_reg == S_DUMP_DONE) && dump_current &&
       !(s_clear_valid && (s_clear_channel == channel_reg));
   assign track_done = dump_done && (kind_reg == KIND_TRACK);

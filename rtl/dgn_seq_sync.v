@@ -283,7 +283,7 @@ module dgn_seq_sync #(
     if (!rst_n) begin
       cancelled_reg <= 1'b0;
     end else if (state_reg == E_IDLE) begin
-      cancelled_reg <= 1'b0;
+      cancelled_reg <= s_clear_valid && (s_clear_channel == s_start_channel);
     end else if (channel_cleared) begin
       cancelled_reg <= 1'b1;
     end
