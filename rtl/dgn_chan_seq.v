@@ -40,22 +40,10 @@ module dgn_chan_seq #(
     input  wire [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
     input  wire [       LANES*`DGN_GEN_W-1:0] s_event_generation,
 
-    output wire [             LANES-1:0] m_ctl_valid,
-    input  wire [             LANES-1:0] m_ctl_ready,
-    output wire [    `DGN_LANE_OP_W-1:0] m_ctl_op,
-    output wire [       `DGN_SLOT_W-1:0] m_ctl_channel,
-    output wire [        `DGN_GEN_W-1:0] m_ctl_generation,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_carrier_rate,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_code_rate,
-    output wire [      `DGN_PHASE_W-1:0] m_ctl_code_phase,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_data_states,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_pilot_states,
-    output wire [2*`DGN_SEC_INDEX_W-1:0] m_ctl_secondary,
-    output wire [                  31:0] m_ctl_arm_time,
-    output wire [    `DGN_SPACING_W-1:0] m_ctl_spacing,
-    output wire                          m_ctl_half_dump,
-    output wire [                   1:0] m_ctl_secondary_mask,
-    output wire [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
+    output wire [      LANES-1:0] m_ctl_valid,
+    input  wire [      LANES-1:0] m_ctl_ready,
+    output wire [`DGN_WORD_W-1:0] m_ctl_data,
+    output wire                   m_ctl_last,
 
     output wire                            m_job_valid,
     input  wire                            m_job_ready,
@@ -136,104 +124,149 @@ module dgn_chan_seq #(
   wire [                 CHANNELS-1:0] symbols_enable;
 
   // registers to control
-  wire                                 command_valid;
-  wire                                 command_ready;
-  wire [           `DGN_CHANNEL_W-1:0] command_channel;
-  wire [                          1:0] command_kind;
-  wire                                 rate_valid;
-  wire                                 rate_ready;
-  wire [           `DGN_CHANNEL_W-1:0] rate_channel;
-  wire [              `DGN_RATE_W-1:0] rate_carrier;
-  wire [              `DGN_RATE_W-1:0] rate_code;
-  wire                                 ram_request;
-  wire                                 ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] ram_row;
-  wire [              `DGN_DATA_W-1:0] ram_wdata;
-  wire                                 ram_grant;
-  wire [              `DGN_DATA_W-1:0] ram_rdata;
-  wire                                 control_ram_request;
-  wire                                 host_write;
-  wire [         `DGN_CHANNEL_W+4-1:0] host_row;
-  wire                                 control_ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] control_ram_row;
-  wire [              `DGN_DATA_W-1:0] control_ram_wdata;
-  wire                                 sync_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] sync_ram_row;
-  wire                                 reacq_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
+  // lane operations, streamed as words
+  wire [                    LANES-1:0] lane_op_valid;
+  wire [                    LANES-1:0] lane_op_ready;
+  wire [           `DGN_LANE_OP_W-1:0] lane_op_op;
+  wire [              `DGN_SLOT_W-1:0] lane_op_channel;
+  wire [               `DGN_GEN_W-1:0] lane_op_generation;
+  wire [              `DGN_RATE_W-1:0] lane_op_carrier_rate;
+  wire [              `DGN_RATE_W-1:0] lane_op_code_rate;
+  wire [             `DGN_PHASE_W-1:0] lane_op_code_phase;
+  wire [            2*`DGN_LFSR_W-1:0] lane_op_data_states;
+  wire [            2*`DGN_LFSR_W-1:0] lane_op_pilot_states;
+  wire [       2*`DGN_SEC_INDEX_W-1:0] lane_op_secondary;
+  wire [                         31:0] lane_op_arm_time;
+  wire [           `DGN_SPACING_W-1:0] lane_op_spacing;
+  wire                                 lane_op_half_dump;
+  wire [                          1:0] lane_op_secondary_mask;
+  wire [        `DGN_PERIOD_LOW_W-1:0] lane_op_period;
+
+  dgn_seq_ctl_words #(
+      .LANES(LANES)
+  ) u_ctl_words (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_op_valid         (lane_op_valid),
+      .s_op_ready         (lane_op_ready),
+      .s_op_op            (lane_op_op),
+      .s_op_channel       (lane_op_channel),
+      .s_op_generation    (lane_op_generation),
+      .s_op_carrier_rate  (lane_op_carrier_rate),
+      .s_op_code_rate     (lane_op_code_rate),
+      .s_op_code_phase    (lane_op_code_phase),
+      .s_op_data_states   (lane_op_data_states),
+      .s_op_pilot_states  (lane_op_pilot_states),
+      .s_op_secondary     (lane_op_secondary),
+      .s_op_arm_time      (lane_op_arm_time),
+      .s_op_spacing       (lane_op_spacing),
+      .s_op_half_dump     (lane_op_half_dump),
+      .s_op_secondary_mask(lane_op_secondary_mask),
+      .s_op_period        (lane_op_period),
+      .m_ctl_valid        (m_ctl_valid),
+      .m_ctl_ready        (m_ctl_ready),
+      .m_ctl_data         (m_ctl_data),
+      .m_ctl_last         (m_ctl_last)
+  );
+
+  wire                            command_valid;
+  wire                            command_ready;
+  wire [      `DGN_CHANNEL_W-1:0] command_channel;
+  wire [                     1:0] command_kind;
+  wire                            rate_valid;
+  wire                            rate_ready;
+  wire [      `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [         `DGN_RATE_W-1:0] rate_carrier;
+  wire [         `DGN_RATE_W-1:0] rate_code;
+  wire                            ram_request;
+  wire                            ram_write;
+  wire [    `DGN_CHANNEL_W+5-1:0] ram_row;
+  wire [         `DGN_DATA_W-1:0] ram_wdata;
+  wire                            ram_grant;
+  wire [         `DGN_DATA_W-1:0] ram_rdata;
+  wire                            control_ram_request;
+  wire                            host_write;
+  wire [    `DGN_CHANNEL_W+4-1:0] host_row;
+  wire                            control_ram_write;
+  wire [    `DGN_CHANNEL_W+5-1:0] control_ram_row;
+  wire [         `DGN_DATA_W-1:0] control_ram_wdata;
+  wire                            sync_ram_request;
+  wire [    `DGN_CHANNEL_W+5-1:0] sync_ram_row;
+  wire                            reacq_ram_request;
+  wire [    `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
 
   // Reacquire dumps to the request former
-  wire                                 reacq_dump;
-  wire [           `DGN_CHANNEL_W-1:0] reacq_dump_channel;
-  wire [              `DGN_DATA_W-1:0] reacq_dump_epoch;
-  wire [         `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
+  wire                            reacq_dump;
+  wire [      `DGN_CHANNEL_W-1:0] reacq_dump_channel;
+  wire [         `DGN_DATA_W-1:0] reacq_dump_epoch;
+  wire [    `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
 
   // sums to the synchronization engine and back
-  wire                                 sync_valid;
-  wire                                 sync_done;
-  wire [           `DGN_CHANNEL_W-1:0] sync_channel;
-  wire                                 sync_pullin;
-  wire [               `DGN_SUM_W-1:0] sync_pilot;
-  wire [               `DGN_SUM_W-1:0] sync_data;
-  wire [        `DGN_PERIOD_LOW_W-1:0] sync_period;
-  wire [          `DGN_JOB_TYPE_W-1:0] sync_type;
-  wire [                          1:0] sync_transition;
-  wire                                 op_valid;
-  wire                                 op_ready;
-  wire [           `DGN_CHANNEL_W-1:0] op_channel;
-  wire [                          1:0] op_mask;
-  wire [       2*`DGN_SEC_INDEX_W-1:0] op_indices;
-  wire [        `DGN_PERIOD_LOW_W-1:0] op_period;
-  wire                                 flag_valid;
-  wire [           `DGN_CHANNEL_W-1:0] flag_channel;
-  wire                                 flag_pilot;
-  wire                                 flag_data;
-  wire                                 flag_inverted;
+  wire                            sync_valid;
+  wire                            sync_done;
+  wire [      `DGN_CHANNEL_W-1:0] sync_channel;
+  wire                            sync_pullin;
+  wire [          `DGN_SUM_W-1:0] sync_pilot;
+  wire [          `DGN_SUM_W-1:0] sync_data;
+  wire [   `DGN_PERIOD_LOW_W-1:0] sync_period;
+  wire [     `DGN_JOB_TYPE_W-1:0] sync_type;
+  wire [                     1:0] sync_transition;
+  wire                            op_valid;
+  wire                            op_ready;
+  wire [      `DGN_CHANNEL_W-1:0] op_channel;
+  wire [                     1:0] op_mask;
+  wire [  2*`DGN_SEC_INDEX_W-1:0] op_indices;
+  wire [   `DGN_PERIOD_LOW_W-1:0] op_period;
+  wire                            flag_valid;
+  wire [      `DGN_CHANNEL_W-1:0] flag_channel;
+  wire                            flag_pilot;
+  wire                            flag_data;
+  wire                            flag_inverted;
 
   // soft symbols
-  wire                                 symbol_valid;
-  wire                                 symbol_ready;
-  wire                                 symbol_locked;
-  wire [           `DGN_CHANNEL_W-1:0] symbol_channel;
-  wire [              `DGN_DATA_W-1:0] symbol_word;
-  wire [              `DGN_DATA_W-1:0] symbol_value;
+  wire                            symbol_valid;
+  wire                            symbol_ready;
+  wire                            symbol_locked;
+  wire [      `DGN_CHANNEL_W-1:0] symbol_channel;
+  wire [         `DGN_DATA_W-1:0] symbol_word;
+  wire [         `DGN_DATA_W-1:0] symbol_value;
 
   // control to sums and records
-  wire                                 clear_valid;
-  wire [           `DGN_CHANNEL_W-1:0] clear_channel;
-  wire                                 status_valid;
-  wire                                 status_ready;
-  wire [           `DGN_CHANNEL_W-1:0] status_channel;
-  wire [              `DGN_DATA_W-1:0] status_word;
-  wire [              `DGN_RATE_W-1:0] status_carrier;
-  wire [              `DGN_RATE_W-1:0] status_code;
-  wire [               `DGN_CN0_W-1:0] status_cn0;
-  wire                                 clear_skip;
+  wire                            clear_valid;
+  wire [      `DGN_CHANNEL_W-1:0] clear_channel;
+  wire                            status_valid;
+  wire                            status_ready;
+  wire [      `DGN_CHANNEL_W-1:0] status_channel;
+  wire [         `DGN_DATA_W-1:0] status_word;
+  wire [         `DGN_RATE_W-1:0] status_carrier;
+  wire [         `DGN_RATE_W-1:0] status_code;
+  wire [          `DGN_CN0_W-1:0] status_cn0;
+  wire                            clear_skip;
 
   // loop jobs of the executor
-  wire                                 exec_job_valid;
-  wire                                 exec_job_ready;
-  wire [          `DGN_JOB_TYPE_W-1:0] exec_job_type;
-  wire [           `DGN_CHANNEL_W-1:0] exec_job_channel;
-  wire [               `DGN_GEN_W-1:0] exec_job_generation;
-  wire [         `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_carrier;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_code;
+  wire                            exec_job_valid;
+  wire                            exec_job_ready;
+  wire [     `DGN_JOB_TYPE_W-1:0] exec_job_type;
+  wire [      `DGN_CHANNEL_W-1:0] exec_job_channel;
+  wire [          `DGN_GEN_W-1:0] exec_job_generation;
+  wire [    `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
+  wire [         `DGN_RATE_W-1:0] exec_job_init_carrier;
+  wire [         `DGN_RATE_W-1:0] exec_job_init_code;
 
   // finished intervals
-  wire                                 track_valid;
-  wire                                 track_ready;
-  wire                                 track_locked;
-  wire                                 corr_valid;
-  wire                                 corr_ready;
-  wire                                 corr_locked;
-  wire [           `DGN_CHANNEL_W-1:0] out_channel;
-  wire [                          1:0] job_transition;
-  wire [         `DGN_JOB_FLAGS_W-1:0] out_flags;
-  wire [              `DGN_DATA_W-1:0] out_epoch;
-  wire [              `DGN_DATA_W-1:0] out_indices;
-  wire [     `DGN_COHERENT_SUMS_W-1:0] out_sums;
-  wire [         `DGN_HALF_SUMS_W-1:0] out_half_sums;
+  wire                            track_valid;
+  wire                            track_ready;
+  wire                            track_locked;
+  wire                            corr_valid;
+  wire                            corr_ready;
+  wire                            corr_locked;
+  wire [      `DGN_CHANNEL_W-1:0] out_channel;
+  wire [                     1:0] job_transition;
+  wire [    `DGN_JOB_FLAGS_W-1:0] out_flags;
+  wire [         `DGN_DATA_W-1:0] out_epoch;
+  wire [         `DGN_DATA_W-1:0] out_indices;
+  wire [`DGN_COHERENT_SUMS_W-1:0] out_sums;
+  wire [    `DGN_HALF_SUMS_W-1:0] out_half_sums;
 
   dgn_seq_registers #(
       .CHANNELS(CHANNELS)
@@ -335,22 +368,22 @@ module dgn_chan_seq #(
       .flag_pilot            (flag_pilot),
       .flag_data             (flag_data),
       .flag_inverted         (flag_inverted),
-      .m_ctl_valid           (m_ctl_valid),
-      .m_ctl_ready           (m_ctl_ready),
-      .m_ctl_op              (m_ctl_op),
-      .m_ctl_channel         (m_ctl_channel),
-      .m_ctl_generation      (m_ctl_generation),
-      .m_ctl_carrier_rate    (m_ctl_carrier_rate),
-      .m_ctl_code_rate       (m_ctl_code_rate),
-      .m_ctl_code_phase      (m_ctl_code_phase),
-      .m_ctl_data_states     (m_ctl_data_states),
-      .m_ctl_pilot_states    (m_ctl_pilot_states),
-      .m_ctl_secondary       (m_ctl_secondary),
-      .m_ctl_arm_time        (m_ctl_arm_time),
-      .m_ctl_spacing         (m_ctl_spacing),
-      .m_ctl_half_dump       (m_ctl_half_dump),
-      .m_ctl_secondary_mask  (m_ctl_secondary_mask),
-      .m_ctl_period          (m_ctl_period),
+      .m_ctl_valid           (lane_op_valid),
+      .m_ctl_ready           (lane_op_ready),
+      .m_ctl_op              (lane_op_op),
+      .m_ctl_channel         (lane_op_channel),
+      .m_ctl_generation      (lane_op_generation),
+      .m_ctl_carrier_rate    (lane_op_carrier_rate),
+      .m_ctl_code_rate       (lane_op_code_rate),
+      .m_ctl_code_phase      (lane_op_code_phase),
+      .m_ctl_data_states     (lane_op_data_states),
+      .m_ctl_pilot_states    (lane_op_pilot_states),
+      .m_ctl_secondary       (lane_op_secondary),
+      .m_ctl_arm_time        (lane_op_arm_time),
+      .m_ctl_spacing         (lane_op_spacing),
+      .m_ctl_half_dump       (lane_op_half_dump),
+      .m_ctl_secondary_mask  (lane_op_secondary_mask),
+      .m_ctl_period          (lane_op_period),
       .m_job_valid           (exec_job_valid),
       .m_job_ready           (exec_job_ready),
       .m_job_type            (exec_job_type),

@@ -100,20 +100,8 @@ module dgn_top #(
   // lane control from the sequencer, payload shared by the lanes
   wire [                  LANES-1:0] ctl_valid;
   wire [                  LANES-1:0] ctl_ready;
-  wire [         `DGN_LANE_OP_W-1:0] ctl_op;
-  wire [            `DGN_SLOT_W-1:0] ctl_channel;
-  wire [             `DGN_GEN_W-1:0] ctl_generation;
-  wire [            `DGN_RATE_W-1:0] ctl_carrier_rate;
-  wire [            `DGN_RATE_W-1:0] ctl_code_rate;
-  wire [           `DGN_PHASE_W-1:0] ctl_code_phase;
-  wire [          2*`DGN_LFSR_W-1:0] ctl_data_states;
-  wire [          2*`DGN_LFSR_W-1:0] ctl_pilot_states;
-  wire [     2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
-  wire [                       31:0] ctl_arm_time;
-  wire [         `DGN_SPACING_W-1:0] ctl_spacing;
-  wire                               ctl_half_dump;
-  wire [                        1:0] ctl_secondary_mask;
-  wire [      `DGN_PERIOD_LOW_W-1:0] ctl_period;
+  wire [            `DGN_WORD_W-1:0] ctl_data;
+  wire                               ctl_last;
 
   // rate writes from the loop processor
   wire                               rate_valid;
@@ -283,20 +271,8 @@ module dgn_top #(
           .sec_pilot_length    (sec_pilot_length),
           .s_ctl_valid         (ctl_valid[lane]),
           .s_ctl_ready         (ctl_ready[lane]),
-          .s_ctl_op            (ctl_op),
-          .s_ctl_channel       (ctl_channel),
-          .s_ctl_generation    (ctl_generation),
-          .s_ctl_carrier_rate  (ctl_carrier_rate),
-          .s_ctl_code_rate     (ctl_code_rate),
-          .s_ctl_code_phase    (ctl_code_phase),
-          .s_ctl_data_states   (ctl_data_states),
-          .s_ctl_pilot_states  (ctl_pilot_states),
-          .s_ctl_secondary     (ctl_secondary),
-          .s_ctl_arm_time      (ctl_arm_time),
-          .s_ctl_spacing       (ctl_spacing),
-          .s_ctl_half_dump     (ctl_half_dump),
-          .s_ctl_secondary_mask(ctl_secondary_mask),
-          .s_ctl_period        (ctl_period),
+          .s_ctl_data          (ctl_data),
+          .s_ctl_last          (ctl_last),
           .s_rate_valid        (lane_rate_valid[lane]),
           .s_rate_ready        (lane_rate_ready[lane]),
           .s_rate_channel      (rate_channel[`DGN_SLOT_W-1:0]),
@@ -379,20 +355,8 @@ module dgn_top #(
       .s_event_generation   (lane_event_generation),
       .m_ctl_valid          (ctl_valid),
       .m_ctl_ready          (ctl_ready),
-      .m_ctl_op             (ctl_op),
-      .m_ctl_channel        (ctl_channel),
-      .m_ctl_generation     (ctl_generation),
-      .m_ctl_carrier_rate   (ctl_carrier_rate),
-      .m_ctl_code_rate      (ctl_code_rate),
-      .m_ctl_code_phase     (ctl_code_phase),
-      .m_ctl_data_states    (ctl_data_states),
-      .m_ctl_pilot_states   (ctl_pilot_states),
-      .m_ctl_secondary      (ctl_secondary),
-      .m_ctl_arm_time       (ctl_arm_time),
-      .m_ctl_spacing        (ctl_spacing),
-      .m_ctl_half_dump      (ctl_half_dump),
-      .m_ctl_secondary_mask (ctl_secondary_mask),
-      .m_ctl_period         (ctl_period),
+      .m_ctl_data           (ctl_data),
+      .m_ctl_last           (ctl_last),
       .m_job_valid          (job_valid),
       .m_job_ready          (job_ready),
       .m_job_type           (job_type),
