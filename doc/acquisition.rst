@@ -384,25 +384,34 @@ Job queue and registers
 -----------------------
 
 dgn_acq_jobs answers the 0x200 window of the configuration bus within four
-clocks, and a push that passes its checks within 13. The staging registers, up to 15 queued jobs and the
-reacquisition settings are kept in a 32-row register file (dgn_ram_1r1w,
+clocks, and a push that passes its checks within 13. Either answer comes up
+to five clocks later while a channel request streams in. The staging
+registers, up to 15 queued jobs, the reacquisition settings and the
+channel request slot are kept in a 32-row register file (dgn_ram_1r1w,
 rows 0 to 15 the queue, row 16 the staging registers, row 17
-REACQ_CONFIG and REACQ_THRESHOLD), which is built from macros. Row 17
-holds its settings in the fields of the job they form: c, M and K in the
+REACQ_CONFIG and REACQ_THRESHOLD, row 18 the channel request), which is
+built from five 32 x 46 macros. The queue is this memory with a flop
+head: the job at the head is read once when it starts, and the
+scheduler's job registers hold it from then on. Row 17 holds its
+settings in the fields of the job they form: c, M and K in the
 JOB_COUNTS field and the threshold in the JOB_THRESHOLD field, so their
 accesses use the field decode of those registers. The scale shift and a
-copy of c are kept in flops. A queue row
-also holds the generation of the channel named in JOB_CONTROL[11:8],
-read from channel_generation while the push copies the row. Reserved bits are not
-stored and read as zero. Every control of the register file comes from a
-flop, and the write data passes only a field select, so the bus decode
-never reaches the macro pins. A register write places its value in every
-field of the row and the mask picks its own field. A push reads row 16
-once and copies it one register a clock through the same path, with the
-job number and the generation written beside the last register. Row 17
-takes its reset values through the write port, REACQ_CONFIG while reset
-is asserted and REACQ_THRESHOLD in the first clock after it, so the first
-access after a reset is answered one clock later than others.
+copy of c are kept in flops. A queue row also holds the generation of
+the channel named in JOB_CONTROL[11:8], read from channel_generation
+while the push copies the row. Reserved bits are not stored and read as
+zero.
+
+Every control of the register file comes from a flop. A write places
+its 32-bit word, registered with the decision to write, in every field
+of the row, and the mask picks the fields it belongs to. The mask is a
+one-hot field select held in one copy per 46-bit macro column, so each
+mask pin is driven by a flop of its own column and the bus decode never
+reaches the macro pins. A push reads row 16 once and copies it one
+register a clock through the same path, with the job number and the
+generation written beside the last register. Row 17 takes its reset
+values through the write port, REACQ_CONFIG while reset is asserted and
+REACQ_THRESHOLD in the first clock after it, so the first access after
+a reset is answered one clock later than others.
 
 ==================  ===================================================================
 Access              Outcome
@@ -432,14 +441,41 @@ that meets the record of a finishing job lets the record complete.
 Channel jobs and handoffs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A channel's reacquisition request arrives on s_reacq and waits until the
-scheduler is idle, which it is only when no job runs, drains, writes its
-record or waits for its handoff to be taken. It then goes ahead of the
-queue. dgn_acq_jobs reads row 17 and compares the request's generation
-with the channel's entry of channel_generation in the two clocks before
-the take, and takes the request (s_reacq_ready) in the third. A request
-of an older generation is dropped there. Otherwise the job starts at
-once, with these fields:
+A channel's reacquisition request arrives on s_reacq as a stream of five
+32-bit words with valid, ready and last (the reacquisition request of the
+design document). s_reacq_ready is registered and is high while the
+request slot is free, so a header taken there always has room for the
+whole request. The words are written into row 18 as they arrive, one a
+clock, and the write port is theirs in those clocks: a host access or a
+push copy step waits for the clock after. Ready never falls in the middle
+of a request. The channel, the generation and R are kept in flops from
+the header, and the request is acted on only once its last word has been
+taken, after which ready stays low until the request leaves the slot.
+
+==========  ============================  ==================================
+Word        Contents                      Row 18 field
+==========  ============================  ==================================
+0           header: channel [3:0],        JOB_THRESHOLD, as received
+            generation [7:4], pilot
+            index n [12:8], period P
+            [31:16]
+1           carrier rate r                JOB_REFERENCE
+2           epoch position p [15:0]       JOB_BIN_STEP
+3           data LFSR states, A in        JOB_DATA_STATES, in the staging
+            [12:0], B in [25:13]          layout
+4           pilot LFSR states             JOB_PILOT_STATES, as word 3
+==========  ============================  ==================================
+
+A request in the slot waits until the scheduler is idle, which it is
+only when no job runs, drains, writes its record or waits for its
+handoff to be taken. It then goes ahead of the queue. dgn_acq_jobs reads
+row 18, and the scheduler loads the request's fields from the read port
+(job_load) while the request's generation is compared with the
+channel's entry of channel_generation. Row 17 is read next, and two
+clocks after the load the request is taken and leaves the slot. A
+request of an older generation is dropped there. Otherwise the job
+starts at once (job_start), with the settings of row 17 on the read
+port and these fields:
 
 ==============  ==============================================================
 Field           Value
@@ -457,7 +493,7 @@ LFSR states     the request's
 
 Here o = floor(q / 2) with q = p + 1, or q = 0 when p + 1 = N, and the
 first block is formed as floor((q + 64 - 64 R) / 128) without forming o.
-R is fixed from c and L in the clock the request arrives, from a copy of
+R is fixed from c and L in the clock the header arrives, from a copy of
 c kept beside row 17. The reference's upper 16 bits are those of the
 first frame that the set-up sees, less one when the low bits are ahead of
 that frame's, so the reference is the latest period with those low bits.
@@ -479,9 +515,10 @@ register file. A push sets the flag of its row in the clock after the row
 takes the channel's generation, and the job keeps its handoff only if the
 flag is still set when it starts. Every advance of a channel clears the
 flag of each row of that channel, and an advance in the clock of the set
-wins. The sequencer only ever adds one to a generation, so an advance is
-seen as a change of its lowest bit, and 16 flops of those bits replace a
-copy of channel_generation.
+wins. An advance is any change of the channel's whole 4-bit generation
+from the clock before, seen against a registered copy of
+channel_generation, so the flags do not depend on how far a generation
+moves in one step.
 
 After a channel's job a host job
 waiting at the head of the queue goes next, ahead of any other request.
@@ -559,15 +596,10 @@ search_skip_event       out     1      a replay was skipped
 job_refused_event       out     1      a pushed job or a channel's job was refused
 code_nominal            in      32     CODE_NOMINAL, for the handoff's code rate
 channel_generation      in      64     every channel's generation, 4 bits each
-s_reacq_valid, _ready   in/out  1      channel request, held until taken
-s_reacq_channel         in      4      channel
-s_reacq_generation      in      4      generation the request was formed with
-s_reacq_carrier_rate    in      32     channel's carrier rate r
-s_reacq_position        in      16     epoch position p of the dump
-s_reacq_period          in      16     low bits of the dump's period P
-s_reacq_pilot_index     in      5      pilot index n of the dump
-s_reacq_data_states     in      26     INIT_DATA_STATES, A in [12:0]
-s_reacq_pilot_states    in      26     INIT_PILOT_STATES, A in [12:0]
+s_reacq_valid, _ready   in/out  1      channel request stream, ready while the slot
+                                       is free
+s_reacq_data            in      32     request words, as in Channel jobs and handoffs
+s_reacq_last            in      1      last word of a request
 m_handoff_valid         out     1      handoff, held until m_handoff_ready
 m_handoff_ready         in      1      the sequencer takes the handoff
 m_handoff_channel       out     4      values as in Channel jobs and handoffs
@@ -625,10 +657,12 @@ The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
 the core with frames and replay requests, starting the core from a random
 state, and checks the capture words on every replay read, the first
 replay's 256 correlations, every coherent sum written and every cell. dgn_acq_engine_tb drives the
-engine through the configuration bus, raises channel requests and changes
+engine through the configuration bus, streams channel requests and changes
 channel generations at set frames, with random back-pressure on the record
 and handoff ports, and compares the records and handoffs with
-engine_model.py, a NumPy implementation of this document. Both check every access's answer within
+engine_model.py, a NumPy implementation of this document. The terms
+checker is bound in the engine cases, so every cell of every job is seen
+to get exactly M terms. Both check every access's answer within
 48 clocks. The engine cases force a skip through the core's budget check
 where the table says so.
 

@@ -20,15 +20,10 @@ module dgn_acq_jobs #(
     output reg                            refused_event,
     input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
     input  wire                           s_reacq_valid,
-    output wire                           s_reacq_ready,
-    input  wire [     `DGN_CHANNEL_W-1:0] s_reacq_channel,
-    input  wire [         `DGN_GEN_W-1:0] s_reacq_generation,
-    input  wire [        `DGN_RATE_W-1:0] s_reacq_carrier_rate,
-    input  wire [    `DGN_POSITION_W-1:0] s_reacq_position,
-    input  wire [  `DGN_PERIOD_LOW_W-1:0] s_reacq_period,
-    input  wire [   `DGN_SEC_INDEX_W-1:0] s_reacq_pilot_index,
-    input  wire [      2*`DGN_LFSR_W-1:0] s_reacq_data_states,
-    input  wire [      2*`DGN_LFSR_W-1:0] s_reacq_pilot_states,
+    output reg                            s_reacq_ready,
+    input  wire [        `DGN_WORD_W-1:0] s_reacq_data,
+    input  wire                           s_reacq_last,
+    output wire                           job_load,
     output wire                           job_start,
     output wire                           job_reacq,
     output wire                           reacq_refused,
@@ -87,11 +82,32 @@ module dgn_acq_jobs #(
   localparam AT_GENERATION = 217;
   localparam JOB_W = 221;
 
-  // rows 0 to 15 hold the queue, row 16 the staging registers and row 17
-  // the reacquisition settings in the fields of the job they form
+  // fields of a row, each written under its own mask
+  localparam FIELDS = 10;
+  localparam FIELD_BINS = 0;
+  localparam FIELD_STEP = 1;
+  localparam FIELD_BLOCKS = 2;
+  localparam FIELD_COUNTS = 3;
+  localparam FIELD_THRESHOLD = 4;
+  localparam FIELD_CONTROL = 5;
+  localparam FIELD_DATA = 6;
+  localparam FIELD_PILOT = 7;
+  localparam FIELD_REFERENCE = 8;
+  localparam FIELD_LAST = 9;
+  localparam [FIELDS-1:0] SELECT_LAST = {1'b1, {(FIELDS - 1) {1'b0}}};
+
+  // the mask selects are kept once per register file column, so that no
+  // flop drives more than one column's mask pins
+  localparam COLUMN_BITS = 46;
+  localparam COLUMNS = (JOB_W + COLUMN_BITS - 1) / COLUMN_BITS;
+
+  // rows 0 to 15 hold the queue, row 16 the staging registers, row 17 the
+  // reacquisition settings in the fields of the job they form, and row 18
+  // the channel request as it streams in
   localparam ROW_W = 5;
   localparam [ROW_W-1:0] ROW_STAGING = 5'd16;
   localparam [ROW_W-1:0] ROW_REACQ = 5'd17;
+  localparam [ROW_W-1:0] ROW_REQUEST = 5'd18;
   localparam [3:0] LEVEL_FULL = 4'd15;
   localparam [4:0] MAX_PAIRS = 5'd19;
   localparam [6:0] MAX_COHERENT = 7'd100;
@@ -100,6 +116,13 @@ module dgn_acq_jobs #(
   localparam [31:0] REACQ_CONFIG_RESET = `DGN_REACQ_CONFIG_RESET;
   localparam [3:0] REACQ_BLOCKS_RESET = REACQ_CONFIG_RESET[3:0];
   localparam [3:0] REACQ_SCALE_RESET = REACQ_CONFIG_RESET[27:24];
+
+  // request words
+  localparam [2:0] WORD_HEADER = 3'd0;
+  localparam [2:0] WORD_RATE = 3'd1;
+  localparam [2:0] WORD_POSITION = 3'd2;
+  localparam [2:0] WORD_DATA = 3'd3;
+  localparam [2:0] WORD_PILOT = 3'd4;
 
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_READ_WAIT = 4'd1;
@@ -112,31 +135,68 @@ module dgn_acq_jobs #(
   localparam [3:0] STATE_COPY = 4'd8;
   localparam [3:0] STATE_INIT = 4'd9;
   localparam [3:0] STATE_REACQ_WAIT = 4'd10;
-  localparam [3:0] STATE_REACQ = 4'd11;
+  localparam [3:0] STATE_REACQ_LOAD = 4'd11;
+  localparam [3:0] STATE_SETTINGS_WAIT = 4'd12;
+  localparam [3:0] STATE_REACQ = 4'd13;
 
-  reg  [      3:0] state_reg;
-  reg  [      3:0] head_reg;
-  reg  [      3:0] tail_reg;
-  reg  [      3:0] level_reg;
-  reg  [      3:0] number_reg;
-  reg              skip_seen_reg;
-  reg              refused_seen_reg;
-  reg  [      7:0] offset_reg;
-  reg              reacq_current_reg;
+  // one-hot field select of a register offset
+  function [FIELDS-1:0] field_select;
+    input [7:0] register_offset;
+    begin
+      field_select = {FIELDS{1'b0}};
+      case (register_offset)
+        OFFSET_BINS: field_select[FIELD_BINS] = 1'b1;
+        OFFSET_STEP: field_select[FIELD_STEP] = 1'b1;
+        OFFSET_BLOCKS: field_select[FIELD_BLOCKS] = 1'b1;
+        OFFSET_COUNTS: field_select[FIELD_COUNTS] = 1'b1;
+        OFFSET_THRESHOLD: field_select[FIELD_THRESHOLD] = 1'b1;
+        OFFSET_CONTROL: field_select[FIELD_CONTROL] = 1'b1;
+        OFFSET_DATA: field_select[FIELD_DATA] = 1'b1;
+        OFFSET_PILOT: field_select[FIELD_PILOT] = 1'b1;
+        default: field_select[FIELD_REFERENCE] = 1'b1;
+      endcase
+    end
+  endfunction
 
-  // the write data is sampled every clock, a staging write uses it in the clock after the take
-  reg  [     31:0] wdata_reg;
+  // field that holds bit index of a row
+  function integer field_at;
+    input integer index;
+    begin
+      if (index >= AT_NUMBER) field_at = FIELD_LAST;
+      else if (index >= AT_REFERENCE) field_at = FIELD_REFERENCE;
+      else if (index >= AT_PILOT) field_at = FIELD_PILOT;
+      else if (index >= AT_DATA) field_at = FIELD_DATA;
+      else if (index >= AT_CONTROL) field_at = FIELD_CONTROL;
+      else if (index >= AT_THRESHOLD) field_at = FIELD_THRESHOLD;
+      else if (index >= AT_COUNTS) field_at = FIELD_COUNTS;
+      else if (index >= AT_BLOCKS) field_at = FIELD_BLOCKS;
+      else if (index >= AT_STEP) field_at = FIELD_STEP;
+      else field_at = FIELD_BINS;
+    end
+  endfunction
+
+  reg  [               3:0] state_reg;
+  reg  [               3:0] head_reg;
+  reg  [               3:0] tail_reg;
+  reg  [               3:0] level_reg;
+  reg  [               3:0] number_reg;
+  reg                       skip_seen_reg;
+  reg                       refused_seen_reg;
+  reg  [               7:0] offset_reg;
+  reg                       reacq_current_reg;
+  reg                       copy_reg;
 
   // register file controls, all from flops to keep the macro pins off the decode
-  reg              read_enable_reg;
-  reg  [ROW_W-1:0] read_row_reg;
-  reg              write_enable_reg;
-  reg  [ROW_W-1:0] write_row_reg;
-  reg              copy_reg;
+  reg                       read_enable_reg;
+  reg  [         ROW_W-1:0] read_row_reg;
+  reg                       write_enable_reg;
+  reg  [         ROW_W-1:0] write_row_reg;
+  reg  [   `DGN_DATA_W-1:0] write_word_reg;
+  reg  [COLUMNS*FIELDS-1:0] select_reg;
 
-  wire [JOB_W-1:0] row_data;
-  wire [JOB_W-1:0] write_data;
-  wire [JOB_W-1:0] write_mask;
+  wire [         JOB_W-1:0] row_data;
+  wire [         JOB_W-1:0] write_data;
+  wire [         JOB_W-1:0] write_mask;
 
   dgn_ram_1r1w #(
       .DEPTH (32),
@@ -153,11 +213,51 @@ module dgn_acq_jobs #(
       .wr_mask(write_mask)
   );
 
+  // channel request stream
+  //
+  // ready promises room for all five words, which are written into row 18
+  // as they arrive; the request is acted on only after its last word
+  reg [2:0] word_reg;
+  reg request_full_reg;
+  reg [`DGN_CHANNEL_W-1:0] request_channel_reg;
+  reg [`DGN_GEN_W-1:0] request_generation_reg;
+
+  wire request_word = s_reacq_valid && s_reacq_ready;
+  wire request_header = request_word && (word_reg == WORD_HEADER);
+  wire request_done = request_word && s_reacq_last;
+  wire request_release = (state_reg == STATE_REACQ);
+
+  // the LFSR words take the layout of the staging registers
+  wire [`DGN_DATA_W-1:0] request_states = {
+    3'd0, s_reacq_data[`DGN_LFSR_W+:`DGN_LFSR_W], 3'd0, s_reacq_data[0+:`DGN_LFSR_W]
+  };
+  reg [`DGN_DATA_W-1:0] request_value;
+  reg [FIELDS-1:0] request_select;
+
+  always @(*) begin
+    request_value  = s_reacq_data;
+    request_select = {FIELDS{1'b0}};
+    case (word_reg)
+      WORD_HEADER: request_select[FIELD_THRESHOLD] = 1'b1;
+      WORD_RATE: request_select[FIELD_REFERENCE] = 1'b1;
+      WORD_POSITION: request_select[FIELD_STEP] = 1'b1;
+      WORD_DATA: begin
+        request_value = request_states;
+        request_select[FIELD_DATA] = 1'b1;
+      end
+      WORD_PILOT: begin
+        request_value = request_states;
+        request_select[FIELD_PILOT] = 1'b1;
+      end
+      default: request_select = {FIELDS{1'b0}};
+    endcase
+  end
+
   // decode
   wire window = (s_cfg_addr[`DGN_ADDR_W-1:8] == 4'h2);
   wire [7:0] offset = s_cfg_addr[7:0];
   wire staged = window && (offset <= OFFSET_REFERENCE) && (offset[1:0] == 2'b00);
-  wire take = s_cfg_valid && !s_cfg_ack && (state_reg == STATE_IDLE);
+  wire take = s_cfg_valid && !s_cfg_ack && (state_reg == STATE_IDLE) && !request_word;
   wire hit_capture = window && (offset == OFFSET_CAPTURE);
   wire hit_push = window && (offset == OFFSET_PUSH);
   wire hit_cancel = window && (offset == OFFSET_CANCEL);
@@ -175,13 +275,12 @@ module dgn_acq_jobs #(
   // its head goes after at most one channel job
   reg host_turn_reg;
 
-  // R = min(c, B) is fixed by c and L as the request arrives, from a copy
-  // of c kept beside row 17
+  // R = min(c, B) is fixed by c and L as the header arrives, from a copy of
+  // c kept beside row 17
   reg [3:0] reacq_blocks_reg;
   reg [3:0] reacq_scale_reg;
   reg reacq_config_read_reg;
   reg [3:0] reacq_pairs_reg;
-  reg reacq_seen_reg;
 
   wire [`DGN_CHIP_W:0] blocks_sum = {1'b0, code_length} + 15'd31;
   wire [9:0] code_blocks = blocks_sum[`DGN_CHIP_W:5];
@@ -189,11 +288,11 @@ module dgn_acq_jobs #(
   wire [3:0] arriving_pairs = ({6'd0, reacq_blocks_reg} > code_blocks) ? code_blocks[3:0] :
       reacq_blocks_reg;
 
-  wire [`DGN_GEN_W-1:0] reacq_current = channel_generation[s_reacq_channel*`DGN_GEN_W+:`DGN_GEN_W];
+  wire [`DGN_GEN_W-1:0] request_current = channel_generation[request_channel_reg*`DGN_GEN_W+:`DGN_GEN_W];
   wire idle = !take && (state_reg == STATE_IDLE) && !busy && !cancel;
   wire host_waits = (level_reg != 4'd0);
-  wire reacq_launch = idle && s_reacq_valid && !(host_turn_reg && host_waits);
-  wire launch = idle && host_waits && (!s_reacq_valid || host_turn_reg);
+  wire reacq_launch = idle && request_full_reg && !(host_turn_reg && host_waits);
+  wire launch = idle && host_waits && (!request_full_reg || host_turn_reg);
 
   // reacquisition settings in range
   wire [3:0] written_blocks = s_cfg_wdata[3:0];
@@ -207,45 +306,50 @@ module dgn_acq_jobs #(
   // handoff flags of the queue rows
   //
   // a compare of the 4-bit generation at the start misses 16 advances, so
-  // each row's flag is cleared by any advance of its channel while it waits;
-  // an advance always adds one and shows as a change of the lowest bit
+  // each row's flag is cleared by any advance of its channel while it waits
   localparam QUEUE_ROWS = 16;
 
-  reg  [                 CHANNELS-1:0] parity_reg;
+  reg  [      CHANNELS*`DGN_GEN_W-1:0] generation_seen_reg;
   reg  [               QUEUE_ROWS-1:0] keep_reg;
   reg  [QUEUE_ROWS*`DGN_CHANNEL_W-1:0] row_channel_reg;
-  wire [                 CHANNELS-1:0] parity;
+  reg                                  keep_set_reg;
+  reg  [                          3:0] keep_row_reg;
   wire [                 CHANNELS-1:0] advanced;
   wire [               QUEUE_ROWS-1:0] keep_next;
-  wire                                 keep_set = (state_reg == STATE_PUSH) && copy_reg;
 
   genvar channel_index;
   generate
     for (
         channel_index = 0; channel_index < CHANNELS; channel_index = channel_index + 1
-    ) begin : g_parity
-      assign parity[channel_index]   = channel_generation[channel_index*`DGN_GEN_W];
-      assign advanced[channel_index] = (parity[channel_index] != parity_reg[channel_index]);
+    ) begin : g_advanced
+      assign advanced[channel_index] =
+          (channel_generation[channel_index*`DGN_GEN_W+:`DGN_GEN_W] !=
+           generation_seen_reg[channel_index*`DGN_GEN_W+:`DGN_GEN_W]);
     end
   endgenerate
 
-  // an advance in the clock of the set wins, because the row took the
-  // generation one clock earlier
+  // the flag is set in the clock after the row takes the generation, and an
+  // advance in the clock of the set wins
   genvar row_index;
   generate
     for (row_index = 0; row_index < QUEUE_ROWS; row_index = row_index + 1) begin : g_keep
       wire [`DGN_CHANNEL_W-1:0] row_channel = row_channel_reg[row_index*`DGN_CHANNEL_W+:`DGN_CHANNEL_W];
-      assign keep_next[row_index] = ((keep_set && (tail_reg == row_index)) || keep_reg[row_index]) &&
-          !advanced[row_channel];
+      assign keep_next[row_index] = ((keep_set_reg && (keep_row_reg == row_index)) ||
+          keep_reg[row_index]) && !advanced[row_channel];
     end
   endgenerate
 
   always @(posedge clk) begin
-    parity_reg <= parity;
-    keep_reg   <= keep_next;
+    generation_seen_reg <= channel_generation;
+    keep_reg <= keep_next;
+    keep_set_reg <= (state_reg == STATE_PUSH) && copy_reg;
+    keep_row_reg <= tail_reg;
     if (state_reg == STATE_PUSH_CHECK)
       row_channel_reg[tail_reg*`DGN_CHANNEL_W+:`DGN_CHANNEL_W] <= row_data[AT_CONTROL+4+:4];
-    if (!rst_n) keep_reg <= {QUEUE_ROWS{1'b0}};
+    if (!rst_n) begin
+      keep_reg     <= {QUEUE_ROWS{1'b0}};
+      keep_set_reg <= 1'b0;
+    end
   end
 
   // staging register as read back
@@ -292,14 +396,15 @@ module dgn_acq_jobs #(
     row_data[AT_COUNTS+:4]
   };
 
-  // a register write places its value in every field of the row, and the
-  // mask picks the one field it belongs to; a push copies the staging row one
-  // register a clock through the same path, the job number and the channel's
+  // a write places its word in every field of the row, and the mask picks
+  // the fields it belongs to; a push copies the staging row one register a
+  // clock through the same path, the job number and the channel's
   // generation with the last
-  wire [`DGN_DATA_W-1:0] w = copy_reg ? staged_value : wdata_reg;
+  wire [`DGN_DATA_W-1:0] w = write_word_reg;
   wire [`DGN_CHANNEL_W-1:0] staged_channel = row_data[AT_CONTROL+4+:4];
   wire [`DGN_GEN_W-1:0] staged_generation = channel_generation[staged_channel*`DGN_GEN_W+:`DGN_GEN_W];
-  wire [JOB_W-1:0] field_data = {
+
+  assign write_data = {
     staged_generation,
     number_reg,
     w,
@@ -322,34 +427,21 @@ module dgn_acq_jobs #(
     w[15:0],
     w[23:0]
   };
-  reg [AT_NUMBER-1:0] field_mask;
 
-  always @(*) begin
-    field_mask = {AT_NUMBER{1'b0}};
-    case (offset_reg)
-      OFFSET_BINS: field_mask[AT_BINS+:24] = {24{1'b1}};
-      OFFSET_STEP: field_mask[AT_STEP+:16] = {16{1'b1}};
-      OFFSET_BLOCKS: field_mask[AT_BLOCKS+:20] = {20{1'b1}};
-      OFFSET_COUNTS: field_mask[AT_COUNTS+:20] = {20{1'b1}};
-      OFFSET_THRESHOLD: field_mask[AT_THRESHOLD+:32] = {32{1'b1}};
-      OFFSET_CONTROL: field_mask[AT_CONTROL+:17] = {17{1'b1}};
-      OFFSET_DATA: field_mask[AT_DATA+:26] = {26{1'b1}};
-      OFFSET_PILOT: field_mask[AT_PILOT+:26] = {26{1'b1}};
-      default: field_mask[AT_REFERENCE+:32] = {32{1'b1}};
-    endcase
-  end
-
-  wire copy_last = copy_reg && (offset_reg == OFFSET_REFERENCE);
-
-  assign write_data = field_data;
-  assign write_mask = {copy_last ? 8'hFF : 8'h00, field_mask};
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < JOB_W; bit_index = bit_index + 1) begin : g_mask
+      assign write_mask[bit_index] = select_reg[(bit_index/COLUMN_BITS)*FIELDS+field_at(bit_index)];
+    end
+  endgenerate
 
   // checks of the staged job at its push, and of a channel's job at its take
   // with R = c from row 17
   wire reacq_take = (state_reg == STATE_REACQ);
-  wire [3:0] reacq_pairs = reacq_pairs_reg;
-  wire reacq_taken = reacq_take && s_reacq_valid && reacq_current_reg;
-  wire [4:0] staged_pairs = reacq_take ? {1'b0, reacq_pairs} : row_data[AT_COUNTS+:5];
+  wire reacq_loading = (state_reg == STATE_REACQ_LOAD);
+  wire reacq_taken = reacq_take && reacq_current_reg;
+  wire [4:0] staged_pairs = (reacq_take || reacq_loading) ? {1'b0, reacq_pairs_reg} :
+      row_data[AT_COUNTS+:5];
   wire [7:0] staged_terms = row_data[AT_COUNTS+5+:8];
   wire [6:0] staged_coherent = row_data[AT_COUNTS+13+:7];
   wire [7:0] staged_bins = row_data[AT_BINS+16+:8];
@@ -416,25 +508,22 @@ module dgn_acq_jobs #(
       s_cfg_error           <= 1'b0;
       s_cfg_rdata           <= {`DGN_DATA_W{1'b0}};
       offset_reg            <= OFFSET_COUNTS;
-      wdata_reg             <= `DGN_REACQ_CONFIG_RESET;
       read_enable_reg       <= 1'b0;
       read_row_reg          <= ROW_STAGING;
       write_enable_reg      <= 1'b1;
       write_row_reg         <= ROW_REACQ;
+      write_word_reg        <= `DGN_REACQ_CONFIG_RESET;
+      select_reg            <= {COLUMNS{field_select(OFFSET_COUNTS)}};
       copy_reg              <= 1'b0;
       reacq_current_reg     <= 1'b0;
       host_turn_reg         <= 1'b0;
       reacq_blocks_reg      <= REACQ_BLOCKS_RESET;
       reacq_scale_reg       <= REACQ_SCALE_RESET;
       reacq_config_read_reg <= 1'b0;
-      reacq_seen_reg        <= 1'b0;
+      s_reacq_ready         <= 1'b0;
+      word_reg              <= WORD_HEADER;
+      request_full_reg      <= 1'b0;
     end else begin
-      if (s_reacq_valid && !reacq_seen_reg) begin
-        reacq_pairs_reg <= arriving_pairs;
-        reacq_seen_reg  <= 1'b1;
-      end
-      if (!s_reacq_valid || s_reacq_ready) reacq_seen_reg <= 1'b0;
-
       s_cfg_ack        <= 1'b0;
       s_cfg_error      <= 1'b0;
       s_cfg_rdata      <= {`DGN_DATA_W{1'b0}};
@@ -442,13 +531,31 @@ module dgn_acq_jobs #(
       refused_event    <= 1'b0;
       read_enable_reg  <= 1'b0;
       write_enable_reg <= 1'b0;
-      wdata_reg        <= s_cfg_wdata;
       if (skip_seen) skip_seen_reg <= 1'b1;
+
+      // request words have the write port, and a host access or a copy
+      // step waits for the clock after
+      if (request_word) begin
+        write_enable_reg <= 1'b1;
+        write_row_reg    <= ROW_REQUEST;
+        write_word_reg   <= request_value;
+        select_reg       <= {COLUMNS{request_select}};
+        word_reg         <= s_reacq_last ? WORD_HEADER : word_reg + 1'b1;
+      end
+      if (request_header) begin
+        request_channel_reg    <= s_reacq_data[`DGN_REACQ_HDR_CHANNEL];
+        request_generation_reg <= s_reacq_data[`DGN_REACQ_HDR_GENERATION];
+        reacq_pairs_reg        <= arriving_pairs;
+      end
+      if (request_done) request_full_reg <= 1'b1;
+      if (request_release) request_full_reg <= 1'b0;
+      s_reacq_ready <= (state_reg != STATE_INIT) && !request_done &&
+          (!request_full_reg || request_release);
 
       case (state_reg)
         STATE_INIT: begin
-          wdata_reg        <= 32'd0;
-          offset_reg       <= OFFSET_THRESHOLD;
+          write_word_reg   <= 32'd0;
+          select_reg       <= {COLUMNS{field_select(OFFSET_THRESHOLD)}};
           write_enable_reg <= 1'b1;
           state_reg        <= STATE_IDLE;
         end
@@ -476,6 +583,8 @@ module dgn_acq_jobs #(
               if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) begin
                 write_enable_reg <= 1'b1;
                 write_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
+                write_word_reg   <= s_cfg_wdata;
+                select_reg       <= {COLUMNS{field_select(reacq_offset)}};
               end
               if (!s_cfg_write && hit_capture) s_cfg_rdata <= {27'd0, capture_threshold};
               if (!s_cfg_write && hit_status) s_cfg_rdata <= status;
@@ -490,7 +599,7 @@ module dgn_acq_jobs #(
             end
           end else if (reacq_launch) begin
             read_enable_reg <= 1'b1;
-            read_row_reg    <= ROW_REACQ;
+            read_row_reg    <= ROW_REQUEST;
             state_reg       <= STATE_REACQ_WAIT;
           end else if (launch) begin
             read_enable_reg <= 1'b1;
@@ -499,10 +608,17 @@ module dgn_acq_jobs #(
           end
         end
 
-        STATE_REACQ_WAIT: begin
-          reacq_current_reg <= s_reacq_valid && (s_reacq_generation == reacq_current);
-          state_reg         <= STATE_REACQ;
+        STATE_REACQ_WAIT: state_reg <= STATE_REACQ_LOAD;
+
+        // the scheduler loads the request from row 18 here, and row 17 is read next
+        STATE_REACQ_LOAD: begin
+          reacq_current_reg <= (request_generation_reg == request_current);
+          read_enable_reg   <= 1'b1;
+          read_row_reg      <= ROW_REACQ;
+          state_reg         <= STATE_SETTINGS_WAIT;
         end
+
+        STATE_SETTINGS_WAIT: state_reg <= STATE_REACQ;
 
         // the request is taken here, with the settings of row 17 on the read port
         STATE_REACQ: begin
@@ -526,22 +642,27 @@ module dgn_acq_jobs #(
 
         // a job that passes is copied while the row stays on the read port
         STATE_PUSH_CHECK: begin
-          write_enable_reg <= staged_legal;
-          write_row_reg    <= {1'b0, tail_reg};
-          copy_reg         <= staged_legal;
-          offset_reg       <= OFFSET_BINS;
-          state_reg        <= staged_legal ? STATE_COPY : STATE_PUSH;
+          copy_reg   <= staged_legal;
+          offset_reg <= OFFSET_BINS;
+          state_reg  <= staged_legal ? STATE_COPY : STATE_PUSH;
         end
 
         STATE_COPY: begin
-          if (offset_reg == OFFSET_REFERENCE) begin
-            state_reg <= STATE_PUSH;
-          end else begin
+          if (!request_word) begin
             write_enable_reg <= 1'b1;
-            offset_reg       <= offset_reg + 8'd4;
+            write_row_reg    <= {1'b0, tail_reg};
+            write_word_reg   <= staged_value;
+            select_reg       <= {COLUMNS{field_select(offset_reg)}};
+            if (offset_reg == OFFSET_REFERENCE) begin
+              select_reg <= {COLUMNS{field_select(offset_reg) | SELECT_LAST}};
+              state_reg  <= STATE_PUSH;
+            end else begin
+              offset_reg <= offset_reg + 8'd4;
+            end
           end
         end
 
+        // the last register, the job number and the generation are written here
         STATE_PUSH: begin
           s_cfg_ack  <= 1'b1;
           number_reg <= number_reg + 1'b1;
@@ -571,45 +692,55 @@ module dgn_acq_jobs #(
 
   // channel request: dropped when its generation is old, refused by the
   // period budget for R = c, and otherwise started at once
-
-  assign s_reacq_ready = reacq_take;
   assign reacq_refused = reacq_taken && !fits;
+
+  // row 18 holds the header in the JOB_THRESHOLD field, the carrier rate in
+  // JOB_REFERENCE, the position in JOB_BIN_STEP and the LFSR states in their
+  // own fields
+  wire [`DGN_DATA_W-1:0] request_header_word = row_data[AT_THRESHOLD+:32];
+  wire [`DGN_POSITION_W-1:0] request_position = row_data[AT_STEP+:16];
+  wire [`DGN_PERIOD_LOW_W-1:0] request_period = request_header_word[`DGN_REACQ_HDR_PERIOD];
+  wire [`DGN_SEC_INDEX_W-1:0] request_index = request_header_word[`DGN_REACQ_HDR_PILOT_INDEX];
+  wire [10:0] unused_header = {request_header_word[15:13], request_header_word[7:0]};
+  wire [`DGN_RATE_W-1:0] request_rate = row_data[AT_REFERENCE+:32];
 
   // first of R blocks centred on the replica, floor((o + 32 - 32 R) / 64)
   // with o = floor(q / 2), q = p + 1, and q = 0 in the next period when
   // p + 1 = N
   wire [`DGN_POSITION_W-1:0] last_position = {code_length, 2'b00} - 1'b1;
-  wire reacq_next = (s_reacq_position == last_position);
-  wire [`DGN_POSITION_W:0] following = reacq_next ? 17'd0 : {1'b0, s_reacq_position} + 1'b1;
-  wire [17:0] centred = {1'b0, following} + 18'd64 - {8'd0, reacq_pairs, 6'd0};
+  wire reacq_next = (request_position == last_position);
+  wire [`DGN_POSITION_W:0] following = reacq_next ? 17'd0 : {1'b0, request_position} + 1'b1;
+  wire [17:0] centred = {1'b0, following} + 18'd64 - {8'd0, reacq_pairs_reg, 6'd0};
   wire [10:0] reacq_first_block = centred[17:7];
   wire [6:0] unused_centred = centred[6:0];
 
-  // the job leaves the queue as it is read
+  // a host job leaves the queue as it is read; a channel's job is loaded
+  // from row 18 two clocks before its start with row 17
+  assign job_load = (state_reg == STATE_START) || reacq_loading;
   assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
-  assign job_reacq = reacq_take;
-  assign job_handoff = reacq_take || (row_data[AT_CONTROL+3] && keep_reg[head_reg]);
-  assign job_channel = reacq_take ? s_reacq_channel : row_data[AT_CONTROL+4+:4];
-  assign job_generation = reacq_take ? s_reacq_generation : row_data[AT_GENERATION+:4];
-  assign job_rate = {s_reacq_carrier_rate[`DGN_RATE_W-2:0], 1'b0};
-  wire unused_rate_top = s_reacq_carrier_rate[`DGN_RATE_W-1];
+  assign job_reacq = reacq_take || reacq_loading;
+  assign job_handoff = reacq_loading || (row_data[AT_CONTROL+3] && keep_reg[head_reg]);
+  assign job_channel = reacq_loading ? request_channel_reg : row_data[AT_CONTROL+4+:4];
+  assign job_generation = reacq_loading ? request_generation_reg : row_data[AT_GENERATION+:4];
+  assign job_rate = {request_rate[`DGN_RATE_W-2:0], 1'b0};
+  wire unused_rate_top = request_rate[`DGN_RATE_W-1];
   assign job_first_bin = row_data[AT_BINS+:16];
-  assign job_bin_count = reacq_take ? 8'd1 : row_data[AT_BINS+16+:8];
+  assign job_bin_count = reacq_loading ? 8'd1 : row_data[AT_BINS+16+:8];
   assign job_bin_step = row_data[AT_STEP+:16];
-  assign job_first_block = reacq_take ? reacq_first_block : {1'b0, row_data[AT_BLOCKS+:10]};
-  assign job_block_count = reacq_take ? {6'd0, reacq_pairs} : row_data[AT_BLOCKS+10+:10];
+  assign job_first_block = reacq_loading ? reacq_first_block : {1'b0, row_data[AT_BLOCKS+:10]};
+  assign job_block_count = reacq_loading ? {6'd0, reacq_pairs_reg} : row_data[AT_BLOCKS+10+:10];
   assign job_pairs = staged_pairs;
   assign job_terms = row_data[AT_COUNTS+5+:8];
   assign job_coherent = row_data[AT_COUNTS+13+:7];
   assign job_threshold = row_data[AT_THRESHOLD+:32];
   assign job_mode = reacq_take ? 2'd1 : row_data[AT_CONTROL+:2];
   assign job_stop_enable = reacq_take || row_data[AT_CONTROL+2];
-  assign job_nh_phase = reacq_take ? s_reacq_pilot_index + 1'b1 : row_data[AT_CONTROL+8+:5];
+  assign job_nh_phase = reacq_loading ? request_index + 1'b1 : row_data[AT_CONTROL+8+:5];
   assign job_scale = reacq_take ? reacq_scale_reg : row_data[AT_CONTROL+13+:4];
-  assign job_data_states = reacq_take ? s_reacq_data_states : row_data[AT_DATA+:26];
-  assign job_pilot_states = reacq_take ? s_reacq_pilot_states : row_data[AT_PILOT+:26];
-  assign job_reference = reacq_take ? {16'd0, s_reacq_period + reacq_next} :
+  assign job_data_states = row_data[AT_DATA+:26];
+  assign job_pilot_states = row_data[AT_PILOT+:26];
+  assign job_reference = reacq_loading ? {16'd0, request_period + reacq_next} :
       row_data[AT_REFERENCE+:32];
-  assign job_number = reacq_take ? s_reacq_generation : row_data[AT_NUMBER+:4];
+  assign job_number = reacq_take ? request_generation_reg : row_data[AT_NUMBER+:4];
 
 endmodule

@@ -15,6 +15,7 @@ module dgn_acq_sched #(
     input  wire [      `DGN_PERIOD_W-1:0] s_frame_period,
     input  wire [        `DGN_RATE_W-1:0] code_nominal,
     input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input  wire                           job_load,
     input  wire                           job_start,
     input  wire                           job_reacq,
     input  wire                           reacq_refused,
@@ -294,35 +295,36 @@ module dgn_acq_sched #(
       STATE_IDLE: begin
         cancelled_reg <= 1'b0;
         handing_reg   <= 1'b0;
-        if (job_start || reacq_refused) begin
-          reacq_reg      <= job_reacq;
-          handoff_reg    <= job_handoff;
-          channel_reg    <= job_channel;
-          generation_reg <= job_generation;
-          rate_reg       <= job_rate;
-          detected_reg   <= 1'b0;
-        end
-        if (reacq_refused) state_reg <= STATE_HANDOFF;
-        if (job_start) begin
+        // a channel's job is loaded from its request before its settings arrive with the start
+        if (job_load) begin
+          reacq_reg             <= job_reacq;
+          handoff_reg           <= job_handoff;
+          channel_reg           <= job_channel;
+          generation_reg        <= job_generation;
+          rate_reg              <= job_rate;
+          detected_reg          <= 1'b0;
           first_bin_reg         <= job_first_bin;
           bin_count_reg         <= job_bin_count;
           bin_step_reg          <= job_bin_step;
           first_block_reg       <= job_first_block;
           block_count_reg       <= job_block_count;
           pairs_reg             <= job_pairs;
-          terms_reg             <= job_terms;
-          coherent_reg          <= job_coherent;
-          pilot_only_reg        <= job_mode[0];
           nh_reg                <= job_nh_phase;
           reference_reg         <= job_reference;
-          m_replay_scale        <= job_scale;
           m_replay_data_states  <= job_data_states;
           m_replay_pilot_states <= job_pilot_states;
-          hi_reg                <= {HI_W{1'b0}};
-          lo_reg                <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
-          multiplicand_reg      <= CODE_PER_CARRIER;
-          count_reg             <= 6'd14;
-          state_reg             <= STATE_PRODUCT;
+        end
+        if (reacq_refused) state_reg <= STATE_HANDOFF;
+        if (job_start) begin
+          terms_reg        <= job_terms;
+          coherent_reg     <= job_coherent;
+          pilot_only_reg   <= job_mode[0];
+          m_replay_scale   <= job_scale;
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+          multiplicand_reg <= CODE_PER_CARRIER;
+          count_reg        <= 6'd14;
+          state_reg        <= STATE_PRODUCT;
         end
       end
 
@@ -646,7 +648,7 @@ module dgn_acq_sched #(
 
     // a channel's job goes stale when the channel's generation moves on, and
     // a host job then hands nothing off
-    stale_reg <= !job_start && (reacq_reg || handoff_reg) &&
+    stale_reg <= !job_load && !job_start && (reacq_reg || handoff_reg) &&
         (generation_reg != channel_generation[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]);
     if (stale_reg && !reacq_reg && state_reg != STATE_IDLE) handoff_reg <= 1'b0;
 

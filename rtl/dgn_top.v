@@ -194,14 +194,8 @@ module dgn_top #(
   wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation;
   wire                               reacq_valid;
   wire                               reacq_ready;
-  wire [         `DGN_CHANNEL_W-1:0] reacq_channel;
-  wire [             `DGN_GEN_W-1:0] reacq_generation;
-  wire [            `DGN_RATE_W-1:0] reacq_carrier_rate;
-  wire [        `DGN_POSITION_W-1:0] reacq_position;
-  wire [      `DGN_PERIOD_LOW_W-1:0] reacq_period;
-  wire [       `DGN_SEC_INDEX_W-1:0] reacq_pilot_index;
-  wire [          2*`DGN_LFSR_W-1:0] reacq_data_states;
-  wire [          2*`DGN_LFSR_W-1:0] reacq_pilot_states;
+  wire [            `DGN_WORD_W-1:0] reacq_data;
+  wire                               reacq_last;
   wire                               handoff_valid;
   wire                               handoff_ready;
   wire [         `DGN_CHANNEL_W-1:0] handoff_channel;
@@ -417,14 +411,8 @@ module dgn_top #(
       .channel_generation   (channel_generation),
       .m_reacq_valid        (reacq_valid),
       .m_reacq_ready        (reacq_ready),
-      .m_reacq_channel      (reacq_channel),
-      .m_reacq_generation   (reacq_generation),
-      .m_reacq_carrier_rate (reacq_carrier_rate),
-      .m_reacq_position     (reacq_position),
-      .m_reacq_period       (reacq_period),
-      .m_reacq_pilot_index  (reacq_pilot_index),
-      .m_reacq_data_states  (reacq_data_states),
-      .m_reacq_pilot_states (reacq_pilot_states),
+      .m_reacq_data         (reacq_data),
+      .m_reacq_last         (reacq_last),
       .s_handoff_valid       (handoff_valid),
       .s_handoff_ready       (handoff_ready),
       .s_handoff_channel     (handoff_channel),
@@ -508,14 +496,8 @@ module dgn_top #(
       .channel_generation(channel_generation),
       .s_reacq_valid        (reacq_valid),
       .s_reacq_ready        (reacq_ready),
-      .s_reacq_channel      (reacq_channel),
-      .s_reacq_generation   (reacq_generation),
-      .s_reacq_carrier_rate (reacq_carrier_rate),
-      .s_reacq_position     (reacq_position),
-      .s_reacq_period       (reacq_period),
-      .s_reacq_pilot_index  (reacq_pilot_index),
-      .s_reacq_data_states  (reacq_data_states),
-      .s_reacq_pilot_states (reacq_pilot_states),
+      .s_reacq_data         (reacq_data),
+      .s_reacq_last         (reacq_last),
       .m_handoff_valid       (handoff_valid),
       .m_handoff_ready       (handoff_ready),
       .m_handoff_channel     (handoff_channel),

@@ -1,3 +1,5 @@
+`include "dgn_defs.vh"
+
 module dgn_acq_jobs_checker (
     input logic       clk,
     input logic       rst_n,
@@ -8,6 +10,10 @@ module dgn_acq_jobs_checker (
     input logic       job_reacq,
     input logic       reacq_valid,
     input logic       reacq_ready,
+    input logic       reacq_last,
+    input logic [2:0] reacq_word,
+    input logic       reacq_full,
+    input logic       reacq_take,
     input logic       busy,
     input logic       pushing,
     input logic       accepted,
@@ -39,8 +45,29 @@ module dgn_acq_jobs_checker (
 
   // a channel's request is taken only while no job runs or drains
   a_reacq_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) reacq_valid && reacq_ready |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_take |-> !busy)
   else $error("dgn_acq_jobs: channel request taken while a job runs");
+
+  // ready only with room for a whole request, which is five words long
+  a_reacq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_ready |-> !reacq_full)
+  else $error("dgn_acq_jobs: request ready while the slot holds one");
+
+  a_reacq_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reacq_valid && reacq_ready |-> reacq_last == (reacq_word == `DGN_REACQ_WORDS - 1))
+  else $error("dgn_acq_jobs: request last on word %0d", reacq_word);
+
+  // once the header is taken, the words follow one a clock
+  a_reacq_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reacq_valid && reacq_ready && !reacq_last |=> reacq_valid)
+  else $error("dgn_acq_jobs: gap in a request stream");
+
+  // a request is acted on only after its last word
+  a_reacq_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_take |-> reacq_full)
+  else $error("dgn_acq_jobs: channel request taken before its last word");
 
   a_level_max :
   assert property (@(posedge clk) disable iff (!rst_n) level <= 4'd15)
@@ -58,6 +85,10 @@ bind dgn_acq_jobs dgn_acq_jobs_checker u_acq_jobs_checker (
     .job_reacq  (job_reacq),
     .reacq_valid(s_reacq_valid),
     .reacq_ready(s_reacq_ready),
+    .reacq_last (s_reacq_last),
+    .reacq_word (word_reg),
+    .reacq_full (request_full_reg),
+    .reacq_take (state_reg == STATE_REACQ),
     .busy       (busy),
     .pushing    (state_reg == STATE_PUSH),
     .accepted   (copy_reg),

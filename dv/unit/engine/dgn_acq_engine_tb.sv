@@ -74,14 +74,8 @@ module dgn_acq_engine_tb;
   logic [`DGN_CHANNELS*`DGN_GEN_W-1:0] channel_generation;
   logic reacq_valid;
   logic reacq_ready;
-  logic [`DGN_CHANNEL_W-1:0] reacq_channel;
-  logic [`DGN_GEN_W-1:0] reacq_generation;
-  logic [`DGN_RATE_W-1:0] reacq_carrier_rate;
-  logic [`DGN_POSITION_W-1:0] reacq_position;
-  logic [`DGN_PERIOD_LOW_W-1:0] reacq_period;
-  logic [`DGN_SEC_INDEX_W-1:0] reacq_pilot_index;
-  logic [2*`DGN_LFSR_W-1:0] reacq_data_states;
-  logic [2*`DGN_LFSR_W-1:0] reacq_pilot_states;
+  logic [`DGN_WORD_W-1:0] reacq_data;
+  logic reacq_last;
   logic handoff_valid;
   logic handoff_ready;
   logic [`DGN_CHANNEL_W-1:0] handoff_channel;
@@ -114,14 +108,8 @@ module dgn_acq_engine_tb;
       .channel_generation(channel_generation),
       .s_reacq_valid    (reacq_valid),
       .s_reacq_ready    (reacq_ready),
-      .s_reacq_channel  (reacq_channel),
-      .s_reacq_generation(reacq_generation),
-      .s_reacq_carrier_rate(reacq_carrier_rate),
-      .s_reacq_position (reacq_position),
-      .s_reacq_period   (reacq_period),
-      .s_reacq_pilot_index(reacq_pilot_index),
-      .s_reacq_data_states(reacq_data_states),
-      .s_reacq_pilot_states(reacq_pilot_states),
+      .s_reacq_data     (reacq_data),
+      .s_reacq_last     (reacq_last),
       .m_handoff_valid  (handoff_valid),
       .m_handoff_ready  (handoff_ready),
       .m_handoff_channel(handoff_channel),
@@ -277,17 +265,27 @@ module dgn_acq_engine_tb;
       return;
     end
 
-    reacq_valid        <= 1'b1;
-    reacq_channel      <= word[3][3:0];
-    reacq_generation   <= word[4][3:0];
-    reacq_carrier_rate <= word[5];
-    reacq_position     <= word[6][15:0];
-    reacq_period       <= word[7][15:0];
-    reacq_pilot_index  <= word[8][4:0];
-    reacq_data_states  <= word[9][25:0];
-    reacq_pilot_states <= word[10][25:0];
-    do @(posedge clk); while (!reacq_ready);
+    send_request('{
+                 {word[7][15:0], 3'd0, word[8][4:0], word[4][3:0], word[3][3:0]},
+                 word[5],
+                 {16'd0, word[6][15:0]},
+                 {6'd0, word[9][25:0]},
+                 {6'd0, word[10][25:0]}
+                 });
+  endtask
+
+  // a request streams its five words from a clock in which ready is high,
+  // one a clock while ready stays high
+  task automatic send_request(input logic [31:0] request[0:`DGN_REACQ_WORDS-1]);
+    while (!reacq_ready) @(posedge clk);
+    for (int index = 0; index < `DGN_REACQ_WORDS; index++) begin
+      reacq_valid <= 1'b1;
+      reacq_data  <= request[index];
+      reacq_last  <= (index == `DGN_REACQ_WORDS - 1);
+      do @(posedge clk); while (!reacq_ready);
+    end
     reacq_valid <= 1'b0;
+    reacq_last  <= 1'b0;
   endtask
 
   task automatic run_actions(input logic [31:0] phase);
@@ -404,14 +402,8 @@ module dgn_acq_engine_tb;
     cfg_wdata      = '0;
     channel_generation = '0;
     reacq_valid    = 1'b0;
-    reacq_channel  = '0;
-    reacq_generation = '0;
-    reacq_carrier_rate = '0;
-    reacq_position = '0;
-    reacq_period   = '0;
-    reacq_pilot_index = '0;
-    reacq_data_states = '0;
-    reacq_pilot_states = '0;
+    reacq_data     = '0;
+    reacq_last     = 1'b0;
     handoff_ready  = 1'b0;
     rst_n          = 1'b0;
     repeat (8) @(posedge clk);
