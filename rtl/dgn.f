@@ -21,6 +21,7 @@ rtl/dgn_seq_background.v
 rtl/dgn_seq_control.v
 rtl/dgn_seq_sync.v
 rtl/dgn_seq_reacq.v
+rtl/dgn_seq_reacq_words.v
 rtl/dgn_chan_seq.v
 rtl/dgn_multiplier.v
 rtl/dgn_cordic.v

@@ -82,16 +82,10 @@ module dgn_chan_seq #(
 
     output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
-    output wire                         m_reacq_valid,
-    input  wire                         m_reacq_ready,
-    output wire [   `DGN_CHANNEL_W-1:0] m_reacq_channel,
-    output wire [       `DGN_GEN_W-1:0] m_reacq_generation,
-    output wire [      `DGN_RATE_W-1:0] m_reacq_carrier_rate,
-    output wire [  `DGN_POSITION_W-1:0] m_reacq_position,
-    output wire [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
-    output wire [ `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_data_states,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+    output wire                   m_reacq_valid,
+    input  wire                   m_reacq_ready,
+    output wire [`DGN_WORD_W-1:0] m_reacq_data,
+    output wire                   m_reacq_last,
 
     input  wire                       s_handoff_valid,
     output wire                       s_handoff_ready,
@@ -497,6 +491,17 @@ module dgn_chan_seq #(
       .out_half_sums     (out_half_sums)
   );
 
+  wire                         request_valid;
+  wire                         request_ready;
+  wire [   `DGN_CHANNEL_W-1:0] request_channel;
+  wire [       `DGN_GEN_W-1:0] request_generation;
+  wire [      `DGN_RATE_W-1:0] request_carrier_rate;
+  wire [  `DGN_POSITION_W-1:0] request_position;
+  wire [`DGN_PERIOD_LOW_W-1:0] request_period;
+  wire [ `DGN_SEC_INDEX_W-1:0] request_pilot_index;
+  wire [    2*`DGN_LFSR_W-1:0] request_data_states;
+  wire [    2*`DGN_LFSR_W-1:0] request_pilot_states;
+
   dgn_seq_reacq #(
       .CHANNELS(CHANNELS)
   ) u_reacq (
@@ -513,16 +518,36 @@ module dgn_chan_seq #(
       .m_ram_row           (reacq_ram_row),
       .m_ram_grant         (reacq_ram_grant),
       .ram_rdata           (ram_rdata),
-      .m_reacq_valid       (m_reacq_valid),
-      .m_reacq_ready       (m_reacq_ready),
-      .m_reacq_channel     (m_reacq_channel),
-      .m_reacq_generation  (m_reacq_generation),
-      .m_reacq_carrier_rate(m_reacq_carrier_rate),
-      .m_reacq_position    (m_reacq_position),
-      .m_reacq_period      (m_reacq_period),
-      .m_reacq_pilot_index (m_reacq_pilot_index),
-      .m_reacq_data_states (m_reacq_data_states),
-      .m_reacq_pilot_states(m_reacq_pilot_states)
+      .m_reacq_valid       (request_valid),
+      .m_reacq_ready       (request_ready),
+      .m_reacq_channel     (request_channel),
+      .m_reacq_generation  (request_generation),
+      .m_reacq_carrier_rate(request_carrier_rate),
+      .m_reacq_position    (request_position),
+      .m_reacq_period      (request_period),
+      .m_reacq_pilot_index (request_pilot_index),
+      .m_reacq_data_states (request_data_states),
+      .m_reacq_pilot_states(request_pilot_states)
+  );
+
+  // the engine takes the request as words
+  dgn_seq_reacq_words u_reacq_words (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_request_valid       (request_valid),
+      .s_request_ready       (request_ready),
+      .s_request_channel     (request_channel),
+      .s_request_generation  (request_generation),
+      .s_request_carrier_rate(request_carrier_rate),
+      .s_request_position    (request_position),
+      .s_request_period      (request_period),
+      .s_request_pilot_index (request_pilot_index),
+      .s_request_data_states (request_data_states),
+      .s_request_pilot_states(request_pilot_states),
+      .m_reacq_valid         (m_reacq_valid),
+      .m_reacq_ready         (m_reacq_ready),
+      .m_reacq_data          (m_reacq_data),
+      .m_reacq_last          (m_reacq_last)
   );
 
   assign channel_generation = generation;
