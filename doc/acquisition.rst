@@ -239,15 +239,28 @@ scheduler. The job is refused when any of these holds, with L the
 CODE_LENGTH at the push:
 
 - R is 0 or above 19,
-- R (2L + 127) > 40 L,
+- R (max(2L, D) + 127) > 40 L, with D the drain of one replay's 64 cells
+  (DGN_DRAIN_CLOCKS_DUAL, 264 clocks, in mode 0 and DGN_DRAIN_CLOCKS_PILOT,
+  136 clocks, in mode 1),
 - M, the bin count or the block count is 0,
 - the mode is 2 or 3,
 - K is 0 or above 100,
 - K is above 1 in mode 0, or above 1 with R above 9.
 
-The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
-the check compares L with a table of 19 lengths instead of forming the
-product.
+The left side of the budget rule less 40 L falls as L grows, so the rule
+holds exactly when L reaches a least length for R and the mode. The check
+compares L with a table of these lengths instead of forming the product.
+Where 2L reaches D the least length is ceil(127 R / (40 - 2R)), the same
+in both modes:
+
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+R       1     2     3     4     5     6     7     8     9     10    11    12    13
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+mode 0  10    20    30    40    49    59    69    79    88    98    108   118   128
+mode 1  7     14    20    27    33    40    47    53    60    66    78    96    118
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+and 149, 191, 254, 360, 572 and 1,207 for R from 14 to 19 in both modes.
 
 A channel's job is checked when it is taken, with its R and L at that
 moment. The register ranges of REACQ_CONFIG leave only the period budget
@@ -684,8 +697,12 @@ job-pilot       64     3   2   a refused job first, then a pilot-only job with t
                                register read-back, record
 job-restart     64     3   3   a skip in the last term, restart and ignored cells
 job-stop        64     2   2   stop on detection after the first group, t = 100,000
-job-short       16     4   2   one block a bin, so every request changes bin, no skip
-job-refused     64     2   2   one push breaking each refusal rule, then a job
+job-short       20     2   2   one block a bin, so every request changes bin, no skip
+job-drain       64     6   3   the largest R that the budget admits with the drain,
+                               R = 7 refused first, R replays in every period
+job-drain-      64     9   2   the same in mode 1, R = 10 refused first
+pilot
+job-refused     66     2   2   one push breaking each refusal rule, then a job
 job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
 job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
 job-handoff     100    3   2   blocks 6 to 8, past B = 4, offsets modulo 2L, stop on

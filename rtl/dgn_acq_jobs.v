@@ -447,32 +447,48 @@ module dgn_acq_jobs #(
   wire [7:0] staged_bins = row_data[AT_BINS+16+:8];
   wire [9:0] staged_blocks = row_data[AT_BLOCKS+10+:10];
   wire [1:0] staged_mode = row_data[AT_CONTROL+:2];
+  wire staged_pilot = reacq_take || staged_mode[0];
 
-  // R (2L + 127) <= 40 L holds exactly when L reaches ceil(127 R / (40 - 2 R)),
-  // so a table of 19 lengths replaces the product
+  // R (max(2L, D) + 127) <= 40 L holds exactly when L reaches a least length
+  // for R and the mode, so two tables of 19 lengths replace the product
   reg [`DGN_CHIP_W-1:0] length_least;
 
   always @(*) begin
-    case (staged_pairs)
-      5'd1: length_least = 14'd4;
-      5'd2: length_least = 14'd8;
-      5'd3: length_least = 14'd12;
-      5'd4: length_least = 14'd16;
-      5'd5: length_least = 14'd22;
-      5'd6: length_least = 14'd28;
-      5'd7: length_least = 14'd35;
-      5'd8: length_least = 14'd43;
-      5'd9: length_least = 14'd52;
-      5'd10: length_least = 14'd64;
-      5'd11: length_least = 14'd78;
-      5'd12: length_least = 14'd96;
-      5'd13: length_least = 14'd118;
-      5'd14: length_least = 14'd149;
-      5'd15: length_least = 14'd191;
-      5'd16: length_least = 14'd254;
-      5'd17: length_least = 14'd360;
-      5'd18: length_least = 14'd572;
-      5'd19: length_least = 14'd1207;
+    case ({
+      staged_pilot, staged_pairs
+    })
+      {1'b0, 5'd1} : length_least = 14'd10;
+      {1'b0, 5'd2} : length_least = 14'd20;
+      {1'b0, 5'd3} : length_least = 14'd30;
+      {1'b0, 5'd4} : length_least = 14'd40;
+      {1'b0, 5'd5} : length_least = 14'd49;
+      {1'b0, 5'd6} : length_least = 14'd59;
+      {1'b0, 5'd7} : length_least = 14'd69;
+      {1'b0, 5'd8} : length_least = 14'd79;
+      {1'b0, 5'd9} : length_least = 14'd88;
+      {1'b0, 5'd10} : length_least = 14'd98;
+      {1'b0, 5'd11} : length_least = 14'd108;
+      {1'b0, 5'd12} : length_least = 14'd118;
+      {1'b0, 5'd13} : length_least = 14'd128;
+      {1'b1, 5'd1} : length_least = 14'd7;
+      {1'b1, 5'd2} : length_least = 14'd14;
+      {1'b1, 5'd3} : length_least = 14'd20;
+      {1'b1, 5'd4} : length_least = 14'd27;
+      {1'b1, 5'd5} : length_least = 14'd33;
+      {1'b1, 5'd6} : length_least = 14'd40;
+      {1'b1, 5'd7} : length_least = 14'd47;
+      {1'b1, 5'd8} : length_least = 14'd53;
+      {1'b1, 5'd9} : length_least = 14'd60;
+      {1'b1, 5'd10} : length_least = 14'd66;
+      {1'b1, 5'd11} : length_least = 14'd78;
+      {1'b1, 5'd12} : length_least = 14'd96;
+      {1'b1, 5'd13} : length_least = 14'd118;
+      {1'b0, 5'd14}, {1'b1, 5'd14} : length_least = 14'd149;
+      {1'b0, 5'd15}, {1'b1, 5'd15} : length_least = 14'd191;
+      {1'b0, 5'd16}, {1'b1, 5'd16} : length_least = 14'd254;
+      {1'b0, 5'd17}, {1'b1, 5'd17} : length_least = 14'd360;
+      {1'b0, 5'd18}, {1'b1, 5'd18} : length_least = 14'd572;
+      {1'b0, 5'd19}, {1'b1, 5'd19} : length_least = 14'd1207;
       default: length_least = {`DGN_CHIP_W{1'b1}};
     endcase
   end

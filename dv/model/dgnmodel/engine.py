@@ -89,8 +89,15 @@ def requantize(pair_sum, threshold):
     return np.where(pair_sum >= 0, magnitude, -magnitude)
 
 
-def budget_fits(replays, length):
-    return replays * (2 * length + 63 + 64) <= 40 * length
+# clocks to drain one replay's 64 cells, with data and pilot or the pilot alone
+DRAIN_CLOCKS_DUAL = 264
+DRAIN_CLOCKS_PILOT = 136
+
+
+def budget_fits(replays, length, pilot_only=False):
+    """The period budget of the job checks, which counts the drain on short codes."""
+    drain = DRAIN_CLOCKS_PILOT if pilot_only else DRAIN_CLOCKS_DUAL
+    return replays * (max(2 * length, drain) + 63 + 64) <= 40 * length
 
 
 def code_blocks(length):
@@ -369,7 +376,7 @@ class Job:
         """The checks of a push, against the code length at the push."""
         if self.replays == 0 or self.replays > MAX_REPLAYS:
             return True
-        if not budget_fits(self.replays, length):
+        if not budget_fits(self.replays, length, self.mode == MODE_PILOT):
             return True
         if self.terms == 0 or self.bin_count == 0 or self.block_count == 0:
             return True

@@ -279,7 +279,7 @@ def run_periods(dgn, periods, length, rng, signal=None, amplitude=2.0):
 
 
 def test_budget_refusal():
-    for length, replays, refused in ((16, 4, False), (16, 5, True), (1207, 19, False),
+    for length, replays, refused in ((16, 1, False), (16, 2, True), (1207, 19, False),
                                      (1206, 19, True)):
         dgn = new_block(length)
         stage(dgn, replays=replays, terms=1)
@@ -605,7 +605,7 @@ def test_registers():
 
 
 def test_equal_energies_keep_the_earlier_cell():
-    length = 16
+    length = 32
     dgn = new_block(length)
     dgn.samples([1] * 8, [1] * 8)
     # three bins a few hertz apart see the same carrier states, so their cells tie

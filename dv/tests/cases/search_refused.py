@@ -20,7 +20,7 @@ def noise(count):
 
 
 def stage(**fields):
-    settings = dict(first_bin=-20000, bin_count=5, bin_step=10000, block_count=2, replays=10,
+    settings = dict(first_bin=-20000, bin_count=5, bin_step=10000, block_count=2, replays=6,
                     terms=2, threshold=0, **STATES)
     settings.update(fields)
     for address, data in engine.job_writes(**settings):
@@ -35,9 +35,9 @@ def push():
 noise(SAMPLES + SAMPLES // 2)
 pushes = 0
 
-# R over the budget of L = 64 (R (2L + 127) > 40 L from R = 11), then every other rule;
-# each refusal shows on the next read
-refusals = [dict(replays=11), dict(replays=0), dict(replays=20), dict(terms=0),
+# R over the budget of L = 64 (R (max(2L, 264) + 127) > 40 L from R = 7), then every
+# other rule; each refusal shows on the next read
+refusals = [dict(replays=7), dict(replays=0), dict(replays=20), dict(terms=0),
             dict(bin_count=0), dict(block_count=0), dict(mode=2), dict(mode=3),
             dict(coherent=0), dict(coherent=0, mode=1), dict(coherent=2),
             dict(coherent=101, replays=1, mode=1), dict(coherent=2, replays=10, mode=1)]
@@ -68,8 +68,8 @@ case.write(engine.JOB_CANCEL, 0)
 noise(SAMPLES)
 case.read(engine.JOB_STATUS)
 
-# ten replays a period, at the budget
-stage()
+# six replays a period, at the budget, in one group
+stage(bin_count=3)
 noise(SAMPLES // 2)
 pushes += push()
 case.read(engine.JOB_STATUS)

@@ -147,8 +147,16 @@ def signed32(value):
     return value - (1 << 32) if value >> 31 else value
 
 
-def budget_fits(length, pairs):
-    return pairs * (2 * length + 63 + 64) <= 40 * length
+# clocks to drain one replay's 64 cells, and the replay set-up
+DRAIN_CLOCKS_DUAL = 264
+DRAIN_CLOCKS_PILOT = 136
+REPLAY_SETUP = 64
+
+
+def budget_fits(length, pairs, pilot_only=False):
+    """R (max(2L, D) + 63 + set-up) <= 40 L, D the drain of the job's mode."""
+    drain = DRAIN_CLOCKS_PILOT if pilot_only else DRAIN_CLOCKS_DUAL
+    return pairs * (max(2 * length, drain) + 63 + REPLAY_SETUP) <= 40 * length
 
 
 COHERENT_MAX = 100
@@ -160,7 +168,7 @@ def refusal_reasons(job, length):
     pairs, coherent = job["pairs"], job["coherent"]
     rules = {
         "pairs": pairs == 0 or pairs > PAIRS_MAX,
-        "budget": not budget_fits(length, pairs),
+        "budget": not budget_fits(length, pairs, job["mode"] == 1),
         "terms": job["terms"] == 0,
         "bins": job["bin_count"] == 0,
         "blocks": job["block_count"] == 0,

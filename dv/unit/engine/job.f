@@ -15,6 +15,7 @@ rtl/dgn_ram_1r1w.v
 dv/checkers/dgn_acq_engine_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
+dv/checkers/dgn_acq_terms_checker.sv
 dv/checkers/dgn_ram_1r1w_checker.sv
 dv/checkers/dgn_ram_1p_checker.sv
 dv/unit/engine/dgn_acq_engine_tb.sv

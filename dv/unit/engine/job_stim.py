@@ -31,9 +31,15 @@ CASES = {
                     skips=(7,), elapsed=5),
     "stop": dict(length=64, short=50, pairs=2, terms=2, bins=3, blocks=2, mode=0, scale=2,
                  stop=1, elapsed=100000),
-    "short": dict(length=16, short=9, pairs=4, terms=2, bins=8, blocks=1, mode=0, scale=1,
+    "short": dict(length=20, short=9, pairs=2, terms=2, bins=8, blocks=1, mode=0, scale=1,
                   elapsed=3),
-    "refused": dict(length=64, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
+    # the largest R that the drain admits at L = 64, one more refused first,
+    # and R replays in every period of the job
+    "drain": dict(length=64, short=50, pairs=6, terms=3, bins=2, blocks=6, mode=0, scale=2,
+                  extra="budget-next", elapsed=5),
+    "drain-pilot": dict(length=64, short=47, pairs=9, terms=2, bins=2, blocks=9,
+                        first_block=1, mode=1, scale=1, extra="budget-next", elapsed=9),
+    "refused": dict(length=66, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
                     extra="rules", elapsed=11),
     "full": dict(length=64, short=33, pairs=3, terms=2, bins=2, blocks=1, mode=0, scale=2,
                  extra="full", elapsed=2),
@@ -139,6 +145,12 @@ def extra_pushes(kind, job, length):
     if kind == "budget":
         refused = dict(job, pairs=19)
         assert model.refusal_reasons(refused, length) == ["budget"]
+        operations += push_operations(refused) + [refusal_bit(1)]
+        refusals, numbers = 1, 1
+    elif kind == "budget-next":
+        refused = dict(job, pairs=job["pairs"] + 1)
+        assert model.refusal_reasons(refused, length) == ["budget"]
+        assert model.budget_fits(length, job["pairs"], job["mode"] == 1)
         operations += push_operations(refused) + [refusal_bit(1)]
         refusals, numbers = 1, 1
     elif kind == "rules":
@@ -333,7 +345,8 @@ def main():
     if case["handoff"] is not None and model.handoff_kept(case["handoff"], advanced_channels):
         handoffs = [[case["handoff"], 5, 1] + model.handoff_words(job, length, record,
                                                                   CODE_NOMINAL)]
-    window_periods = len(groups) * job["terms"] * job["coherent"] if arguments.case == "window" else 0
+    window_periods = len(groups) * job["terms"] * job["coherent"] \
+        if arguments.case in ("window", "drain", "drain-pilot") else 0
     refused_bit = int(refusals > 0)
     write_files(arguments.folder, [
         length, case["short"], taps[0], taps[1], taps[2], taps[3], sec_pilot, pilot_length,

@@ -12,7 +12,7 @@ REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent"]
 JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window", "job-refused",
-             "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent", "job-few",
+             "job-full", "job-cancel", "job-drain", "job-drain-pilot", "job-wrap", "job-drift", "job-coherent", "job-few",
              "job-ties", "job-handoff", "job-advance", "job-advance-wait", "job-advance-run",
              "job-advance-other", "job-reacq", "job-reacq-short", "job-reacq-drop",
              "job-reacq-busy"]
