@@ -51,10 +51,6 @@ QUEUE_DEPTH = 15
 MAX_REPLAYS = 19
 MAX_COHERENT = 100
 MAX_COHERENT_REPLAYS = 9
-
-# clocks to drain the 64 cells of one replay
-DRAIN_DUAL = 264
-DRAIN_PILOT = 136
 BLOCK = 64
 TAPS = 64
 HOST_SOURCE = 31
@@ -93,10 +89,14 @@ def requantize(pair_sum, threshold):
     return np.where(pair_sum >= 0, magnitude, -magnitude)
 
 
+# clocks to drain one replay's 64 cells, with data and pilot or the pilot alone
+DRAIN_CLOCKS_DUAL = 264
+DRAIN_CLOCKS_PILOT = 136
+
+
 def budget_fits(replays, length, pilot_only=False):
-    """The period budget of R replays, each taking the longer of its 2L reads and the drain
-    of its 64 cells."""
-    drain = DRAIN_PILOT if pilot_only else DRAIN_DUAL
+    """The period budget of the job checks, which counts the drain on short codes."""
+    drain = DRAIN_CLOCKS_PILOT if pilot_only else DRAIN_CLOCKS_DUAL
     return replays * (max(2 * length, drain) + 63 + 64) <= 40 * length
 
 

@@ -610,7 +610,7 @@ def test_registers():
 
 
 def test_equal_energies_keep_the_earlier_cell():
-    length = 64
+    length = 32
     dgn = new_block(length)
     dgn.samples([1] * 8, [1] * 8)
     # three bins a few hertz apart see the same carrier states, so their cells tie

@@ -35,9 +35,9 @@ def push():
 noise(SAMPLES + SAMPLES // 2)
 pushes = 0
 
-# R over the budget of L = 64, where the drain of a replay's cells outlasts its 2L reads
-# (R (264 + 127) > 40 L from R = 7 with data, and R (136 + 127) > 40 L from R = 10 with the
-# pilot alone), then every other rule; each refusal shows on the next read
+# R over the budget of L = 64 (R (max(2L, 264) + 127) > 40 L from R = 7, and with the
+# pilot alone R (max(2L, 136) + 127) > 40 L from R = 10), then every other rule; each
+# refusal shows on the next read
 refusals = [dict(replays=7), dict(replays=10, mode=1, first_bin=0, bin_count=1),
             dict(replays=0), dict(replays=20), dict(terms=0),
             dict(bin_count=0), dict(block_count=0), dict(mode=2), dict(mode=3),
@@ -70,17 +70,17 @@ case.write(engine.JOB_CANCEL, 0)
 noise(SAMPLES)
 case.read(engine.JOB_STATUS)
 
-# six replays a period, at the budget, on bins where no two cells tie
-stage(first_bin=-15000)
+# six replays a period, at the budget, in one group
+stage(bin_count=3)
 noise(SAMPLES // 2)
 pushes += push()
 case.read(engine.JOB_STATUS)
-noise(7 * SAMPLES)
+noise(5 * SAMPLES)
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
 # the job number counts every push, refused ones included
-assert pushes == 18 and record[2][0] & 0xF == (pushes - 1) & 0xF and record[2][3] == 4
+assert pushes == 18 and record[2][0] & 0xF == (pushes - 1) & 0xF and record[2][3] == 2
 assert case.model.engine.ties == 0
 case.finish()
