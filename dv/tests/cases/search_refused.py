@@ -38,8 +38,7 @@ pushes = 0
 # R over the budget of L = 64 (R (max(2L, 264) + 127) > 40 L from R = 7, and with the
 # pilot alone R (max(2L, 136) + 127) > 40 L from R = 10), then every other rule; each
 # refusal shows on the next read
-refusals = [dict(replays=7), dict(replays=10, mode=1, first_bin=0, bin_count=1),
-            dict(replays=0), dict(replays=20), dict(terms=0),
+refusals = [dict(replays=7), dict(replays=0), dict(replays=20), dict(terms=0),
             dict(bin_count=0), dict(block_count=0), dict(mode=2), dict(mode=3),
             dict(coherent=0), dict(coherent=0, mode=1), dict(coherent=2),
             dict(coherent=101, replays=1, mode=1), dict(coherent=2, replays=10, mode=1)]
@@ -50,6 +49,12 @@ for fields in refusals:
     case.read(IRQ_STATUS, mask=SEARCH_BITS)
     case.write(IRQ_STATUS, JOB_REFUSED)
     noise(SAMPLES // 4)
+
+stage(replays=10, mode=1, first_bin=0, bin_count=1)
+pushes += push()
+case.read(engine.JOB_STATUS)
+case.read(IRQ_STATUS, mask=SEARCH_BITS)
+case.write(IRQ_STATUS, JOB_REFUSED)
 
 # a pilot search over two periods and one over 100 at nine replays are legal jobs; a
 # refused push while they run and wait is not queued
