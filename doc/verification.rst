@@ -64,11 +64,19 @@ CORE_RESET n  hold core_rst_n low for n core clocks; the next operation
 READER on     FIFO reader on
 READER off    FIFO reader off
 WAIT n        the host stays idle for n core clocks
+POLL a d m n  read a until (data and m) equals (d and m), with no error; a
+              read that starts n core clocks or more after the first fails
+LIMIT n       every later host access must complete within n core clocks
+              (64 until set)
 ============  ================================================================
 
 An operation starts on the first core clock after the testbench has driven
 stream line ``<cycle>``, and never before the previous operation has
-completed. A cycle past the end of the stream is allowed, because the
+completed. The case library's command helper follows every COMMAND write of
+a handoff with a POLL of CHANNEL_STATUS[14], so the command has been carried
+out, within the specification's 1,000 clocks, before the next operation.
+With its outcome option the same POLL also waits for the state, generation
+and missed arm bits of the model. A cycle past the end of the stream is allowed, because the
 testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
 under the reader, so they belong only in cases that hold the reader off.
 
@@ -150,6 +158,17 @@ Without it every queue must be empty at the end and RECORD_DROPS must read
 0. RECORD_DROPS is cleared by a core reset, so a case with
 ``allow_drops=1`` must not lose records before a CORE_RESET.
 
+The records of one channel are also checked in order across types. Each
+expected correlation and status record has the generation of its header
+fields, and a soft symbol record takes that of the channel's record before
+it in expect.txt. A correlation or soft symbol record must not arrive after
+a status record of the same channel with another generation that follows it
+in expect.txt, and a status record must not arrive after such a record that
+follows it. A correlation record of a channel after its Idle record
+therefore fails the case, while records of one generation keep the free
+order of their types. Observables records are left out, because they come
+from the measurement latch.
+
 End of run
 ~~~~~~~~~~
 
@@ -195,6 +214,8 @@ a_request_known            the request has no unknown bits
 a_response_known           PREADY, PSLVERR and read data have no unknown
                            bits when they are used
 a_access_bound             an access completes within 64 core clocks
+a_command_bound            a write to a channel's COMMAND completes within
+                           48 core clocks
 a_global_two_cycles        a global register access has no wait state
 a_ready_low_in_reset       PREADY is low in reset, from the second clock of
                            the reset until the block is out of it
@@ -401,7 +422,62 @@ reacquire_stop_restart          a stop while the channel's job runs gives no rec
 reacquire_behind_host           a channel's request while a host job runs and
                                 fifteen wait starts right after the running job, and
                                 JOB_CANCEL leaves it running
+nh_fail_fallback2               a channel with fallback 2 whose NH sync fails its
+                                one try takes pull-in again, twice, and no engine
+                                job is formed
+reacquire_many                  three channels with epochs a quarter period apart
+                                lose their signals behind a host job; one holds the
+                                engine's request slot and the others claim it at
+                                their first dumps after each take; coasting on the
+                                aiding with a commit in Reacquire, seen by a TIC;
+                                every job detects and hands its channel off
+reacquire_refused_at_take       CODE_LENGTH cut to 32 chips while a channel's
+                                request of R = 9 waits, then JOB_CANCEL; the job is
+                                refused at the take with JOB_REFUSED and without
+                                JOB_STATUS[10], record or SEARCH_DONE, and the
+                                channel stops
+reacquire_code_end              the signal returns 460 samples earlier, so a window
+                                from block -1 finds it 30 half chips before the
+                                code start, reported at 2L - 30; the handoff arms
+                                the channel just before the period start and it
+                                reaches Track again
+reacquire_queue_full            row S1: a reacquisition request while a host job
+                                runs and fifteen wait, with the other fifteen
+                                channels tracking in closed loop with records; no
+                                DUMP_OVERRUN, LOOP_LATE or dump loss, and the
+                                channel's job goes ahead of the fourteen left
+command_answer_time             row S2: sixteen channels in pull-in and NH sync on a
+                                300-chip code with one epoch sample; handoffs of two
+                                channels back to back and a staged aiding write,
+                                swept over the 2,000 clocks of dumps and loop jobs
+                                after the epoch, every access within 48 clocks
+                                (LIMIT), each command carried out and its outcome
+                                shown within 1,000 clocks
+staged_write_commit             row S3: CARRIER_AIDING and CODE_AIDING written 0 to
+                                46 clocks after the AIDING_COMMIT of their channel,
+                                applied by the next commit, seen in the rates of
+                                every loop job
+rate_write_straddle             row S5: RATE_CODE writes to two channels placed by
+                                polling SAMPLE_POS five samples before or two after
+                                their common epoch and swept over ten clocks, so the
+                                lane's rate words straddle the epoch's frame from
+                                either side, with handoffs of two more channels on
+                                the same lanes; bit-exact
+worst_event_load                sixteen channels in pull-in and NH sync on the
+                                specification's shortest code for sixteen channels
+                                (128 chips), every channel and half dump on one
+                                sample, a status record from every job, and the
+                                output FIFO full for 24 periods; no DUMP_OVERRUN or
+                                dump loss. All filter coefficients are zero, so a
+                                late loop result changes no sample, and LOOP_LATE is
+                                left open as the specification allows below 403
+                                chips
 ==============================  ====================================================
+
+The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
+covered by reacquire_queue_full, command_answer_time, staged_write_commit and
+rate_write_straddle, and worst_event_load runs the load that sets the
+shortest code for sixteen channels.
 
 dv/tests/cases/common.py is not a case. It holds the register names and
 the Case class that the scripts share.
