@@ -17,17 +17,16 @@ module dgn_ram_1r1w #(
 
   localparam FLOP_LIMIT = 4096;
 
-  // register file tiles
-  localparam TILE_128X64 = 0;
-  localparam TILE_64X64 = 1;
-  localparam TILE_32X46 = 2;
-  localparam TILE_KINDS = 3;
+  // register file tiles; fakeregfile_128x64 is left out because the router
+  // finds no legal access to its pins beside the macro's own power stripes
+  localparam TILE_64X64 = 0;
+  localparam TILE_32X46 = 1;
+  localparam TILE_KINDS = 2;
 
   function integer tile_depth;
     input integer kind;
     begin
       case (kind)
-        TILE_128X64: tile_depth = 128;
         TILE_64X64:  tile_depth = 64;
         default:     tile_depth = 32;
       endcase
@@ -48,7 +47,6 @@ module dgn_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        TILE_128X64: tile_address_width = 7;
         TILE_64X64:  tile_address_width = 6;
         default:     tile_address_width = 5;
       endcase
@@ -61,7 +59,6 @@ module dgn_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        TILE_128X64: tile_area = 27519;
         TILE_64X64:  tile_area = 22932;
         default:     tile_area = 8241;
       endcase
@@ -134,19 +131,7 @@ module dgn_ram_1r1w #(
 
           assign row_data[row][column*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
-          if (TILE == TILE_128X64) begin : g_128x64
-            fakeregfile_128x64 u_tile (
-                .rclk     (clk),
-                .ren_in   (read_enable),
-                .raddr_in (read_address[TILE_ADDR_W-1:0]),
-                .rdata_out(tile_rdata),
-                .wclk     (clk),
-                .wen_in   (write_enable),
-                .waddr_in (write_address[TILE_ADDR_W-1:0]),
-                .wdata_in (tile_wdata),
-                .wmask_in (tile_wmask)
-            );
-          end else if (TILE == TILE_64X64) begin : g_64x64
+          if (TILE == TILE_64X64) begin : g_64x64
             fakeregfile_64x64 u_tile (
                 .rclk     (clk),
                 .ren_in   (read_enable),
