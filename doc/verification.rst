@@ -431,6 +431,11 @@ reacquire_many                  three channels with epochs a quarter period apar
                                 their first dumps after each take; coasting on the
                                 aiding with a commit in Reacquire, seen by a TIC;
                                 every job detects and hands its channel off
+reacquire_coast                 a channel held in Reacquire by a long host job,
+                                with seven TICs whose observables show the lane on
+                                the aiding, on a commit made in Reacquire from the
+                                next coast job, and on a RATE_CODE write for one
+                                period until the next coast job
 reacquire_refused_at_take       CODE_LENGTH cut to 32 chips while a channel's
                                 request of R = 9 waits, then JOB_CANCEL; the job is
                                 refused at the take with JOB_REFUSED and without
