@@ -462,6 +462,9 @@ staged_write_commit             row S3: CARRIER_AIDING and CODE_AIDING written 0
                                 46 clocks after the AIDING_COMMIT of their channel,
                                 applied by the next commit, seen in the rates of
                                 every loop job
+staged_write_held               aiding written 0 to 46 clocks after a commit and
+                                not committed: the commit copied the values staged
+                                when it completed, so the next loop job uses them
 rate_write_straddle             row S5: RATE_CODE writes to two channels placed by
                                 polling SAMPLE_POS five samples before or two after
                                 their common epoch and swept over ten clocks, so the

@@ -31,7 +31,6 @@ assert case.state(CHANNEL) == TRACK
 # Each round commits one pair of aiding values and writes the next pair 0 to 46 clocks after
 # the commit completes, while the commit is carried out. The next commit, well before the
 # channel's next loop job, must apply the later pair.
-applied = []
 for index in range(ROUNDS):
     case.quiet_point(CHANNEL, signals, CN0)
     first = (rng.randrange(-4000, 4000), rng.randrange(-4000, 4000))
@@ -39,15 +38,14 @@ for index in range(ROUNDS):
     case.write_channel(CHANNEL, CARRIER_AIDING, first[0], expect_error=False)
     case.write_channel(CHANNEL, CODE_AIDING, first[1], expect_error=False)
     case.write_channel(CHANNEL, AIDING_COMMIT, 0, expect_error=False)
-    if index % 24:
-        case.wait(2 * (index % 24) - 2)
+    if index:
+        case.wait(2 * index)
     case.write_channel(CHANNEL, CARRIER_AIDING, second[0], expect_error=False)
     case.write_channel(CHANNEL, CODE_AIDING, second[1], expect_error=False)
     case.wait(SETTLE_CLOCKS)
     case.read_channel(CHANNEL, CARRIER_AIDING)
     case.write_channel(CHANNEL, AIDING_COMMIT, 0, expect_error=False)
     assert (model.loop.carrier_aiding, model.loop.code_aiding) == second
-    applied.append(second)
     case.run_periods(1, signals, CN0)
 
 case.quiet_point(CHANNEL, signals, CN0)
