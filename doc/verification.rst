@@ -425,6 +425,10 @@ reacquire_behind_host           a channel's request while a host job runs and
 nh_fail_fallback2               a channel with fallback 2 whose NH sync fails its
                                 one try takes pull-in again, twice, and no engine
                                 job is formed
+pullin_no_periods               a handoff with START_PULLIN and both pull-in counts
+                                at 0 gives Pull-in and NH sync records of one period
+                                and no half dump, then NH sync to Track, beside a
+                                channel with one Costas period
 reacquire_many                  three channels with epochs a quarter period apart
                                 lose their signals behind a host job; one holds the
                                 engine's request slot and the others claim it at
