@@ -425,6 +425,10 @@ reacquire_behind_host           a channel's request while a host job runs and
 nh_fail_fallback2               a channel with fallback 2 whose NH sync fails its
                                 one try takes pull-in again, twice, and no engine
                                 job is formed
+mode_change_spacing             four mode changes of two open-loop channels, each
+                                to a new SPACING, with the early and late sums of
+                                the periods after each change bit-exact and each
+                                command's outcome polled
 pullin_no_periods               a handoff with START_PULLIN and both pull-in counts
                                 at 0 gives Pull-in and NH sync records of one period
                                 and no half dump, then NH sync to Track, beside a
