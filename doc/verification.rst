@@ -433,6 +433,9 @@ pullin_no_periods               a handoff with START_PULLIN and both pull-in cou
                                 at 0 gives Pull-in and NH sync records of one period
                                 and no half dump, then NH sync to Track, beside a
                                 channel with one Costas period
+rate_write_status               RATE_CARRIER and RATE_CODE writes to open-loop
+                                channels followed by a stop or a mode change, whose
+                                Idle or Track record carries the written rates
 reacquire_many                  three channels with epochs a quarter period apart
                                 lose their signals behind a host job; one holds the
                                 engine's request slot and the others claim it at
