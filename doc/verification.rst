@@ -214,7 +214,7 @@ a_request_known            the request has no unknown bits
 a_response_known           PREADY, PSLVERR and read data have no unknown
                            bits when they are used
 a_access_bound             an access completes within 64 core clocks
-a_command_bound            a write to a channel's COMMAND completes within
+a_channel_bound            an access to a channel register completes within
                            48 core clocks
 a_global_two_cycles        a global register access has no wait state
 a_ready_low_in_reset       PREADY is low in reset, from the second clock of

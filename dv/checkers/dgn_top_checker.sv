@@ -28,7 +28,7 @@ module dgn_top_checker (
   localparam logic [2:0] ACCESS_BOTH = 3'd3;
   localparam logic [2:0] ACCESS_UNKNOWN = 3'd4;
   localparam int ACCESS_LIMIT = 64;
-  localparam int COMMAND_LIMIT = 48;
+  localparam int CHANNEL_LIMIT = 48;
   localparam int IRQ_SETTLE = 3;
   localparam logic [`DGN_DATA_W-1:0] FIFO_WORDS = `DGN_OUT_FIFO_DEPTH;
 
@@ -114,8 +114,7 @@ module dgn_top_checker (
   logic engine_built;
   wire [2:0] kind = access_kind(word_address, engine_known, engine_built);
   wire global_register = word_address < 12'h100 && kind != ACCESS_NONE;
-  wire command_write = s_apb_psel && s_apb_pwrite && word_address >= `DGN_CHANNEL_BASE &&
-      word_address[6:0] == `DGN_CH_COMMAND;
+  wire channel_access = s_apb_psel && word_address >= `DGN_CHANNEL_BASE;
 
   logic [6:0] access_clocks;
   always @(posedge core_clk or negedge core_rst_n) begin
@@ -256,10 +255,11 @@ module dgn_top_checker (
     s_apb_psel |-> access_clocks < 7'(ACCESS_LIMIT))
   else $error("access to %03h takes more than %0d clocks", s_apb_paddr, ACCESS_LIMIT);
 
-  a_command_bound :
+  a_channel_bound :
   assert property (@(posedge core_clk) disable iff (!core_running)
-    command_write |-> access_clocks < 7'(COMMAND_LIMIT))
-  else $error("COMMAND write to %03h takes more than %0d clocks", s_apb_paddr, COMMAND_LIMIT);
+    channel_access |-> access_clocks < 7'(CHANNEL_LIMIT))
+  else $error("access to channel register %03h takes more than %0d clocks", s_apb_paddr,
+              CHANNEL_LIMIT);
 
   a_global_two_cycles :
   assert property (@(posedge core_clk) disable iff (!core_running)
