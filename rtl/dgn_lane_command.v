@@ -99,10 +99,14 @@ module dgn_lane_command #(
   localparam WORD_W = `DGN_WORD_W;
   localparam INDEX_COUNT_W = 3;
 
+  // the header's period goes to the period half of the arm time register, which only ARM
+  // fills again, so the header register ends with SPACING at bit 17
+  localparam HEADER_W = 18;
+
   reg                       ready_reg;
   reg                       held_reg;
   reg  [ INDEX_COUNT_W-1:0] word_reg;
-  reg  [        WORD_W-1:0] header_reg;
+  reg  [      HEADER_W-1:0] header_reg;
   reg  [        RATE_W-1:0] carrier_reg;
   reg  [        RATE_W-1:0] code_reg;
   reg  [  `DGN_PHASE_W-1:0] phase_reg;
@@ -122,7 +126,7 @@ module dgn_lane_command #(
   wire                      ctl_half_dump = header_reg[`DGN_CTL_HALF_DUMP];
   wire [               1:0] ctl_secondary_mask = header_reg[`DGN_CTL_SECONDARY_MASK];
   wire [`DGN_SPACING_W-1:0] ctl_spacing = header_reg[`DGN_CTL_SPACING];
-  wire [      PERIOD_W-1:0] ctl_period = header_reg[`DGN_CTL_PERIOD];
+  wire [      PERIOD_W-1:0] ctl_period = arm_time_reg[`DGN_CTL_PERIOD];
 
   assign ctl_channel = header_reg[`DGN_CTL_SLOT];
 
@@ -149,7 +153,10 @@ module dgn_lane_command #(
   always @(posedge clk) begin
     if (word_take) begin
       case (word_reg)
-        3'd0: header_reg <= s_ctl_data;
+        3'd0: begin
+          header_reg <= s_ctl_data[HEADER_W-1:0];
+          arm_time_reg[`DGN_CTL_PERIOD] <= s_ctl_data[`DGN_CTL_PERIOD];
+        end
         3'd1: carrier_reg <= s_ctl_data;
         3'd2: code_reg <= s_ctl_data;
         3'd3: phase_reg <= s_ctl_data;

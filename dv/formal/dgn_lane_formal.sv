@@ -14,21 +14,8 @@ module dgn_lane_formal #(
     input wire [  `DGN_POSITION_W-1:0] frame_position,
     input wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
 
-    input wire                          ctl_offer,
-    input wire [    `DGN_LANE_OP_W-1:0] ctl_op,
-    input wire [       `DGN_SLOT_W-1:0] ctl_channel,
-    input wire [        `DGN_GEN_W-1:0] ctl_generation,
-    input wire [       `DGN_RATE_W-1:0] ctl_carrier_rate,
-    input wire [       `DGN_RATE_W-1:0] ctl_code_rate,
-    input wire [      `DGN_PHASE_W-1:0] ctl_code_phase,
-    input wire [     2*`DGN_LFSR_W-1:0] ctl_data_states,
-    input wire [     2*`DGN_LFSR_W-1:0] ctl_pilot_states,
-    input wire [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary,
-    input wire [                  31:0] ctl_arm_time,
-    input wire [    `DGN_SPACING_W-1:0] ctl_spacing,
-    input wire                          ctl_half_dump,
-    input wire [                   1:0] ctl_secondary_mask,
-    input wire [ `DGN_PERIOD_LOW_W-1:0] ctl_period,
+    input wire                   ctl_offer,
+    input wire [`DGN_WORD_W-1:0] ctl_word,
 
     input wire                         rate_offer,
     input wire [      `DGN_SLOT_W-1:0] rate_channel,
@@ -87,53 +74,39 @@ module dgn_lane_formal #(
     if (rst_n && frame_valid) assume (since_frame_reg >= FRAME_CLOCKS - 1);
   end
 
-  // control and rate sources hold their payload until it is taken
-  reg                           ctl_valid_reg;
-  reg  [    `DGN_LANE_OP_W-1:0] ctl_op_reg;
-  reg  [       `DGN_SLOT_W-1:0] ctl_channel_reg;
-  reg  [        `DGN_GEN_W-1:0] ctl_generation_reg;
-  reg  [       `DGN_RATE_W-1:0] ctl_carrier_rate_reg;
-  reg  [       `DGN_RATE_W-1:0] ctl_code_rate_reg;
-  reg  [      `DGN_PHASE_W-1:0] ctl_code_phase_reg;
-  reg  [     2*`DGN_LFSR_W-1:0] ctl_data_states_reg;
-  reg  [     2*`DGN_LFSR_W-1:0] ctl_pilot_states_reg;
-  reg  [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary_reg;
-  reg  [                  31:0] ctl_arm_time_reg;
-  reg  [    `DGN_SPACING_W-1:0] ctl_spacing_reg;
-  reg                           ctl_half_dump_reg;
-  reg  [                   1:0] ctl_secondary_mask_reg;
-  reg  [ `DGN_PERIOD_LOW_W-1:0] ctl_period_reg;
-  wire                          ctl_ready;
+  // control words come free from the inputs: a header only while the lane is ready, then a
+  // word a clock up to the operation's length, with last on the final one
+  localparam WORD_W = `DGN_WORD_W;
+
+  reg  [               2:0] ctl_index_reg;
+  reg  [`DGN_LANE_OP_W-1:0] ctl_op_reg;
+  reg  [               2:0] ctl_last_index;
+  wire                      ctl_word_ready;
+  wire [`DGN_LANE_OP_W-1:0] ctl_op = (ctl_index_reg == 3'd0) ? ctl_word[`DGN_CTL_OP] : ctl_op_reg;
+  wire                      ctl_word_valid = (ctl_index_reg != 3'd0) || (ctl_offer && ctl_word_ready);
+  wire                      ctl_word_last = (ctl_index_reg == ctl_last_index);
+
+  always @* begin
+    case (ctl_op)
+      `DGN_LANE_OP_ARM: ctl_last_index = 3'd7;
+      `DGN_LANE_OP_RATE: ctl_last_index = 3'd2;
+      `DGN_LANE_OP_SECONDARY: ctl_last_index = 3'd1;
+      default: ctl_last_index = 3'd0;
+    endcase
+  end
 
   always @(posedge clk) begin
-    assume (ctl_channel < CHANNELS);
+    if (rst_n && (ctl_index_reg == 3'd0)) assume (ctl_word[`DGN_CTL_SLOT] < CHANNELS);
     assume (rate_channel < CHANNELS);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctl_valid_reg <= 1'b0;
-    end else if (!ctl_valid_reg || ctl_ready) begin
-      ctl_valid_reg <= ctl_offer;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!ctl_valid_reg || ctl_ready) begin
-      ctl_op_reg             <= ctl_op;
-      ctl_channel_reg        <= ctl_channel;
-      ctl_generation_reg     <= ctl_generation;
-      ctl_carrier_rate_reg   <= ctl_carrier_rate;
-      ctl_code_rate_reg      <= ctl_code_rate;
-      ctl_code_phase_reg     <= ctl_code_phase;
-      ctl_data_states_reg    <= ctl_data_states;
-      ctl_pilot_states_reg   <= ctl_pilot_states;
-      ctl_secondary_reg      <= ctl_secondary;
-      ctl_arm_time_reg       <= ctl_arm_time;
-      ctl_spacing_reg        <= ctl_spacing;
-      ctl_half_dump_reg      <= ctl_half_dump;
-      ctl_secondary_mask_reg <= ctl_secondary_mask;
-      ctl_period_reg         <= ctl_period;
+      ctl_index_reg <= 3'd0;
+      ctl_op_reg    <= `DGN_LANE_OP_STOP;
+    end else if (ctl_word_valid && ctl_word_ready) begin
+      ctl_index_reg <= ctl_word_last ? 3'd0 : ctl_index_reg + 1'b1;
+      if (ctl_index_reg == 3'd0) ctl_op_reg <= ctl_word[`DGN_CTL_OP];
     end
   end
 
@@ -196,79 +169,67 @@ module dgn_lane_formal #(
       .LANE    (0),
       .CHANNELS(CHANNELS)
   ) u_lane (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_frame_valid       (frame_valid),
-      .s_frame_i           (frame_i),
-      .s_frame_q           (frame_q),
-      .s_frame_tic         (frame_tic),
-      .s_frame_position    (frame_position),
-      .s_frame_period      (frame_period),
-      .data_taps_a         (TAPS_A),
-      .data_taps_b         (TAPS_B),
-      .pilot_taps_a        (TAPS_A),
-      .pilot_taps_b        (TAPS_B),
-      .code_length         (CODE_LENGTH),
-      .short_cycle         (SHORT_CYCLE),
-      .sec_data            (20'h00002),
-      .sec_data_length     (5'd2),
-      .sec_pilot           (20'h00005),
-      .sec_pilot_length    (5'd3),
-      .s_ctl_valid         (ctl_valid_reg),
-      .s_ctl_ready         (ctl_ready),
-      .s_ctl_op            (ctl_op_reg),
-      .s_ctl_channel       (ctl_channel_reg),
-      .s_ctl_generation    (ctl_generation_reg),
-      .s_ctl_carrier_rate  (ctl_carrier_rate_reg),
-      .s_ctl_code_rate     (ctl_code_rate_reg),
-      .s_ctl_code_phase    (ctl_code_phase_reg),
-      .s_ctl_data_states   (ctl_data_states_reg),
-      .s_ctl_pilot_states  (ctl_pilot_states_reg),
-      .s_ctl_secondary     (ctl_secondary_reg),
-      .s_ctl_arm_time      (ctl_arm_time_reg),
-      .s_ctl_spacing       (ctl_spacing_reg),
-      .s_ctl_half_dump     (ctl_half_dump_reg),
-      .s_ctl_secondary_mask(ctl_secondary_mask_reg),
-      .s_ctl_period        (ctl_period_reg),
-      .s_rate_valid        (rate_valid_reg),
-      .s_rate_ready        (rate_ready),
-      .s_rate_channel      (rate_channel_reg),
-      .s_rate_generation   (rate_generation_reg),
-      .s_rate_carrier      (rate_carrier_reg),
-      .s_rate_code         (rate_code_reg),
-      .s_rate_period       (rate_period_reg),
-      .m_dump_valid        (dump_valid),
-      .m_dump_ready        (dump_ready),
-      .m_dump_channel      (dump_channel),
-      .m_dump_generation   (dump_generation),
-      .m_dump_half         (dump_half),
-      .m_dump_sums         (dump_sums),
-      .m_dump_data_chip    (dump_data_chip),
-      .m_dump_pilot_chip   (dump_pilot_chip),
-      .m_dump_data_index   (dump_data_index),
-      .m_dump_pilot_index  (dump_pilot_index),
-      .m_dump_position     (dump_position),
-      .m_dump_period       (dump_period),
-      .m_event_valid       (event_valid),
-      .m_event_ready       (event_ready),
-      .m_event_type        (event_type),
-      .m_event_channel     (event_channel),
-      .m_event_generation  (event_generation),
-      .m_tic_valid         (tic_valid),
-      .m_tic_ready         (tic_ready),
-      .m_tic_channel       (tic_channel),
-      .m_tic_active        (tic_active),
-      .m_tic_last          (tic_last),
-      .m_tic_chip          (tic_chip),
-      .m_tic_fraction      (tic_fraction),
-      .m_tic_phase         (tic_phase),
-      .m_tic_cycles        (tic_cycles),
-      .m_tic_data_index    (tic_data_index),
-      .m_tic_pilot_index   (tic_pilot_index),
-      .m_tic_symbols       (tic_symbols),
-      .m_tic_generation    (tic_generation),
-      .overrun_event       (),
-      .late_event          ()
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_frame_valid     (frame_valid),
+      .s_frame_i         (frame_i),
+      .s_frame_q         (frame_q),
+      .s_frame_tic       (frame_tic),
+      .s_frame_position  (frame_position),
+      .s_frame_period    (frame_period),
+      .data_taps_a       (TAPS_A),
+      .data_taps_b       (TAPS_B),
+      .pilot_taps_a      (TAPS_A),
+      .pilot_taps_b      (TAPS_B),
+      .code_length       (CODE_LENGTH),
+      .short_cycle       (SHORT_CYCLE),
+      .sec_data          (20'h00002),
+      .sec_data_length   (5'd2),
+      .sec_pilot         (20'h00005),
+      .sec_pilot_length  (5'd3),
+      .s_ctl_valid       (ctl_word_valid),
+      .s_ctl_ready       (ctl_word_ready),
+      .s_ctl_data        (ctl_word),
+      .s_ctl_last        (ctl_word_last),
+      .s_rate_valid      (rate_valid_reg),
+      .s_rate_ready      (rate_ready),
+      .s_rate_channel    (rate_channel_reg),
+      .s_rate_generation (rate_generation_reg),
+      .s_rate_carrier    (rate_carrier_reg),
+      .s_rate_code       (rate_code_reg),
+      .s_rate_period     (rate_period_reg),
+      .m_dump_valid      (dump_valid),
+      .m_dump_ready      (dump_ready),
+      .m_dump_channel    (dump_channel),
+      .m_dump_generation (dump_generation),
+      .m_dump_half       (dump_half),
+      .m_dump_sums       (dump_sums),
+      .m_dump_data_chip  (dump_data_chip),
+      .m_dump_pilot_chip (dump_pilot_chip),
+      .m_dump_data_index (dump_data_index),
+      .m_dump_pilot_index(dump_pilot_index),
+      .m_dump_position   (dump_position),
+      .m_dump_period     (dump_period),
+      .m_event_valid     (event_valid),
+      .m_event_ready     (event_ready),
+      .m_event_type      (event_type),
+      .m_event_channel   (event_channel),
+      .m_event_generation(event_generation),
+      .m_tic_valid       (tic_valid),
+      .m_tic_ready       (tic_ready),
+      .m_tic_channel     (tic_channel),
+      .m_tic_active      (tic_active),
+      .m_tic_last        (tic_last),
+      .m_tic_chip        (tic_chip),
+      .m_tic_fraction    (tic_fraction),
+      .m_tic_phase       (tic_phase),
+      .m_tic_cycles      (tic_cycles),
+      .m_tic_data_index  (tic_data_index),
+      .m_tic_pilot_index (tic_pilot_index),
+      .m_tic_symbols     (tic_symbols),
+      .m_tic_generation  (tic_generation),
+      .overrun_event     (),
+      .late_event        ()
   );
 
   // lane internals
@@ -429,7 +390,7 @@ past_tic_reg
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (!(ctl_ready && !ctl_valid_reg));
+      assert (!((ctl_index_reg != 3'd0) && !ctl_word_ready));
       assert (!(rate_ready && !rate_valid_reg));
     end
     if (rst_n && past_valid_reg) begin
