@@ -368,10 +368,16 @@ make synth on the whole block measured:
 ======================================  ==============
 Figure, per lane                        Lane 0 / 1
 ======================================  ==============
-standard cells (budget 5,500)           5,483 / 5,396
+standard cells (budget 5,500)           6,170 / 6,252
 macros (fakeregfile_32x46)              25 (18 + 7)
-worst lane path before buffering        -38 ps
+worst lane path before buffering        -90 ps
 ======================================  ==============
+
+The lane misses its budget by the control word registers (210 flops and
+their load multiplexers, about 700 cells), which hold what the sender used
+to hold on the wide port. Synthesized alone with the unit constraints
+(syn/unit.sdc), the lane takes 6,514 cells, against 5,896 with the wide
+port.
 
 Sample front
 ------------
@@ -464,11 +470,13 @@ one clock in four, so the prefetch keeps up with APB reads, which are at
 least two clocks apart. The memory is empty when its pointers, which carry
 a wrap bit, are equal, and the free space is the capacity minus the level.
 
-In the whole-block synthesis the host port takes 3,307 cells and four
+In the whole-block synthesis the host port takes 3,318 cells and four
 256x32 macros (1,376 um2), against a budget of 3,000 cells. About 550 of
 the record arbiter's 950 cells are the record word multiplexers of the
 sequencer and the engine, which synthesis merges into the arbiter's
-source select.
+source select, and which go when those units read their records from
+memory. Synthesized alone with the unit constraints (syn/unit.sdc), the
+host port takes 2,952 cells.
 
 Memories
 --------
