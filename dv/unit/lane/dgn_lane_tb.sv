@@ -399,6 +399,7 @@ module dgn_lane_tb;
     logic hold;
     int offset;
     logic [`DGN_WORD_W-1:0] header;
+    logic [1:0] mask;
     logic [`DGN_WORD_W-1:0] words[$];
 
     fd = $fopen({case_dir, "/ops.txt"}, "r");
@@ -409,7 +410,7 @@ module dgn_lane_tb;
       if (kind == OP_CTL) begin
         if ($fscanf(
                 fd,
-                "%h %h %h %h %h %h %h %h %h %h %h %h",
+                "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
                 op,
                 channel,
                 generation,
@@ -421,8 +422,10 @@ module dgn_lane_tb;
                 secondary,
                 arm_time,
                 spacing,
-                half
-            ) != 12)
+                half,
+                mask,
+                period
+            ) != 14)
           $fatal(1, "bad control operation in ops.txt");
       end else if (kind == OP_LOOP) begin
         if ($fscanf(fd, "%h %h %h %h %h", channel, generation, carrier, code, period) != 5)
@@ -446,7 +449,9 @@ module dgn_lane_tb;
         header[`DGN_CTL_SLOT] = channel;
         header[`DGN_CTL_GENERATION] = generation;
         header[`DGN_CTL_HALF_DUMP] = half;
+        header[`DGN_CTL_SECONDARY_MASK] = mask;
         if (op == `DGN_LANE_OP_ARM || op == `DGN_LANE_OP_SPACING) header[`DGN_CTL_SPACING] = spacing;
+        if (op == `DGN_LANE_OP_RATE || op == `DGN_LANE_OP_SECONDARY) header[`DGN_CTL_PERIOD] = period;
         words.push_back(header);
         if (op == `DGN_LANE_OP_ARM) begin
           words.push_back(carrier);
@@ -459,6 +464,8 @@ module dgn_lane_tb;
         end else if (op == `DGN_LANE_OP_RATE) begin
           words.push_back(carrier);
           words.push_back(code);
+        end else if (op == `DGN_LANE_OP_SECONDARY) begin
+          words.push_back(32'(secondary));
         end
 
         // the header waits for ready, then a word a clock; the operation is done when

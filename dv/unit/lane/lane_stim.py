@@ -18,6 +18,7 @@ OP_ARM = 0
 OP_STOP = 1
 OP_RATE = 2
 OP_HALF_DUMP = 3
+OP_SECONDARY = 4
 OP_SPACING = 5
 
 EVENT_START = 0
@@ -136,18 +137,20 @@ class LaneScenario:
                                     data_states=data_states, pilot_states=pilot_states,
                                     secondary=data_index | pilot_index << 5,
                                     arm=(arm_period & 0xFFFF) << 16 | arm_position,
-                                    spacing=spacing, half=0))
+                                    spacing=spacing, half=0, mask=0, period=0))
 
-    def control(self, op, channel, generation, carrier=None, code=None, half=0, spacing=None):
+    def control(self, op, channel, generation, carrier=None, code=None, half=0, spacing=None,
+                secondary=None, mask=0, period=0):
         fields = dict(op=op, channel=channel, generation=generation,
                       carrier=self.rng.getrandbits(32) if carrier is None else carrier,
                       code=self.rng.getrandbits(32) if code is None else code,
                       code_phase=self.rng.getrandbits(32),
                       data_states=self.rng.getrandbits(26),
                       pilot_states=self.rng.getrandbits(26),
-                      secondary=self.rng.getrandbits(10), arm=self.rng.getrandbits(32),
+                      secondary=self.rng.getrandbits(10) if secondary is None else secondary,
+                      arm=self.rng.getrandbits(32),
                       spacing=self.rng.getrandbits(5) if spacing is None else spacing,
-                      half=half)
+                      half=half, mask=mask, period=period & 0xFFFF)
         self._op(KIND_CONTROL, fields)
 
     def loop_rate(self, channel, generation, carrier, code, period):
@@ -273,6 +276,15 @@ class LaneScenario:
         elif op == OP_RATE:
             if channel.lane is not None and fields["generation"] == channel.generation:
                 channel.lane.set_pending(fields["carrier"], fields["code"])
+        elif op == OP_SECONDARY:
+            # recorded on time only, so the late path is not modelled here
+            if channel.lane is not None and fields["generation"] == channel.generation:
+                if channel.latest_epoch != fields["period"]:
+                    raise ValueError("SECONDARY of channel %d names an older epoch"
+                                     % channel.index)
+                data = fields["secondary"] & 0x1F if fields["mask"] & 1 else None
+                pilot = fields["secondary"] >> 5 if fields["mask"] & 2 else None
+                channel.lane.set_index(data, pilot)
         elif op == OP_SPACING:
             if channel.lane is not None and fields["generation"] == channel.generation:
                 channel.lane.spacing = fields["spacing"]
@@ -377,12 +389,12 @@ class LaneScenario:
             for line, kind, fields, _ in self.ops:
                 deadline = line + DEADLINE_FRAMES
                 if kind == KIND_CONTROL:
-                    out.write("%d %d %d %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+                    out.write("%d %d %d %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                         line, deadline, kind, fields["op"], fields["channel"],
                         fields["generation"], fields["carrier"] & MASK32,
                         fields["code"] & MASK32, fields["code_phase"], fields["data_states"],
                         fields["pilot_states"], fields["secondary"], fields["arm"],
-                        fields["spacing"], fields["half"]))
+                        fields["spacing"], fields["half"], fields["mask"], fields["period"]))
                 elif kind == KIND_LOOP:
                     out.write("%d %d %d %x %x %x %x %x\n" % (
                         line, deadline, kind, fields["channel"], fields["generation"],
@@ -480,6 +492,15 @@ def build(seed):
     scenario.loop_rate(4, generation[4], *doppler_rates(rng, 300.0), FIRST_PERIOD + 1)
     scenario.frames(20)
     scenario.control(OP_HALF_DUMP, 5, generation[5], half=0)
+
+    # indices recorded on time, then a RATE on the control port whose header names an older
+    # epoch, which must leave the recorded indices alone
+    scenario.frames(5)
+    scenario.control(OP_SECONDARY, 0, generation[0], secondary=3 | 7 << 5, mask=3,
+                     period=FIRST_PERIOD + 2)
+    scenario.frames(5)
+    scenario.control(OP_RATE, 0, generation[0], *doppler_rates(rng, 1400.0),
+                     period=FIRST_PERIOD + 1)
 
     scenario.until(3, 300)
     scenario.pulse_tic()
