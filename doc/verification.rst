@@ -76,8 +76,8 @@ completed. The case library's command helper follows every COMMAND write of
 a handoff with a POLL of CHANNEL_STATUS[14], so the command has been carried
 out, within the specification's 1,000 clocks, before the next operation.
 With its outcome option the same POLL also waits for the state, generation
-and missed arm bits of the model. A cycle past the end of the stream is allowed, because the
-testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
+and missed arm bits of the model. A cycle past the end of the stream is
+allowed, because the testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
 under the reader, so they belong only in cases that hold the reader off.
 
 Testbench
@@ -480,8 +480,8 @@ rate_write_straddle             row S5: RATE_CODE writes to two channels placed 
                                 polling SAMPLE_POS five samples before or two after
                                 their common epoch and swept over ten clocks, so the
                                 lane's rate words straddle the epoch's frame from
-                                either side, with handoffs of two more channels on
-                                the same lanes; bit-exact
+                                either side, with handoffs of two more channels
+                                whose epochs lie half a period away; bit-exact
 worst_event_load                sixteen channels in pull-in and NH sync on the
                                 specification's shortest code for sixteen channels
                                 (128 chips), every channel and half dump on one
@@ -494,9 +494,9 @@ worst_event_load                sixteen channels in pull-in and NH sync on the
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
-covered by reacquire_queue_full, command_answer_time, staged_write_commit and
-rate_write_straddle, and worst_event_load runs the load that sets the
-shortest code for sixteen channels.
+covered by reacquire_queue_full, command_answer_time, staged_write_commit
+with staged_write_held, and rate_write_straddle, and worst_event_load runs
+the load that sets the shortest code for sixteen channels.
 
 dv/tests/cases/common.py is not a case. It holds the register names and
 the Case class that the scripts share.
