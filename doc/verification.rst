@@ -463,7 +463,8 @@ reacquire_queue_full            row S1: a reacquisition request while a host job
                                 DUMP_OVERRUN, LOOP_LATE or dump loss, and the
                                 channel's job goes ahead of the fourteen left
 command_answer_time             row S2: sixteen channels in pull-in and NH sync on a
-                                300-chip code with one epoch sample; handoffs of two
+                                403-chip code, the shortest at which no loop result
+                                is late, with one epoch sample; handoffs of two
                                 channels back to back and a staged aiding write,
                                 swept over the 2,000 clocks of dumps and loop jobs
                                 after the epoch, every access within 48 clocks

@@ -4,8 +4,9 @@ from common import (CARRIER_AIDING, CHANNEL_STATUS, COMMAND_CLOCKS, COMMAND_OUTC
                     config_value, loop_gains, prepare_handoff, pullin_value, sync_value)
 from dgnmodel.signal import Signal
 
-LENGTH = 300
-SHORT_CYCLE = 290
+# the shortest code at which the loop results of sixteen channels are never late
+LENGTH = 403
+SHORT_CYCLE = 390
 SAMPLES = 4 * LENGTH
 CN0 = 50.0
 ROUNDS = 40

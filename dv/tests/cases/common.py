@@ -205,6 +205,7 @@ class Case:
         self.reader_on = True
         self.fed_lines = []
         self.fed_values = []
+        self.commanded = set()
 
     # stream
 
@@ -302,11 +303,22 @@ class Case:
             raise AssertionError("model disagrees with the case on write %03x %08x" % (address, data))
         self._op("%s %03x %08x" % ("WE" if error else "W", address, data & MASK32))
         self._collect()
+        if address >= 0x800 and address & 0x7F == COMMAND and not error:
+            self.commanded.add((address - 0x800) >> 7)
         return error
+
+    def settle_commands(self):
+        """Polls until every channel commanded since the last read has carried its commands
+        out, because a read may show their outcome only then."""
+        for channel in sorted(self.commanded):
+            self.poll(channel_register(channel, CHANNEL_STATUS), COMMAND_PENDING,
+                      COMMAND_CLOCKS)
+        self.commanded = set()
 
     def read(self, address, mask=MASK32, expect_error=None, set_bits=0, clear_bits=0):
         """Reads and compares with the model; set_bits and clear_bits cover what the model
         cannot time, such as events that depend on how fast the block drains."""
+        self.settle_commands()
         self.sync()
         data, error = self.model.read(address)
         data = (data | set_bits) & ~clear_bits & MASK32
@@ -334,6 +346,8 @@ class Case:
             raise AssertionError("a poll of %03x, which the model answers with an error" % address)
         self._op("POLL %03x %08x %08x %d" % (address, data & mask, mask, clocks))
         self._collect()
+        if address >= 0x800 and address & 0x7F == CHANNEL_STATUS and mask & COMMAND_PENDING:
+            self.commanded.discard((address - 0x800) >> 7)
         return data
 
     def limit(self, clocks):
@@ -342,6 +356,7 @@ class Case:
 
     def core_reset(self, clocks=40):
         self._op("CORE_RESET %d" % clocks)
+        self.commanded = set()
         self.model.core_reset()
         self.tic_wanted = []
         self.pending = []
