@@ -76,7 +76,10 @@ completed. The case library's command helper follows every COMMAND write of
 a handoff with a POLL of CHANNEL_STATUS[14], so the command has been carried
 out, within the specification's 1,000 clocks, before the next operation.
 With its outcome option the same POLL also waits for the state, generation
-and missed arm bits of the model. A cycle past the end of the stream is
+and missed arm bits of the model. Any read that follows COMMAND writes is
+preceded by the same POLL for every channel written, because the model
+carries a command out at once. Commands written back to back keep their
+spacing. A cycle past the end of the stream is
 allowed, because the testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
 under the reader, so they belong only in cases that hold the reader off.
 
