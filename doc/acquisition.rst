@@ -221,14 +221,18 @@ A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. Only the low eight bits of
 the two periods are compared, which is enough because a request never
 runs more than a few periods from the frames. The next request is formed
-while the core works on the one before. Its arithmetic is serial (one
-shift-and-add multiplier with a 33-bit adder, and a restoring division)
-and takes about 158 clocks a request, bin values included. The bin values
-start from F, which the multiplier forms as b step with its sum preset to
-the first bin. The period budget gives each replay 2L + 127 clocks, so
-the scheduler keeps up for L of 16 or more, with four clocks to spare at
-L = 16 and R = 4 (the short case below). Shorter codes can lose replays to
-skips.
+while the core works on the one before. Its arithmetic is serial. Every
+product (the bin frequency, the rate, C, L times 37,347,542, D, t D and
+t C) is formed by repeated addition in the one 33-bit adder of a
+shift-and-add multiplier, one multiplier bit a clock, and the division by
+2L is a restoring division, one quotient bit a clock. C waits in the
+phase register while the adder forms D and t D, and t C follows once the
+division is done. The bin values start from F, which the multiplier forms
+as b step with its sum preset to the first bin. A request is ready 205
+clocks after the one before it was taken, as measured in the engine
+cases. The period budget of the job checks gives every replay at least
+D + 127 clocks, 263 or more, so the scheduler keeps up with every job
+that passes the checks.
 
 Job checks
 ~~~~~~~~~~
@@ -552,7 +556,7 @@ division:
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 195 clocks. The handoff then waits on m_handoff until it
+This takes about 210 clocks. The handoff then waits on m_handoff until it
 is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected

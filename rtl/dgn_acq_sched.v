@@ -100,7 +100,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_CHIPS = 5'd1;
   localparam [4:0] STATE_FIRST = 5'd2;
   localparam [4:0] STATE_FREQUENCY = 5'd4;
-  localparam [4:0] STATE_PRODUCT = 5'd3;
+  localparam [4:0] STATE_SCALE = 5'd3;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
   localparam [4:0] STATE_PAIR = 5'd6;
   localparam [4:0] STATE_RATE = 5'd7;
@@ -123,6 +123,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_HANDOFF = 5'd24;
   localparam [4:0] STATE_BASE = 5'd25;
   localparam [4:0] STATE_BASE_DONE = 5'd26;
+  localparam [4:0] STATE_PHASE = 5'd27;
   localparam [5:0] ARM_LEAD_STEPS = `DGN_ARM_LEAD_PERIODS - 1;
 
   reg [4:0] state_reg;
@@ -174,8 +175,7 @@ module dgn_acq_sched #(
   reg [LO_W-1:0] lo_reg;
   reg [31:0] multiplicand_reg;
   reg [5:0] count_reg;
-  reg [31:0] phase_sum_reg;
-  reg [31:0] phase_addend_reg;
+  reg [31:0] phase_reg;
 
   wire signed [HI_W:0] step_sum = $signed(
       {hi_reg[HI_W-1], hi_reg}
@@ -187,7 +187,6 @@ module dgn_acq_sched #(
   wire count_done = (count_reg == 6'd1);
 
   // results
-  reg [LO_W-1:0] scaled_code_reg;
   reg [31:0] rate_reg;
 
   // walker: pair (bin, block), group start, slot and term
@@ -285,10 +284,6 @@ module dgn_acq_sched #(
     if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
       hi_reg <= step_sum[HI_W:1];
       lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
-      if (state_reg == STATE_ELAPSED) begin
-        if (lo_reg[0]) phase_sum_reg <= phase_sum_reg + phase_addend_reg;
-        phase_addend_reg <= {phase_addend_reg[30:0], 1'b0};
-      end
     end
 
     case (state_reg)
@@ -316,24 +311,11 @@ module dgn_acq_sched #(
         end
         if (reacq_refused) state_reg <= STATE_HANDOFF;
         if (job_start) begin
-          terms_reg        <= job_terms;
-          coherent_reg     <= job_coherent;
-          pilot_only_reg   <= job_mode[0];
-          m_replay_scale   <= job_scale;
-          hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
-          multiplicand_reg <= CODE_PER_CARRIER;
-          count_reg        <= 6'd14;
-          state_reg        <= STATE_PRODUCT;
-        end
-      end
-
-      // L x 2^32 / 115, then 2L Lp
-      STATE_PRODUCT: begin
-        if (count_reg == 6'd0) begin
-          scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
-          hi_reg          <= {HI_W{1'b0}};
-          state_reg       <= STATE_PHASE_NH;
+          terms_reg      <= job_terms;
+          coherent_reg   <= job_coherent;
+          pilot_only_reg <= job_mode[0];
+          m_replay_scale <= job_scale;
+          state_reg      <= STATE_PHASE_NH;
         end
       end
 
@@ -426,11 +408,24 @@ module dgn_acq_sched #(
         end
       end
 
+      // C waits in the phase register for the phase product
       STATE_CYCLES: begin
         if (count_reg == 6'd0) begin
-          phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+          phase_reg        <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
           hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= scaled_code_reg;
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+          multiplicand_reg <= CODE_PER_CARRIER;
+          count_reg        <= 6'd14;
+          state_reg        <= STATE_SCALE;
+        end
+      end
+
+      // L x 2^32 / 115, then the rate times it
+      STATE_SCALE: begin
+        if (count_reg == 6'd0) begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+          multiplicand_reg <= rate_reg;
           count_reg        <= 6'd40;
           state_reg        <= STATE_DOPPLER;
         end
@@ -441,13 +436,12 @@ module dgn_acq_sched #(
           hi_reg           <= {HI_W{1'b0}};
           lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
           multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-          phase_sum_reg    <= 32'd0;
           count_reg        <= PERIOD_STEPS;
           state_reg        <= STATE_ELAPSED;
         end
       end
 
-      // t D and t C together, t = period - reference
+      // t D, t = period - reference
       STATE_ELAPSED: begin
         if (count_reg == 6'd0) state_reg <= STATE_WRAP;
       end
@@ -483,12 +477,24 @@ module dgn_acq_sched #(
         end
       end
 
-      // chips n, n - 1 and n - 2 from the registered index
+      // t C through the same adder once the division has freed it
       STATE_INDEX: begin
         elapsed_index_reg <= index_now;
-        state_reg         <= STATE_CHIPS;
+        hi_reg            <= {HI_W{1'b0}};
+        lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
+        multiplicand_reg  <= phase_reg;
+        count_reg         <= PERIOD_STEPS;
+        state_reg         <= STATE_PHASE;
       end
 
+      STATE_PHASE: begin
+        if (count_reg == 6'd0) begin
+          phase_reg <= lo_reg[LO_W-1-:32];
+          state_reg <= STATE_CHIPS;
+        end
+      end
+
+      // chips n, n - 1 and n - 2 from the registered index
       STATE_CHIPS: begin
         m_replay_sec <= {
           sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
@@ -699,6 +705,6 @@ module dgn_acq_sched #(
   // the remainder stays put until the next request's reduction
   assign m_replay_address = remainder_reg[ADDRESS_W-1:0];
   assign m_replay_rate = rate_reg;
-  assign m_replay_phase = phase_sum_reg;
+  assign m_replay_phase = phase_reg;
 
 endmodule
