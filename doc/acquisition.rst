@@ -315,9 +315,10 @@ so the fraction only decides the rounding. The start is kept unwrapped and
 signed. It goes below zero or past 2L when D drifts it there, and w
 follows it in both directions.
 
-The start is formed as 64 k - h - c in 35 bits, where h is the integer
-part of t D / 2^32 and c is 1 when its fraction is above one half. A
-restoring division by 2L runs over its bits, one a clock, and leaves the
+The start is 64 k - h - c, where h is the integer part of t D / 2^32 and
+c is 1 when its fraction is above one half. The multiplier's adder forms
+it in one step as the complement of h plus 64 k + 1 - c, and it is
+sign-extended to 35 bits. A restoring division by 2L runs over its bits, one a clock, and leaves the
 address as the remainder. Each quotient bit enters a second register that
 doubles and reduces modulo Lp, so it ends with w modulo Lp, which is all
 that the NH index needs. The sign bit weighs -2^34 and enters as a

@@ -124,6 +124,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_BASE = 5'd25;
   localparam [4:0] STATE_BASE_DONE = 5'd26;
   localparam [4:0] STATE_PHASE = 5'd27;
+  localparam [4:0] STATE_PREPARE = 5'd28;
   localparam [5:0] ARM_LEAD_STEPS = `DGN_ARM_LEAD_PERIODS - 1;
 
   reg [4:0] state_reg;
@@ -239,14 +240,13 @@ module dgn_acq_sched #(
   wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
   wire [`DGN_SEC_LENGTH_W-1:0] index_before = (elapsed_index_reg == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : elapsed_index_reg - 1'b1;
-  wire [`DGN_SEC_LENGTH_W-1:0] index_second = (index_before == {`DGN_SEC_LENGTH_W{1'b0}}) ?
-      pilot_length - 1'b1 : index_before - 1'b1;
 
   // the start of block k, or the best peak's offset for a handoff
   wire [17:0] start_offset = handing_reg ? {2'b00, best_offset} : {block_number, 6'd0};
 
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
+  wire [31:0] start_plus = {{14{start_offset[17]}}, start_offset} + {31'd0, !fraction_above_half};
 
   // pad the code with zeros to the full index range to keep the read defined,
   // because the register refuses lengths past 20 and the pad is never selected
@@ -281,7 +281,7 @@ module dgn_acq_sched #(
     if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
     // multiplier step
-    if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
+    if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_CHIPS) begin
       hi_reg <= step_sum[HI_W:1];
       lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
     end
@@ -360,7 +360,7 @@ module dgn_acq_sched #(
         hi_reg     <= {HI_W{1'b0}};
         lo_reg     <= {LO_W{1'b0}};
         basing_reg <= 1'b1;
-        state_reg  <= STATE_WRAP;
+        state_reg  <= STATE_PREPARE;
       end
 
       STATE_BASE_DONE: begin
@@ -443,7 +443,15 @@ module dgn_acq_sched #(
 
       // t D, t = period - reference
       STATE_ELAPSED: begin
-        if (count_reg == 6'd0) state_reg <= STATE_WRAP;
+        if (count_reg == 6'd0) state_reg <= STATE_PREPARE;
+      end
+
+      // the start 64 k - h - c is formed in the adder as ~h + (64 k + 1 - c)
+      STATE_PREPARE: begin
+        hi_reg           <= ~hi_reg;
+        lo_reg[0]        <= 1'b1;
+        multiplicand_reg <= start_plus;
+        state_reg        <= STATE_WRAP;
       end
 
       // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
@@ -451,9 +459,7 @@ module dgn_acq_sched #(
       STATE_WRAP: begin
         if (count_reg == 6'd0) begin
           hi_reg <= {1'b0, elapsed};
-          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 18) {start_offset[17]}}, start_offset} -
-                {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
-                {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
+          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - HI_W - 1) {step_sum[HI_W]}}, step_sum};
           elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
           count_reg <= VALUE_STEPS + 1'b1;
         end else if (count_reg == VALUE_STEPS + 1'b1) begin
@@ -490,16 +496,16 @@ module dgn_acq_sched #(
       STATE_PHASE: begin
         if (count_reg == 6'd0) begin
           phase_reg <= lo_reg[LO_W-1-:32];
+          count_reg <= 6'd2;
           state_reg <= STATE_CHIPS;
         end
       end
 
-      // chips n, n - 1 and n - 2 from the registered index
+      // chips n, n - 1 and n - 2, one a clock from the registered index
       STATE_CHIPS: begin
-        m_replay_sec <= {
-          sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
-        };
-        state_reg <= STATE_WAIT;
+        m_replay_sec      <= {sec_chips[elapsed_index_reg], m_replay_sec[2:1]};
+        elapsed_index_reg <= index_before;
+        if (count_reg == 6'd0) state_reg <= STATE_WAIT;
       end
 
       STATE_WAIT: begin

@@ -343,11 +343,12 @@ module dgn_acq_sched_formal #(
   localparam [4:0] STATE_BASE = 5'd25;
   localparam [4:0] STATE_BASE_DONE = 5'd26;
   localparam [4:0] STATE_PHASE = 5'd27;
+  localparam [4:0] STATE_PREPARE = 5'd28;
 
   wire [4:0] state = u_sched.state_reg;
   wire setting_up = (state == STATE_FIRST) || (state == STATE_PHASE_NH) || (state == STATE_GROUP);
   wire walking = (state != STATE_IDLE) && !setting_up &&
-      ((state < STATE_DRAIN) || (state == STATE_PHASE));
+      ((state < STATE_DRAIN) || (state == STATE_PHASE) || (state == STATE_PREPARE));
   wire [COUNT_W-1:0] term = u_sched.term_reg[COUNT_W-1:0];
   wire [COUNT_W-1:0] capture = u_sched.capture_reg[COUNT_W-1:0];
   wire [SLOT_W-1:0] slot = u_sched.slot_reg[SLOT_W-1:0];
@@ -367,7 +368,7 @@ module dgn_acq_sched_formal #(
     if (rst_n) begin
       // no handoff states while the harness ties the handoff off
       assert (state <= STATE_RECORD || state == STATE_BASE || state == STATE_BASE_DONE ||
-              state == STATE_PHASE);
+              state == STATE_PHASE || state == STATE_PREPARE);
       assert (!u_sched.reacq_reg && !u_sched.handing_reg);
       if (state != STATE_IDLE) assert (!u_sched.handoff_reg);
       if (busy) begin
