@@ -734,17 +734,22 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_core                    15,442
-dgn_acq_sched                    3,366
-dgn_acq_jobs                       811
-dgn_acq_peaks                    1,608
-dgn_acq_engine (all)            22,518  17,000
+dgn_acq_core                    15,402
+dgn_acq_sched                    3,119
+dgn_acq_jobs                     1,594
+dgn_acq_peaks                    1,685
+dgn_acq_engine (all)            23,054  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 12 ps to spare by the layout estimate, and
-exceeds its cell budget by 5,518 cells. Channel jobs and handoffs added 924
-cells, most of them in the scheduler (the channel and generation, the
-signed block numbers, the first cell's offset and the handoff steps through
-the shared multiplier) and in the peak list's offset modulo 2L. The same
-synthesis run twice on unchanged core RTL has given core counts 490 cells
-apart, so differences of that size are not significant.
+The engine meets the clock with 10 ps to spare by the layout estimate, and
+exceeds its cell budget by 6,054 cells. The job file holds five 32 x 46
+macros (412 um2), as before the request slot moved into row 18. The
+scheduler lost about 350 cells when the phase product and the code scale
+moved into the multiplier's adder, and most of its remaining area is its
+648 flops, each with its inverter and hold multiplexer. The job file
+gained about 190 cells for the registered copy of channel_generation
+that the handoff flags compare against, the request header flops, and the
+registered write word and field selects that keep the bus decode off the
+macro pins. The same synthesis run twice on unchanged core RTL has given
+core counts 490 cells apart, so differences of that size are not
+significant.
