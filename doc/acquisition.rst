@@ -254,6 +254,8 @@ CODE_LENGTH at the push:
 The left side of the budget rule less 40 L falls as L grows, so the rule
 holds exactly when L reaches a least length for R and the mode. The check
 compares L with a table of these lengths instead of forming the product.
+The checks sit in dgn_acq_job_check, which the job file uses for a push
+and for the take of a channel's job.
 Where 2L reaches D the least length is ceil(127 R / (40 - 2R)), the same
 in both modes:
 

@@ -42,6 +42,7 @@ rtl/dgn_acq_drain.v
 rtl/dgn_acq_core.v
 rtl/dgn_acq_sched.v
 rtl/dgn_acq_peaks.v
+rtl/dgn_acq_job_check.v
 rtl/dgn_acq_jobs.v
 rtl/dgn_acq_engine.v
 rtl/dgn_apb_regs.v

@@ -109,9 +109,7 @@ module dgn_acq_jobs #(
   localparam [ROW_W-1:0] ROW_REACQ = 5'd17;
   localparam [ROW_W-1:0] ROW_REQUEST = 5'd18;
   localparam [3:0] LEVEL_FULL = 4'd15;
-  localparam [4:0] MAX_PAIRS = 5'd19;
   localparam [6:0] MAX_COHERENT = 7'd100;
-  localparam [4:0] MAX_COHERENT_PAIRS = 5'd9;
   localparam [3:0] MAX_REACQ_BLOCKS = 4'd9;
   localparam [31:0] REACQ_CONFIG_RESET = `DGN_REACQ_CONFIG_RESET;
   localparam [3:0] REACQ_BLOCKS_RESET = REACQ_CONFIG_RESET[3:0];
@@ -449,57 +447,21 @@ module dgn_acq_jobs #(
   wire [1:0] staged_mode = row_data[AT_CONTROL+:2];
   wire staged_pilot = reacq_take || staged_mode[0];
 
-  // R (max(2L, D) + 127) <= 40 L holds exactly when L reaches a least length
-  // for R and the mode, so two tables of 19 lengths replace the product
-  reg [`DGN_CHIP_W-1:0] length_least;
+  wire fits;
+  wire staged_legal;
 
-  always @(*) begin
-    case ({
-      staged_pilot, staged_pairs
-    })
-      {1'b0, 5'd1} : length_least = 14'd10;
-      {1'b0, 5'd2} : length_least = 14'd20;
-      {1'b0, 5'd3} : length_least = 14'd30;
-      {1'b0, 5'd4} : length_least = 14'd40;
-      {1'b0, 5'd5} : length_least = 14'd49;
-      {1'b0, 5'd6} : length_least = 14'd59;
-      {1'b0, 5'd7} : length_least = 14'd69;
-      {1'b0, 5'd8} : length_least = 14'd79;
-      {1'b0, 5'd9} : length_least = 14'd88;
-      {1'b0, 5'd10} : length_least = 14'd98;
-      {1'b0, 5'd11} : length_least = 14'd108;
-      {1'b0, 5'd12} : length_least = 14'd118;
-      {1'b0, 5'd13} : length_least = 14'd128;
-      {1'b1, 5'd1} : length_least = 14'd7;
-      {1'b1, 5'd2} : length_least = 14'd14;
-      {1'b1, 5'd3} : length_least = 14'd20;
-      {1'b1, 5'd4} : length_least = 14'd27;
-      {1'b1, 5'd5} : length_least = 14'd33;
-      {1'b1, 5'd6} : length_least = 14'd40;
-      {1'b1, 5'd7} : length_least = 14'd47;
-      {1'b1, 5'd8} : length_least = 14'd53;
-      {1'b1, 5'd9} : length_least = 14'd60;
-      {1'b1, 5'd10} : length_least = 14'd66;
-      {1'b1, 5'd11} : length_least = 14'd78;
-      {1'b1, 5'd12} : length_least = 14'd96;
-      {1'b1, 5'd13} : length_least = 14'd118;
-      {1'b0, 5'd14}, {1'b1, 5'd14} : length_least = 14'd149;
-      {1'b0, 5'd15}, {1'b1, 5'd15} : length_least = 14'd191;
-      {1'b0, 5'd16}, {1'b1, 5'd16} : length_least = 14'd254;
-      {1'b0, 5'd17}, {1'b1, 5'd17} : length_least = 14'd360;
-      {1'b0, 5'd18}, {1'b1, 5'd18} : length_least = 14'd572;
-      {1'b0, 5'd19}, {1'b1, 5'd19} : length_least = 14'd1207;
-      default: length_least = {`DGN_CHIP_W{1'b1}};
-    endcase
-  end
-
-  wire fits = (code_length >= length_least);
-  wire coherent_many = (staged_coherent > 7'd1);
-  wire staged_legal = (staged_pairs != 5'd0) && (staged_pairs <= MAX_PAIRS) &&
-      fits && (staged_terms != 8'd0) && (staged_bins != 8'd0) &&
-      (staged_blocks != 10'd0) && !staged_mode[1] && (staged_coherent != 7'd0) &&
-      !(coherent_many && !staged_mode[0]) && (staged_coherent <= MAX_COHERENT) &&
-      !(coherent_many && staged_pairs > MAX_COHERENT_PAIRS);
+  dgn_acq_job_check u_check (
+      .code_length(code_length),
+      .pilot_only (staged_pilot),
+      .pairs      (staged_pairs),
+      .terms      (staged_terms),
+      .coherent   (staged_coherent),
+      .bin_count  (staged_bins),
+      .block_count(staged_blocks),
+      .mode       (staged_mode),
+      .fits       (fits),
+      .legal      (staged_legal)
+  );
 
   wire error = s_cfg_write ?
       !(staged || hit_capture || (hit_push && !full) || hit_cancel || (hit_reacq && reacq_legal)) :

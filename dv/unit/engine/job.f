@@ -1,5 +1,6 @@
 -Irtl
 rtl/dgn_acq_core.v
+rtl/dgn_acq_job_check.v
 rtl/dgn_acq_jobs.v
 rtl/dgn_acq_sched.v
 rtl/dgn_acq_peaks.v
