@@ -752,6 +752,8 @@ moved into the multiplier's adder, and most of its remaining area is its
 gained about 190 cells for the registered copy of channel_generation
 that the handoff flags compare against, the request header flops, and the
 registered write word and field selects that keep the bus decode off the
-macro pins. The same synthesis run twice on unchanged core RTL has given
-core counts 490 cells apart, so differences of that size are not
-significant.
+macro pins. In the whole-block synthesis (make synth) the scheduler takes
+3,170 cells and the job file 1,582, where they took 3,400 and 1,321
+before the request stream, the drain rule and the adder changes. The same
+synthesis run twice on unchanged core RTL has given core counts 490 cells
+apart, so differences of that size are not significant.
