@@ -32,7 +32,8 @@ while case.signal_time < 3 * SAMPLES + 40:
     case.sync()
 
 # a tic in most periods, moved across the burst of epochs, and search jobs of many sizes,
-# so peak lists also end at many points of the burst
+# so peak lists also end at many points of the burst; the jobs search the pilot alone,
+# whose shorter drain lets up to four replays into a period of this code
 PERIODS = 40
 jobs = 0
 tics = 0
@@ -52,7 +53,8 @@ for period in range(PERIODS):
                                                bin_count=1 + period % SIZES, bin_step=1000,
                                                first_block=period % 2,
                                                block_count=1 + (period // SIZES) % 2,
-                                               replays=6 - (period // 10) % 3, reference=count):
+                                               replays=4 - (period // 10) % 3,
+                                               mode=engine.MODE_PILOT, reference=count):
             case.write(address, data, expect_error=False)
         case.write(engine.JOB_PUSH, 0, expect_error=False)
         jobs += 1
