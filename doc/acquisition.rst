@@ -177,7 +177,8 @@ ten clocks a frame, from frames_left of the capture. A replay needs 2L + 84
 clocks of it (set-up, reads and pipeline). One replay, with its drain
 overlapped, occupies the replay unit for 2L + 80 clocks when the previous
 drain has finished, so R replays fit a period when
-R (2L + 63 + 64) <= 40 L, which is the rule the job start applies.
+R (2L + 63 + 64) <= 40 L. The job checks apply the stricter rule that
+also counts the drain.
 
 Scheduler
 ---------
