@@ -422,17 +422,18 @@ the channel named in JOB_CONTROL[11:8], read from channel_generation
 while the push copies the row. Reserved bits are not stored and read as
 zero.
 
-Every control of the register file comes from a flop. A write places
-its 32-bit word, registered with the decision to write, in every field
-of the row, and the mask picks the fields it belongs to. The mask is a
-one-hot field select held in one copy per 46-bit macro column, so each
-mask pin is driven by a flop of its own column and the bus decode never
-reaches the macro pins. A push reads row 16 once and copies it one
-register a clock through the same path, with the job number and the
-generation written beside the last register. Row 17 takes its reset
-values through the write port, REACQ_CONFIG while reset is asserted and
-REACQ_THRESHOLD in the first clock after it, so the first access after
-a reset is answered one clock later than others.
+Every control of the register file comes from a flop. A write places its
+32-bit word, registered with the decision to write, in every field of the
+row, and the mask picks the fields it belongs to. The mask is a one-hot
+field select registered with the write, written once per 46-bit macro
+column, so every mask pin is driven from a flop and the bus decode never
+reaches the macro pins. Synthesis may merge the copies, which leaves the
+pins driven from flops all the same. A push reads row 16 once and copies
+it one register a clock through the same path, with the job number and the
+generation written beside the last register. Row 17 takes its reset values
+through the write port, REACQ_CONFIG while reset is asserted and
+REACQ_THRESHOLD in the first clock after it, so the first access after a
+reset is answered one clock later than others.
 
 ==================  ===================================================================
 Access              Outcome

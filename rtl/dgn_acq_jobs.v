@@ -96,8 +96,8 @@ module dgn_acq_jobs #(
   localparam FIELD_LAST = 9;
   localparam [FIELDS-1:0] SELECT_LAST = {1'b1, {(FIELDS - 1) {1'b0}}};
 
-  // the mask selects are kept once per register file column, so that no
-  // flop drives more than one column's mask pins
+  // the mask selects are registered once per register file column, so the
+  // mask pins are driven from flops and never from the offset decode
   localparam COLUMN_BITS = 46;
   localparam COLUMNS = (JOB_W + COLUMN_BITS - 1) / COLUMN_BITS;
 
