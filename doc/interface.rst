@@ -991,8 +991,8 @@ group of R pairs is replayed on M consecutive captures, so every cell gets
 exactly M noncoherent terms. K > 1 periods are summed coherently per term
 in pilot reacquisition. A job is refused at its push when
 R (max(2L, D) + 63 + 64) exceeds 40 L, where D is the drain of one replay's
-64 cells, 264 clocks with data and pilot and 136 with the pilot alone. A job's NH phase and first block hold at its reference
-period. When the job starts later, both are advanced by the periods that
+64 cells, 264 clocks in either mode. A job's NH phase and first block hold
+at its reference period. When the job starts later, both are advanced by the periods that
 have passed, the code start by the bin's code Doppler and the NH phase by
 one per period. Within a replay the NH index steps at every crossing of
 the capture boundary, so an offset that drifts across the boundary keeps

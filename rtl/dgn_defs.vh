@@ -281,7 +281,7 @@
 
 // drain of one tap-sum bank through the squarer, in clocks
 `define DGN_DRAIN_CLOCKS_DUAL  264
-`define DGN_DRAIN_CLOCKS_PILOT 136
+`define DGN_DRAIN_CLOCKS_PILOT 264
 `define DGN_REPLAY_SETUP       64
 
 `endif
