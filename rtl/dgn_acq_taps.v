@@ -31,7 +31,7 @@ module dgn_acq_taps #(
   localparam [ROW_W-1:0] ROW_LAST = ROWS - 1;
   localparam [PARTIAL_W-1:0] POLARITY = {(PARTIAL_W + 1) / 2{2'b01}};
 
-  // spill rotation, one row of sixteen partials a clock
+  // spill rotation, one row a clock
   reg  [ROW_W-1:0] row_reg;
   reg              active_reg;
   reg              first_pass_reg;
@@ -88,16 +88,22 @@ module dgn_acq_taps #(
   wire spill_bank = s_tap_first ? !bank_reg : bank_reg;
 
   // partial counters hold gated sums, so a code chip of -1 adds nothing and
-  // the drain forms 2 A - W; they run free without reset, and a spill adds
-  // the change since the row's last spill
+  // the drain forms 2 A - W; a row restarts from the current product at its
+  // spill, and the flush after the last product leaves every counter at zero
   reg [PARTIAL_W-1:0] partial_reg[0:SUMS-1];
+  wire [ROWS-1:0] restart;
   wire [LANES*PARTIAL_W-1:0] spill_data;
 
   wire data_gate = s_tap_valid && (s_tap_pilot_only || !s_tap_data_chip);
   wire pilot_gate = s_tap_valid && !s_tap_pilot_chip;
 
   genvar sum;
+  genvar row;
   generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_restart
+      assign restart[row] = spill && (spill_row == row);
+    end
+
     for (sum = 0; sum < SUMS; sum = sum + 1) begin : g_sum
       localparam TAP = sum / 4;
       localparam PART = sum % 4;
@@ -109,7 +115,8 @@ module dgn_acq_taps #(
       wire [VALUE_W-1:0] gated = value & {VALUE_W{gate}};
       wire [PARTIAL_W-1:0] addend = {{(PARTIAL_W - VALUE_W) {gated[VALUE_W-1]}}, gated};
       wire [PARTIAL_W-1:0] current = partial_reg[sum] ^ POLARITY;
-      wire [PARTIAL_W-1:0] next = current + addend;
+      wire [PARTIAL_W-1:0] kept = current & {PARTIAL_W{!restart[sum/LANES]}};
+      wire [PARTIAL_W-1:0] next = kept + addend;
 
       always @(posedge clk) begin
         partial_reg[sum] <= next ^ POLARITY;
@@ -138,8 +145,6 @@ module dgn_acq_taps #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_select
       wire [PARTIAL_W-1:0] column[0:(1<<ROW_W)-1];
-      genvar row;
-
       for (row = 0; row < (1 << ROW_W); row = row + 1) begin : g_row
         if (row < ROWS && row * LANES + lane < SUMS) begin : g_used
           assign column[row] = partial_reg[row*LANES+lane] ^ POLARITY;
@@ -153,7 +158,6 @@ module dgn_acq_taps #(
   endgenerate
 
   // read, add and write back the spilled row
-  reg                        spill_any_reg;
   reg                        spill_valid_reg;
   reg                        spill_first_reg;
   reg                        spill_bank_reg;
@@ -164,12 +168,10 @@ module dgn_acq_taps #(
   wire [       ROW_BITS-1:0] bank_data                             [0:1];
   wire [       ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
   wire [       ROW_BITS-1:0] spill_sum;
-  wire [LANES*PARTIAL_W-1:0] base_data;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_add
-      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W] -
-          base_data[lane*PARTIAL_W+:PARTIAL_W];
+      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W];
       wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {part[PARTIAL_W-1]}}, part};
       assign spill_sum[lane*SUM_W+:SUM_W] = spill_first_reg ? extended :
           spill_old[lane*SUM_W+:SUM_W] + extended;
@@ -178,13 +180,11 @@ module dgn_acq_taps #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      spill_any_reg   <= 1'b0;
       spill_valid_reg <= 1'b0;
       spill_end_reg   <= 1'b0;
       done_valid      <= 1'b0;
       done_bank       <= 1'b0;
     end else begin
-      spill_any_reg   <= spill;
       spill_valid_reg <= spill && !clearing_reg;
       spill_end_reg   <= flush_end && !clearing_reg;
       done_valid      <= spill_end_reg;
@@ -200,26 +200,6 @@ module dgn_acq_taps #(
   end
 
   assign busy = active_reg || spill_valid_reg;
-
-  // counter values at the last spill of each row; the clearing pass after
-  // reset fills it, so the counters may start from any value. The memory
-  // ports are held off in reset because the spill flops only clear at the
-  // first clock edge
-  dgn_ram_1r1w #(
-      .DEPTH (ROWS),
-      .WIDTH (LANES * PARTIAL_W),
-      .ADDR_W(ROW_W),
-      .MACROS(1)
-  ) u_base (
-      .clk    (clk),
-      .rd_en  (rst_n && spill),
-      .rd_addr(spill_row),
-      .rd_data(base_data),
-      .wr_en  (rst_n && spill_any_reg),
-      .wr_addr(spill_row_reg),
-      .wr_data(spill_data_reg),
-      .wr_mask({LANES * PARTIAL_W{1'b1}})
-  );
 
   // two tap-sum banks, the drain reads the one the spills have left
   reg drain_bank_reg;
