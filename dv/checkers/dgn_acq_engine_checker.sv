@@ -1,3 +1,5 @@
+`include "dgn_defs.vh"
+
 module dgn_acq_engine_checker (
     input logic        clk,
     input logic        rst_n,
@@ -17,7 +19,9 @@ module dgn_acq_engine_checker (
     input logic        drain_read,
     input logic        drain_bank,
     input logic        spill_valid,
-    input logic        spill_bank
+    input logic        spill_bank,
+    input logic        drain_busy,
+    input logic        drain_pilot_only
 );
 
   // the core keeps no state of a request that is not taken, so a request can
@@ -58,26 +62,42 @@ module dgn_acq_engine_checker (
     drain_read && spill_valid |-> drain_bank != spill_bank)
   else $error("dgn_acq_core: drain read of the bank taking spills");
 
+  // one drain of 64 cells stays within the clocks that the job check allows
+  // for it, counted from the clock after the bank is taken
+  int drain_clocks;
+
+  always @(posedge clk) begin
+    if (!rst_n || !drain_busy) drain_clocks <= 0;
+    else drain_clocks <= drain_clocks + 1;
+  end
+
+  a_drain_clocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_busy |-> drain_clocks < (drain_pilot_only ? `DGN_DRAIN_CLOCKS_PILOT : `DGN_DRAIN_CLOCKS_DUAL))
+  else $error("dgn_acq_core: drain busy for more than %0d clocks", drain_clocks);
+
 endmodule
 
 bind dgn_acq_core dgn_acq_engine_checker u_acq_engine_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .replay_valid  (s_replay_valid),
-    .replay_ready  (s_replay_ready),
-    .replay_period (s_replay_period),
-    .replay_address(s_replay_address),
-    .replay_rate   (s_replay_rate),
-    .start         (start),
-    .skip          (skip),
-    .read_enable   (read_enable),
-    .read_bank     (read_bank),
-    .writing_period(writing_period),
-    .flight        (flight_reg),
-    .tap_first     (tap_first),
-    .taps_busy     (taps_busy),
-    .drain_read    (drain_read),
-    .drain_bank    (drain_bank),
-    .spill_valid   (u_taps.spill_valid_reg),
-    .spill_bank    (u_taps.spill_bank_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .replay_valid    (s_replay_valid),
+    .replay_ready    (s_replay_ready),
+    .replay_period   (s_replay_period),
+    .replay_address  (s_replay_address),
+    .replay_rate     (s_replay_rate),
+    .start           (start),
+    .skip            (skip),
+    .read_enable     (read_enable),
+    .read_bank       (read_bank),
+    .writing_period  (writing_period),
+    .flight          (flight_reg),
+    .tap_first       (tap_first),
+    .taps_busy       (taps_busy),
+    .drain_read      (drain_read),
+    .drain_bank      (drain_bank),
+    .spill_valid     (u_taps.spill_valid_reg),
+    .spill_bank      (u_taps.spill_bank_reg),
+    .drain_busy      (drain_busy),
+    .drain_pilot_only(u_drain.pilot_only_reg)
 );

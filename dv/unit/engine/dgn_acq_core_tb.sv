@@ -175,59 +175,28 @@ module dgn_acq_core_tb;
     end
   end
 
-  // the first replay's 256 correlations, as the drain forms them
+  // the first replay's 256 correlations, as the drain forms them, one a clock
+  // in the order DI, DQ, PI, PQ of each tap
   int drain_reads;
   int sums_checked;
 
   always @(posedge clk) begin
-    if (rst_n && drain_reads < 2 * TAPS && u_core.u_drain.read_valid_reg) begin
+    if (rst_n && drain_reads < 4 * TAPS && u_core.u_drain.read_valid_reg) begin
       automatic int tap = u_core.u_drain.read_tap_reg;
-      if (u_core.u_drain.read_half_reg) begin
-        sums_checked += 2;
-        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+2])))
+      automatic int part = u_core.u_drain.read_value_reg;
+      automatic string names[4] = '{"data I", "data Q", "pilot I", "pilot Q"};
+      if (part >= 2 || !pilot_only) begin
+        sums_checked++;
+        if (u_core.u_drain.correlation !== 20'(signed'(sum_words[4*tap+part])))
           fail($sformatf(
-               "tap %0d pilot I %0d, expected %0d",
+               "tap %0d %s %0d, expected %0d",
                tap,
+               names[part],
                $signed(
-                   u_core.u_drain.first_value
+                   u_core.u_drain.correlation
                ),
                $signed(
-                   sum_words[4*tap+2]
-               )
-               ));
-        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+3])))
-          fail($sformatf(
-               "tap %0d pilot Q %0d, expected %0d",
-               tap,
-               $signed(
-                   u_core.u_drain.second_value
-               ),
-               $signed(
-                   sum_words[4*tap+3]
-               )
-               ));
-      end else if (!pilot_only) begin
-        sums_checked += 2;
-        if (u_core.u_drain.first_value !== 20'(signed'(sum_words[4*tap+0])))
-          fail($sformatf(
-               "tap %0d data I %0d, expected %0d",
-               tap,
-               $signed(
-                   u_core.u_drain.first_value
-               ),
-               $signed(
-                   sum_words[4*tap+0]
-               )
-               ));
-        if (u_core.u_drain.second_value !== 20'(signed'(sum_words[4*tap+1])))
-          fail($sformatf(
-               "tap %0d data Q %0d, expected %0d",
-               tap,
-               $signed(
-                   u_core.u_drain.second_value
-               ),
-               $signed(
-                   sum_words[4*tap+1]
+                   sum_words[4*tap+part]
                )
                ));
       end
@@ -240,8 +209,8 @@ module dgn_acq_core_tb;
   int cells_seen;
 
   always @(posedge clk) begin
-    if (rst_n && u_core.u_drain.add_valid_reg)
-      writes[u_core.u_drain.pair_reg*TAPS+u_core.u_drain.add_offset_reg]++;
+    if (rst_n && u_core.u_drain.term_valid_reg)
+      writes[u_core.u_drain.pair_reg*TAPS+u_core.u_drain.term_offset]++;
     if (rst_n && cell_valid) begin
       if (cells_seen < cells_expected && cell_energy !== cell_words[cells_seen])
         fail($sformatf(
@@ -262,18 +231,17 @@ module dgn_acq_core_tb;
   always @(posedge clk) begin
     if (rst_n && u_core.u_drain.sum_write) begin
       if (sums_seen >= sums_expected) fail("coherent sum written past the expected ones");
-      else if ({u_core.u_drain.combined_second_reg, u_core.u_drain.combined_first_reg} !==
-               coherent_words[sums_seen])
+      else if (u_core.u_drain.sum_data !== coherent_words[sums_seen])
         fail($sformatf(
              "coherent sum %0d (pair %0d offset %0d): CI %0d CQ %0d, expected %0d %0d",
              sums_seen,
              u_core.u_drain.pair_reg,
              u_core.u_drain.combined_offset,
              $signed(
-                 u_core.u_drain.combined_first_reg
+                 u_core.u_drain.sum_data[15:0]
              ),
              $signed(
-                 u_core.u_drain.combined_second_reg
+                 u_core.u_drain.sum_data[31:16]
              ),
              $signed(
                  coherent_words[sums_seen][15:0]

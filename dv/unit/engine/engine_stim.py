@@ -16,7 +16,7 @@ CASES = {
     "dual": (64, 40, 3, 2, False, 0, False, 1, False),
     "extreme": (100, 100, 2, 2, True, 0, False, 1, False),
     "pilot": (100, 7, 2, 3, True, 2, False, 1, False),
-    "budget": (16, 9, 4, 2, False, 1, False, 1, False),
+    "budget": (64, 40, 6, 2, False, 1, False, 1, False),
     "overrun": (16, 9, 5, 2, False, 1, True, 1, False),
     "wrap": (100, 70, 2, 3, True, 0, False, 1, True),
     "coherent": (1100, 1023, 2, 3, True, 0, False, 3, False),
@@ -37,8 +37,12 @@ def write_hex(path, values, width=8):
             handle.write("%0*x\n" % (width, value & ((1 << (4 * width)) - 1)))
 
 
+# clocks of one drain of 64 cells, four sums a cell in either mode
+DRAIN_CLOCKS = 264
+
+
 def budget_fits(length, pairs):
-    return pairs * (2 * length + 63 + 64) <= 40 * length
+    return pairs * (max(2 * length, DRAIN_CLOCKS) + 63 + 64) <= 40 * length
 
 
 def replay(nibbles, length, request, codes):
