@@ -55,37 +55,30 @@ module dgn_acq_peaks #(
   wire group_end = s_cell_tag[TAG_W-1] && s_cell_last;
   wire take = s_cell_valid && running && !closed_reg && !ignore && !duplicate;
 
-  // top four in fixed slots, with slot_reg[r] the slot of rank r (highest
-  // first), so that an entry is written once and never moved
+  // top four in rank order, highest first; an empty rank compares as the
+  // threshold, and empty ranks are always below the full ones
   reg [ENERGY_W-1:0] energy_reg[0:PEAKS-1];
   reg [23:0] place_reg[0:PEAKS-1];
   reg [PEAKS-1:0] full_reg;
-  reg [1:0] slot_reg[0:PEAKS-1];
-  wire [PEAKS-1:0] keeps;
 
-  genvar peak;
-  generate
-    for (peak = 0; peak < PEAKS; peak = peak + 1) begin : g_compare
-      assign keeps[peak] = full_reg[peak] && (energy_reg[peak] >= s_cell_energy);
-    end
-  endgenerate
+  // a taken cell waits a clock as the candidate, then climbs from the lowest
+  // rank, one comparison a clock; the drain leaves four clocks between cells,
+  // so the next candidate loads as the last step places this one
+  reg inserting_reg;
+  reg [1:0] step_reg;
+  reg [ENERGY_W-1:0] candidate_energy_reg;
+  reg [23:0] candidate_place_reg;
 
-  // the new cell takes the rank behind every entry at least as high
-  wire [2:0] rank = {2'b00, keeps[0]} + {2'b00, keeps[1]} + {2'b00, keeps[2]} + {2'b00, keeps[3]};
-  wire enter = take && (s_cell_energy > threshold_reg) && !rank[2];
-  wire [1:0] free_slot = slot_reg[PEAKS-1];
+  wire [ENERGY_W-1:0] opponent = full_reg[step_reg] ? energy_reg[step_reg] : threshold_reg;
+  wire beats = candidate_energy_reg > opponent;
+  wire climb = inserting_reg && beats;
+  wire settle = inserting_reg && !beats;
+  wire top = climb && (step_reg == 2'd0);
+  wire [PEAKS:0] below = {{(PEAKS - 1) {1'b0}}, 2'b10} << step_reg;
+
   assign detected = |full_reg;
-
-  // entries hold data only, an empty slot is known by its full bit
-  always @(posedge clk) begin
-    if (enter) begin
-      energy_reg[free_slot] <= s_cell_energy;
-      place_reg[free_slot]  <= {s_cell_tag[17:10], offset_code};
-    end
-  end
-
-  assign best_bin    = place_reg[slot_reg[0]][23:16];
-  assign best_offset = place_reg[slot_reg[0]][15:0];
+  assign best_bin = place_reg[0][23:16];
+  assign best_offset = place_reg[0][15:0];
 
   // noise floor sum and count
   reg     [       31:0] sum_low_reg;
@@ -103,27 +96,61 @@ module dgn_acq_peaks #(
   wire    [  COUNT_W:0] remainder_less = remainder_double - {1'b0, cells_reg};
   wire                  dividing = (divide_reg != 6'd0);
 
+  // a peak leaves the record head after its energy word, and the list turns
+  // round once in a record
+  wire                  rotate = sending_reg && m_rec_ready && (word_reg >= 4'd6) && !word_reg[0];
+
   integer               index;
 
   always @(posedge clk) begin
+    if (take) begin
+      candidate_energy_reg <= s_cell_energy;
+      candidate_place_reg  <= {s_cell_tag[17:10], offset_code};
+    end
+
+    if (rotate) begin
+      for (index = 0; index < PEAKS; index = index + 1) begin
+        energy_reg[index] <= energy_reg[(index+1)%PEAKS];
+        place_reg[index]  <= place_reg[(index+1)%PEAKS];
+      end
+    end else begin
+      for (index = 1; index < PEAKS; index = index + 1) begin
+        if (climb && below[index]) begin
+          energy_reg[index] <= energy_reg[index-1];
+          place_reg[index]  <= place_reg[index-1];
+        end else if (settle && below[index]) begin
+          energy_reg[index] <= candidate_energy_reg;
+          place_reg[index]  <= candidate_place_reg;
+        end
+      end
+      if (top) begin
+        energy_reg[0] <= candidate_energy_reg;
+        place_reg[0]  <= candidate_place_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      closed_reg   <= 1'b1;
-      stop         <= 1'b0;
-      check_reg    <= 1'b0;
-      carry_reg    <= 1'b0;
-      sum_low_reg  <= 32'd0;
-      sum_high_reg <= {COUNT_W{1'b0}};
-      cells_reg    <= {COUNT_W{1'b0}};
-      divide_reg   <= 6'd0;
-      sending_reg  <= 1'b0;
-      word_reg     <= 4'd0;
-      record_done  <= 1'b0;
-      full_reg     <= {PEAKS{1'b0}};
-      for (index = 0; index < PEAKS; index = index + 1) slot_reg[index] <= index[1:0];
+      closed_reg    <= 1'b1;
+      stop          <= 1'b0;
+      check_reg     <= 1'b0;
+      carry_reg     <= 1'b0;
+      sum_low_reg   <= 32'd0;
+      sum_high_reg  <= {COUNT_W{1'b0}};
+      cells_reg     <= {COUNT_W{1'b0}};
+      divide_reg    <= 6'd0;
+      sending_reg   <= 1'b0;
+      word_reg      <= 4'd0;
+      record_done   <= 1'b0;
+      full_reg      <= {PEAKS{1'b0}};
+      inserting_reg <= 1'b0;
+      step_reg      <= 2'd0;
     end else begin
       stop        <= 1'b0;
       record_done <= 1'b0;
-      check_reg   <= s_cell_valid && running && !closed_reg && group_end;
+      if (s_cell_valid && running && !closed_reg && group_end) check_reg <= 1'b1;
+      else if (!inserting_reg) check_reg <= 1'b0;
 
       if (job_start) begin
         threshold_reg   <= job_threshold;
@@ -135,16 +162,28 @@ module dgn_acq_peaks #(
         sum_high_reg    <= {COUNT_W{1'b0}};
         cells_reg       <= {COUNT_W{1'b0}};
         full_reg        <= {PEAKS{1'b0}};
-        for (index = 0; index < PEAKS; index = index + 1) slot_reg[index] <= index[1:0];
+        inserting_reg   <= 1'b0;
+        check_reg       <= 1'b0;
       end else begin
-        // the last rank's slot, empty or the lowest entry, takes the cell and
-        // the ranks behind the new one move down
-        if (enter) begin
-          full_reg[free_slot] <= 1'b1;
+        // insertion: the lowest rank drops out when the candidate beats it,
+        // every rank it beats moves down, and it settles below the first
+        // rank it does not beat, or drops out itself
+        if (take) begin
+          inserting_reg <= 1'b1;
+          step_reg      <= 2'd3;
+        end else if (inserting_reg) begin
+          step_reg <= step_reg - 1'b1;
+          if (settle || top) inserting_reg <= 1'b0;
+        end
+
+        if (rotate) begin
+          full_reg <= {full_reg[0], full_reg[PEAKS-1:1]};
+        end else begin
           for (index = 1; index < PEAKS; index = index + 1) begin
-            if (index > rank) slot_reg[index] <= slot_reg[index-1];
+            if (climb && below[index]) full_reg[index] <= full_reg[index-1];
+            else if (settle && below[index]) full_reg[index] <= 1'b1;
           end
-          slot_reg[rank[1:0]] <= free_slot;
+          if (top) full_reg[0] <= 1'b1;
         end
 
         // the high word takes the carry a clock later
@@ -156,7 +195,7 @@ module dgn_acq_peaks #(
         if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
 
         // detection at the end of a group
-        if (check_reg && stop_enable_reg && detected) begin
+        if (check_reg && !inserting_reg && stop_enable_reg && detected) begin
           stop       <= 1'b1;
           closed_reg <= 1'b1;
         end
@@ -194,13 +233,9 @@ module dgn_acq_peaks #(
     end
   end
 
-  // record words, the peaks in rank order
-  wire [3:0] rank_word = word_reg - 4'd5;
-  wire [1:0] out_slot = slot_reg[rank_word[2:1]];
-  wire out_full = full_reg[out_slot];
-  wire [`DGN_DATA_W-1:0] out_peak = !out_full ? {`DGN_DATA_W{1'b0}} :
-      rank_word[0] ? energy_reg[out_slot] : {8'd0, place_reg[out_slot]};
-  wire unused_rank_word = rank_word[3];
+  // record words, the peaks from the head of the list
+  wire [`DGN_DATA_W-1:0] head_peak = !full_reg[0] ? {`DGN_DATA_W{1'b0}} :
+      word_reg[0] ? {8'd0, place_reg[0]} : energy_reg[0];
 
   reg [`DGN_DATA_W-1:0] word;
 
@@ -211,7 +246,7 @@ module dgn_acq_peaks #(
       4'd2: word = group_period;
       4'd3: word = sum_low_reg;
       4'd4: word = captures;
-      default: word = out_peak;
+      default: word = head_peak;
     endcase
   end
 

@@ -3,6 +3,7 @@ dv/tb/dgn_tb_pkg.sv
 -f rtl/macros.f
 -f rtl/dgn.f
 dv/checkers/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_peaks_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_terms_checker.sv

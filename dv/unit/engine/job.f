@@ -13,6 +13,7 @@ rtl/dgn_ram_1p.v
 rtl/dgn_ram_1r1w.v
 -f rtl/macros.f
 dv/checkers/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_peaks_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
 dv/checkers/dgn_ram_1r1w_checker.sv
