@@ -31,7 +31,7 @@ CASES = {
                     skips=(7,), elapsed=5),
     "stop": dict(length=64, short=50, pairs=2, terms=2, bins=3, blocks=2, mode=0, scale=2,
                  stop=1, elapsed=100000),
-    "short": dict(length=16, short=9, pairs=4, terms=2, bins=8, blocks=1, mode=0, scale=1,
+    "short": dict(length=16, short=9, pairs=1, terms=2, bins=8, blocks=1, mode=0, scale=1,
                   elapsed=3),
     "refused": dict(length=64, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
                     extra="rules", elapsed=11),
