@@ -20,6 +20,8 @@ CASES = {
     "overrun": (16, 9, 5, 2, False, 1, True, 1, False),
     "wrap": (100, 70, 2, 3, True, 0, False, 1, True),
     "coherent": (1100, 1023, 2, 3, True, 0, False, 3, False),
+    # as dual, with every register of the core unknown at the start
+    "unknown": (64, 40, 3, 2, False, 0, False, 1, False),
 }
 
 REQUEST_WORDS = 14

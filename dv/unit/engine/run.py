@@ -10,7 +10,9 @@ from pathlib import Path
 
 REPOSITORY = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent"]
+CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent", "unknown"]
+# cases that start the unit from unknown values instead of a random state
+UNKNOWN_CASES = ["unknown"]
 JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window", "job-refused",
              "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent", "job-few",
              "job-ties", "job-handoff", "job-advance", "job-advance-wait", "job-advance-run",
@@ -33,7 +35,8 @@ def run_case(simulator, random_unit, folder, case, seed):
         "-f", "dv/unit/engine/" + files, "--top", top, "+case=%s" % folder]
     # the unit starts from a random state, as it does in the block; the job
     # cases randomize the tap sums alone, whose counters have no reset
-    command += shlex.split(random_unit.replace("SEED", str(seed)).replace("MODULE", unit))
+    if case not in UNKNOWN_CASES:
+        command += shlex.split(random_unit.replace("SEED", str(seed)).replace("MODULE", unit))
     result = subprocess.run(command, cwd=REPOSITORY, capture_output=True, text=True)
     (folder / "sim.log").write_text(result.stdout + result.stderr)
     passed = result.returncode == 0 and "engine: 1 passed, 0 failed" in result.stdout
