@@ -93,21 +93,19 @@ counters add every value and hold W instead of the data sums.
 
 The 256 counters are arranged as 13 rows of 20 (five taps a row, the last
 row holding four). One row spills per clock in rotation, so a counter
-spills every 13 clocks. The counters never restart. They wrap modulo 256,
-and a base memory (dgn_ram_1r1w, 13 words of 160 bits, built from macros)
-keeps each row's counter values at its last spill. A spill reads the row's
-sums and base, adds the change of each counter since the last spill
-(taken modulo 256 as a signed value, at most 13 x 9 = 117 in magnitude)
-and writes the sums and the new base in the next clock. The first spill of
-each row in a replay writes the change without reading the sums. After the
-last code sample every row spills once more (13 clocks). The two tap-sum
-banks alternate between replays, so one replay's sums drain while the next
+spills every 13 clocks. At its spill a row's counters restart from the
+product of that clock, so a spilled value holds at most 13 products and
+lies within -117 to 117, which 8 bits carry. The spilled row is added to
+the row's sums in the next clock, and the first spill of each row in a
+replay writes the value without reading the sums. After the last code
+sample every row spills once more (13 clocks) with no product, which
+leaves every counter at zero for the next replay. The two tap-sum banks
+alternate between replays, so one replay's sums drain while the next
 accumulates.
 
-The partial counters have no reset and may start from any value. A spill
-pass runs for 13 clocks after reset and writes only the base memory, which
-is then consistent with the counters. Between replays the counters add
-nothing, so the first spill of a replay sees only that replay's values.
+The counters have no reset. A spill pass runs for 13 clocks after reset
+and writes nothing, which clears them, so every replay starts from zero
+and a simulation started from unknown values resolves after the pass.
 Every other bit of a counter is stored complemented, which lets synthesis
 use the inverting full adders and flops of the library without inverters.
 The memory ports of the tap sums and the drain are held off while reset is
@@ -117,18 +115,29 @@ edge.
 Drain and accumulator
 ---------------------
 
-A drained bank is read one cell per two clocks, data first and pilot
-second, from tap 0 to tap 63. Each correlation is shifted right
-arithmetically by the job's scale and clamped to -32,767 to 32,767. The
-term energy is DI^2 + DQ^2 + PI^2 + PQ^2 in the dual mode and PI^2 + PQ^2
-in the pilot-only mode, which is below 2^32.
+A drained bank is read one sum a clock through one lane select, DI, DQ,
+PI and PQ of tap 0 first, up to tap 63, so a cell takes four clocks in
+either mode. Each correlation is shifted right arithmetically by the job's
+scale and clamped to -32,767 to 32,767, and then squared in the one
+pipelined squarer. The term energy is DI^2 + DQ^2 + PI^2 + PQ^2 in the
+dual mode and PI^2 + PQ^2 in the pilot-only mode, which is below 2^32. In
+the pilot-only mode the data sums of a tap are read as the window sums of
+its pilot correlations and their squares are zero.
+
+A drain takes 256 clocks of reads and six of pipeline, 263 clocks from the
+clock that takes the bank to the clock that takes the next, within the D
+of 264 clocks that the job check counts. The pilot-only mode keeps the
+same four-clock cell, because the peak list takes one cell every four
+clocks.
 
 The accumulator memory (dgn_ram_1r1w, 608 words of 64 bits) holds the cells
 of one group, cell k of pair slot g at word 32 g + (k mod 32) and half
 k / 32, where k = 63 - j is the offset within the block. The first term of
 a group writes the energy, later terms add it with saturation at 2^32 - 1.
-After the last term the cell's energy, pair slot, offset and tag are
-presented on the cell output for the peak list.
+The old energy is read while the cell's last square is added into the
+term, and the sum is written three clocks later. After the last term the
+cell's energy, pair slot, offset and tag are presented on the cell output
+for the peak list.
 
 Coherent reacquisition
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -154,14 +163,13 @@ written into the energy field for the first term and added with
 saturation at 2^32 - 1 for later terms. Cells are presented to the peak
 list at the last capture of the last term.
 
-The drain reads the cell's word one clock before the pilot half of the
-cell reaches the correlation stage and writes the new sums back three
-clocks later. The energy is read again at the term stage and written
-three clocks after it, once the sum and its saturation have each been
-registered. The two reads, and the two writes, always fall on
-clocks of opposite parity, so the one-read one-write memory serves both.
-The word of a cell is not used again until the next capture of its pair,
-whose drain starts only after this drain has finished.
+Counted in clocks from the walk of a cell's DI, the drain reads the
+cell's word at clock 2 (the walk of PI), writes the new sums at clock 6,
+reads the energy at clock 7 and writes it at clock 9. The two reads fall
+on different clocks of the four-clock cell, and so do the two writes, so
+the one-read one-write memory serves both. The word of a cell is not used
+again until the next capture of its pair, whose drain starts only after
+this drain has finished.
 
 Replay requests and the period budget
 -------------------------------------
@@ -174,10 +182,13 @@ most two replays are between start and the end of their drain.
 
 The budget is counted in clocks until the writer returns to the bank, at
 ten clocks a frame, from frames_left of the capture. A replay needs 2L + 84
-clocks of it (set-up, reads and pipeline). One replay, with its drain
-overlapped, occupies the replay unit for 2L + 80 clocks when the previous
-drain has finished, so R replays fit a period when
-R (2L + 63 + 64) <= 40 L, which is the rule the job start applies.
+clocks of it (set-up, reads and pipeline). A replay starts only when the
+tap-sum bank it will fill has drained, that is when the drain of the
+replay two before it has read its last row. One replay, with its drain
+overlapped, occupies the replay unit for 2L + 80 clocks, and a drain
+occupies the drain for 263 clocks, so R replays fit a period when
+R (max(2L, 264) + 63 + 64) <= 40 L, which is the rule the job start
+applies.
 
 Scheduler
 ---------
@@ -348,13 +359,18 @@ and it and every ignored cell are left out. The offset kept for a peak is
 that of the first cell plus the cell's, less 2L when the sum reaches 2L.
 Every other cell adds its energy to the noise-floor sum and counts once,
 and enters the four-entry peak list when its energy is above
-JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
-behind entries of equal energy, so the earlier cell wins a tie. The
-entries stay in four fixed slots, and a 2-bit slot number per rank gives
-their order. A new cell is written into the slot of the last rank, which
-is empty or holds the lowest entry, and only the slot numbers move.
+JOB_THRESHOLD. The list is kept in decreasing energy in four rank
+registers, and a cell enters behind entries of equal energy, so the
+earlier cell wins a tie. A taken cell is held as the candidate and
+compared with one rank a clock through one comparator, from the lowest
+rank up, where an empty rank compares as the threshold. When it beats the
+lowest rank that entry drops out, every rank it beats moves down one, and
+the candidate is written below the first rank it does not beat. The drain
+presents a cell at most every four clocks, which is what the four
+comparisons need.
 
-At the last cell of a group the list is checked. When it holds a peak and
+At the last cell of a group the list is checked once that cell's
+insertion has ended. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
 offered request, waits until the core is idle and discards the cells of
 the group that had already started. This withdrawal is the one exception
@@ -365,8 +381,10 @@ At the end of a job the floor (the sum divided by the number of cells,
 rounded down, 0 for no cell) is formed by a 32-step shift-subtract
 division, the record is streamed on m_rec with last on its final word and
 the sequence field zero, and search_done_event pulses when the last word
-is taken. The record is the peak list record of the interface
-specification with these contents:
+is taken. The peaks are streamed from the head of the list. After each peak's
+energy word the ranks rotate up by one, so four rotations in a record
+bring the list back to its order for the handoff. The record is the peak
+list record of the interface specification with these contents:
 
 ======  ===============================================================
 Word    Contents
@@ -638,19 +656,21 @@ Case            L      R   M   Checks
 dual            64     3   2   core: capture words, correlations, cells, terms per cell
 pilot           100    2   3   core, pilot only, scale 2
 extreme         100    2   2   core, pilot only, full-scale input of both signs
-budget          16     4   2   core, R at the budget limit, no skip
+budget          64     6   2   core, R at the budget limit, no skip
 overrun         16     5   2   core, R over the budget, at least one skip
 wrap            100    2   3   core, pilot only, start addresses from 2L - 62, so
                                that every replay wraps twice
 coherent        1,100  2   3   core, K = 3 coherent terms on a strong pilot, CI
                                saturating both ways and the energy saturating
+unknown         64     3   2   core as in dual, started from unknown values instead
+                               of a random state
 job-window      1,207  19  10  3 groups across bin boundaries, 19 replays (1,216
                                cells) in each of the 30 periods, 30 captures, record
 job-pilot       64     3   2   a refused job first, then a pilot-only job with t = 37,
                                register read-back, record
 job-restart     64     3   3   a skip in the last term, restart and ignored cells
 job-stop        64     2   2   stop on detection after the first group, t = 100,000
-job-short       16     4   2   one block a bin, so every request changes bin, no skip
+job-short       16     1   2   one block a bin, so every request changes bin, no skip
 job-refused     64     2   2   one push breaking each refusal rule, then a job
 job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
 job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
@@ -678,17 +698,25 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_core                    15,442
-dgn_acq_sched                    3,366
-dgn_acq_jobs                       811
-dgn_acq_peaks                    1,608
-dgn_acq_engine (all)            22,518  17,000
+dgn_acq_taps                    10,683
+dgn_acq_replay                   2,414
+dgn_acq_drain                    2,392
+dgn_acq_capture                    715
+dgn_acq_core, own logic            507
+dgn_acq_sched                    3,293
+dgn_acq_jobs                     1,369
+dgn_acq_peaks                    1,786
+dgn_acq_engine, own logic        1,089
+dgn_acq_engine (all)            24,248  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 12 ps to spare by the layout estimate, and
-exceeds its cell budget by 5,518 cells. Channel jobs and handoffs added 924
-cells, most of them in the scheduler (the channel and generation, the
-signed block numbers, the first cell's offset and the handoff steps through
-the shared multiplier) and in the peak list's offset modulo 2L. The same
-synthesis run twice on unchanged core RTL has given core counts 490 cells
-apart, so differences of that size are not significant.
+The engine meets the clock with 4 ps to spare by the layout estimate, on
+the path from the accumulator memory through the energy sum, and exceeds
+its cell budget by 7,248 cells. The macros take 10,151 um2 (48 macros),
+330 um2 less than with the base memory of the tap sums. The one squarer
+saved about 570 cells in the drain. Clearing the partial counters costs
+a gate on each of their 2,048 bits, about 1,500 cells more in the tap
+sums than the free-running counters with a base memory, and their width
+cannot shrink below 8 bits with 13 products between spills. The peak list
+holds its size, because the registers it gains for the candidate and the
+rotation offset the comparators and the slot numbers it loses.
