@@ -29,12 +29,12 @@ module dgn_acq_drain #(
     output wire [      ROW_W-1:0] sums_row,
     input  wire [LANES*SUM_W-1:0] sums_data,
     input  wire [    2*SUM_W-1:0] sums_totals,
-    output reg                    m_cell_valid,
-    output reg  [     PAIR_W-1:0] m_cell_pair,
-    output reg  [            5:0] m_cell_offset,
-    output reg  [      TAG_W-1:0] m_cell_tag,
-    output reg  [   ENERGY_W-1:0] m_cell_energy,
-    output reg                    m_cell_last
+    output wire                   m_cell_valid,
+    output wire [     PAIR_W-1:0] m_cell_pair,
+    output wire [            5:0] m_cell_offset,
+    output wire [      TAG_W-1:0] m_cell_tag,
+    output wire [   ENERGY_W-1:0] m_cell_energy,
+    output wire                   m_cell_last
 );
 
   localparam TAPS_PER_ROW = LANES / 4;
@@ -394,19 +394,14 @@ module dgn_acq_drain #(
                            {{ENERGY_W{write_high_reg}}, {ENERGY_W{write_low_reg}}})
   );
 
-  // cell energies after the group's last term
-  always @(posedge clk) begin
-    if (!rst_n) m_cell_valid <= 1'b0;
-    else m_cell_valid <= write_valid_reg && last_term_reg && energy_step;
-  end
-
-  always @(posedge clk) begin
-    m_cell_pair   <= pair_reg;
-    m_cell_offset <= write_offset_reg;
-    m_cell_tag    <= tag_reg;
-    m_cell_energy <= energy;
-    m_cell_last   <= write_last_reg;
-  end
+  // cell energies after the group's last term, as they are written; the
+  // drain's settings hold until the clock after its last write
+  assign m_cell_valid = write_valid_reg && last_term_reg && energy_step;
+  assign m_cell_pair = pair_reg;
+  assign m_cell_offset = write_offset_reg;
+  assign m_cell_tag = tag_reg;
+  assign m_cell_energy = energy;
+  assign m_cell_last = write_last_reg;
 
   assign s_bank_ready = !busy;
   assign walking = active_reg;
