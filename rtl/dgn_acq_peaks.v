@@ -130,22 +130,38 @@ module dgn_acq_peaks #(
     end
   end
 
+  // insertion: the lowest rank drops out when the candidate beats it, every
+  // rank it beats moves down, and it settles below the first rank it does
+  // not beat, or drops out itself
   always @(posedge clk) begin
     if (!rst_n) begin
-      closed_reg    <= 1'b1;
-      stop          <= 1'b0;
-      check_reg     <= 1'b0;
-      carry_reg     <= 1'b0;
-      sum_low_reg   <= 32'd0;
-      sum_high_reg  <= {COUNT_W{1'b0}};
-      cells_reg     <= {COUNT_W{1'b0}};
-      divide_reg    <= 6'd0;
-      sending_reg   <= 1'b0;
-      word_reg      <= 4'd0;
-      record_done   <= 1'b0;
-      full_reg      <= {PEAKS{1'b0}};
       inserting_reg <= 1'b0;
       step_reg      <= 2'd0;
+    end else if (job_start) begin
+      inserting_reg <= 1'b0;
+    end else if (take) begin
+      inserting_reg <= 1'b1;
+      step_reg      <= 2'd3;
+    end else if (inserting_reg) begin
+      step_reg <= step_reg - 1'b1;
+      if (settle || top) inserting_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      closed_reg   <= 1'b1;
+      stop         <= 1'b0;
+      check_reg    <= 1'b0;
+      carry_reg    <= 1'b0;
+      sum_low_reg  <= 32'd0;
+      sum_high_reg <= {COUNT_W{1'b0}};
+      cells_reg    <= {COUNT_W{1'b0}};
+      divide_reg   <= 6'd0;
+      sending_reg  <= 1'b0;
+      word_reg     <= 4'd0;
+      record_done  <= 1'b0;
+      full_reg     <= {PEAKS{1'b0}};
     end else begin
       stop        <= 1'b0;
       record_done <= 1'b0;
@@ -162,20 +178,8 @@ module dgn_acq_peaks #(
         sum_high_reg    <= {COUNT_W{1'b0}};
         cells_reg       <= {COUNT_W{1'b0}};
         full_reg        <= {PEAKS{1'b0}};
-        inserting_reg   <= 1'b0;
         check_reg       <= 1'b0;
       end else begin
-        // insertion: the lowest rank drops out when the candidate beats it,
-        // every rank it beats moves down, and it settles below the first
-        // rank it does not beat, or drops out itself
-        if (take) begin
-          inserting_reg <= 1'b1;
-          step_reg      <= 2'd3;
-        end else if (inserting_reg) begin
-          step_reg <= step_reg - 1'b1;
-          if (settle || top) inserting_reg <= 1'b0;
-        end
-
         if (rotate) begin
           full_reg <= {full_reg[0], full_reg[PEAKS-1:1]};
         end else begin
