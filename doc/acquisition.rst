@@ -135,7 +135,7 @@ of one group, cell k of pair slot g at word 32 g + (k mod 32) and half
 k / 32, where k = 63 - j is the offset within the block. The first term of
 a group writes the energy, later terms add it with saturation at 2^32 - 1.
 The old energy is read while the cell's last square is added into the
-term, and the sum is written three clocks later. After the last term the
+term, and the sum is written two clocks later. After the last term the
 cell's energy, pair slot, offset and tag are presented on the cell output
 for the peak list.
 
