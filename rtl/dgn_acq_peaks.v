@@ -64,15 +64,15 @@ module dgn_acq_peaks #(
   // a taken cell waits a clock as the candidate, then climbs from the lowest
   // rank, one comparison a clock; the drain leaves four clocks between cells,
   // so the next candidate loads as the last step places this one
-  reg inserting_reg;
+  reg climbing_reg;
   reg [1:0] step_reg;
   reg [ENERGY_W-1:0] candidate_energy_reg;
   reg [23:0] candidate_place_reg;
 
   wire [ENERGY_W-1:0] opponent = full_reg[step_reg] ? energy_reg[step_reg] : threshold_reg;
   wire beats = candidate_energy_reg > opponent;
-  wire climb = inserting_reg && beats;
-  wire settle = inserting_reg && !beats;
+  wire climb = climbing_reg && beats;
+  wire settle = climbing_reg && !beats;
   wire top = climb && (step_reg == 2'd0);
   wire [PEAKS:0] below = {{(PEAKS - 1) {1'b0}}, 2'b10} << step_reg;
 
@@ -130,24 +130,6 @@ module dgn_acq_peaks #(
     end
   end
 
-  // insertion: the lowest rank drops out when the candidate beats it, every
-  // rank it beats moves down, and it settles below the first rank it does
-  // not beat, or drops out itself
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inserting_reg <= 1'b0;
-      step_reg      <= 2'd0;
-    end else if (job_start) begin
-      inserting_reg <= 1'b0;
-    end else if (take) begin
-      inserting_reg <= 1'b1;
-      step_reg      <= 2'd3;
-    end else if (inserting_reg) begin
-      step_reg <= step_reg - 1'b1;
-      if (settle || top) inserting_reg <= 1'b0;
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       closed_reg   <= 1'b1;
@@ -162,11 +144,13 @@ module dgn_acq_peaks #(
       word_reg     <= 4'd0;
       record_done  <= 1'b0;
       full_reg     <= {PEAKS{1'b0}};
+      climbing_reg <= 1'b0;
+      step_reg     <= 2'd0;
     end else begin
       stop        <= 1'b0;
       record_done <= 1'b0;
       if (s_cell_valid && running && !closed_reg && group_end) check_reg <= 1'b1;
-      else if (!inserting_reg) check_reg <= 1'b0;
+      else if (!climbing_reg) check_reg <= 1'b0;
 
       if (job_start) begin
         threshold_reg   <= job_threshold;
@@ -178,8 +162,20 @@ module dgn_acq_peaks #(
         sum_high_reg    <= {COUNT_W{1'b0}};
         cells_reg       <= {COUNT_W{1'b0}};
         full_reg        <= {PEAKS{1'b0}};
+        climbing_reg    <= 1'b0;
         check_reg       <= 1'b0;
       end else begin
+        // insertion: the lowest rank drops out when the candidate beats it,
+        // every rank it beats moves down, and it settles below the first
+        // rank it does not beat, or drops out itself
+        if (take) begin
+          climbing_reg <= 1'b1;
+          step_reg     <= 2'd3;
+        end else if (climbing_reg) begin
+          step_reg <= step_reg - 1'b1;
+          if (settle || top) climbing_reg <= 1'b0;
+        end
+
         if (rotate) begin
           full_reg <= {full_reg[0], full_reg[PEAKS-1:1]};
         end else begin
@@ -199,7 +195,7 @@ module dgn_acq_peaks #(
         if (carry_reg) sum_high_reg <= sum_high_reg + 1'b1;
 
         // detection at the end of a group
-        if (check_reg && !inserting_reg && stop_enable_reg && detected) begin
+        if (check_reg && !climbing_reg && stop_enable_reg && detected) begin
           stop       <= 1'b1;
           closed_reg <= 1'b1;
         end
