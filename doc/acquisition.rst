@@ -698,25 +698,27 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_taps                    10,683
-dgn_acq_replay                   2,414
-dgn_acq_drain                    2,392
+dgn_acq_taps                    10,608
+dgn_acq_replay                   2,423
+dgn_acq_drain                    2,278
 dgn_acq_capture                    715
-dgn_acq_core, own logic            507
-dgn_acq_sched                    3,293
-dgn_acq_jobs                     1,369
-dgn_acq_peaks                    1,786
-dgn_acq_engine, own logic        1,089
-dgn_acq_engine (all)            24,248  17,000
+dgn_acq_core, own logic            501
+dgn_acq_sched                    3,313
+dgn_acq_jobs                     1,375
+dgn_acq_peaks                    1,760
+dgn_acq_engine, own logic        1,163
+dgn_acq_engine (all)            24,136  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 4 ps to spare by the layout estimate, on
+The engine meets the clock with 17 ps to spare by the layout estimate, on
 the path from the accumulator memory through the energy sum, and exceeds
-its cell budget by 7,248 cells. The macros take 10,151 um2 (48 macros),
+its cell budget by 7,136 cells. The macros take 10,151 um2 (48 macros),
 330 um2 less than with the base memory of the tap sums. The one squarer
-saved about 570 cells in the drain. Clearing the partial counters costs
-a gate on each of their 2,048 bits, about 1,500 cells more in the tap
+saved about 680 cells in the drain. Clearing the partial counters costs
+a gate on each of their 2,048 bits, about 1,450 cells more in the tap
 sums than the free-running counters with a base memory, and their width
 cannot shrink below 8 bits with 13 products between spills. The peak list
 holds its size, because the registers it gains for the candidate and the
-rotation offset the comparators and the slot numbers it loses.
+rotation offset the comparators and the slot numbers it loses. Two
+equivalent forms of the peak list's RTL have given engine totals 541 cells
+apart, so differences of that size are not significant.
