@@ -232,14 +232,18 @@ A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. Only the low eight bits of
 the two periods are compared, which is enough because a request never
 runs more than a few periods from the frames. The next request is formed
-while the core works on the one before. Its arithmetic is serial (one
-shift-and-add multiplier with a 33-bit adder, and a restoring division)
-and takes about 158 clocks a request, bin values included. The bin values
-start from F, which the multiplier forms as b step with its sum preset to
-the first bin. The period budget gives each replay 2L + 127 clocks, so
-the scheduler keeps up for L of 16 or more, with four clocks to spare at
-L = 16 and R = 4 (the short case below). Shorter codes can lose replays to
-skips.
+while the core works on the one before. Its arithmetic is serial. Every
+product (the bin frequency, the rate, C, L times 37,347,542, D, t D and
+t C) is formed by repeated addition in the one 33-bit adder of a
+shift-and-add multiplier, one multiplier bit a clock, and the division by
+2L is a restoring division, one quotient bit a clock. C waits in the
+phase register while the adder forms D and t D, and t C follows once the
+division is done. The bin values start from F, which the multiplier forms
+as b step with its sum preset to the first bin. A request is ready 205
+clocks after the one before it was taken, as measured in the engine
+cases. The period budget of the job checks gives every replay at least
+D + 127 clocks, 391, so the scheduler keeps up with every job
+that passes the checks.
 
 Job checks
 ~~~~~~~~~~
@@ -250,15 +254,28 @@ scheduler. The job is refused when any of these holds, with L the
 CODE_LENGTH at the push:
 
 - R is 0 or above 19,
-- R (2L + 127) > 40 L,
+- R (max(2L, D) + 127) > 40 L, with D the drain of one replay's 64 cells
+  (DGN_DRAIN_CLOCKS_DUAL and DGN_DRAIN_CLOCKS_PILOT, 264 clocks in either
+  mode),
 - M, the bin count or the block count is 0,
 - the mode is 2 or 3,
 - K is 0 or above 100,
 - K is above 1 in mode 0, or above 1 with R above 9.
 
-The budget rule holds exactly when L reaches ceil(127 R / (40 - 2R)), so
-the check compares L with a table of 19 lengths instead of forming the
-product.
+The left side of the budget rule less 40 L falls as L grows, so the rule
+holds exactly when L reaches a least length for R. The check compares L
+with a table of these lengths instead of forming the product. The checks
+sit in dgn_acq_job_check, which the job file uses for a push and for the
+take of a channel's job. The least lengths are:
+
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+R       1     2     3     4     5     6     7     8     9     10    11    12    13
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+L       10    20    30    40    49    59    69    79    88    98    108   118   128
+======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+and 149, 191, 254, 360, 572 and 1,207 for R from 14 to 19, where 2L
+reaches D and the least length is ceil(127 R / (40 - 2R)).
 
 A channel's job is checked when it is taken, with its R and L at that
 moment. The register ranges of REACQ_CONFIG leave only the period budget
@@ -309,9 +326,10 @@ so the fraction only decides the rounding. The start is kept unwrapped and
 signed. It goes below zero or past 2L when D drifts it there, and w
 follows it in both directions.
 
-The start is formed as 64 k - h - c in 35 bits, where h is the integer
-part of t D / 2^32 and c is 1 when its fraction is above one half. A
-restoring division by 2L runs over its bits, one a clock, and leaves the
+The start is 64 k - h - c, where h is the integer part of t D / 2^32 and
+c is 1 when its fraction is above one half. The multiplier's adder forms
+it in one step as the complement of h plus 64 k + 1 - c, and it is
+sign-extended to 35 bits. A restoring division by 2L runs over its bits, one a clock, and leaves the
 address as the remainder. Each quotient bit enters a second register that
 doubles and reduces modulo Lp, so it ends with w modulo Lp, which is all
 that the NH index needs. The sign bit weighs -2^34 and enters as a
@@ -402,25 +420,35 @@ Job queue and registers
 -----------------------
 
 dgn_acq_jobs answers the 0x200 window of the configuration bus within four
-clocks, and a push that passes its checks within 13. The staging registers, up to 15 queued jobs and the
-reacquisition settings are kept in a 32-row register file (dgn_ram_1r1w,
+clocks, and a push that passes its checks within 13. Either answer comes up
+to five clocks later while a channel request streams in. The staging
+registers, up to 15 queued jobs, the reacquisition settings and the
+channel request slot are kept in a 32-row register file (dgn_ram_1r1w,
 rows 0 to 15 the queue, row 16 the staging registers, row 17
-REACQ_CONFIG and REACQ_THRESHOLD), which is built from macros. Row 17
-holds its settings in the fields of the job they form: c, M and K in the
+REACQ_CONFIG and REACQ_THRESHOLD, row 18 the channel request), which is
+built from five 32 x 46 macros. The queue is this memory with a flop
+head: the job at the head is read once when it starts, and the
+scheduler's job registers hold it from then on. Row 17 holds its
+settings in the fields of the job they form: c, M and K in the
 JOB_COUNTS field and the threshold in the JOB_THRESHOLD field, so their
 accesses use the field decode of those registers. The scale shift and a
-copy of c are kept in flops. A queue row
-also holds the generation of the channel named in JOB_CONTROL[11:8],
-read from channel_generation while the push copies the row. Reserved bits are not
-stored and read as zero. Every control of the register file comes from a
-flop, and the write data passes only a field select, so the bus decode
-never reaches the macro pins. A register write places its value in every
-field of the row and the mask picks its own field. A push reads row 16
-once and copies it one register a clock through the same path, with the
-job number and the generation written beside the last register. Row 17
-takes its reset values through the write port, REACQ_CONFIG while reset
-is asserted and REACQ_THRESHOLD in the first clock after it, so the first
-access after a reset is answered one clock later than others.
+copy of c are kept in flops. A queue row also holds the generation of
+the channel named in JOB_CONTROL[11:8], read from channel_generation
+while the push copies the row. Reserved bits are not stored and read as
+zero.
+
+Every control of the register file comes from a flop. A write places its
+32-bit word, registered with the decision to write, in every field of the
+row, and the mask picks the fields it belongs to. The mask is a one-hot
+field select registered with the write, written once per 46-bit macro
+column, so every mask pin is driven from a flop and the bus decode never
+reaches the macro pins. Synthesis may merge the copies, which leaves the
+pins driven from flops all the same. A push reads row 16 once and copies
+it one register a clock through the same path, with the job number and the
+generation written beside the last register. Row 17 takes its reset values
+through the write port, REACQ_CONFIG while reset is asserted and
+REACQ_THRESHOLD in the first clock after it, so the first access after a
+reset is answered one clock later than others.
 
 ==================  ===================================================================
 Access              Outcome
@@ -450,14 +478,41 @@ that meets the record of a finishing job lets the record complete.
 Channel jobs and handoffs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A channel's reacquisition request arrives on s_reacq and waits until the
-scheduler is idle, which it is only when no job runs, drains, writes its
-record or waits for its handoff to be taken. It then goes ahead of the
-queue. dgn_acq_jobs reads row 17 and compares the request's generation
-with the channel's entry of channel_generation in the two clocks before
-the take, and takes the request (s_reacq_ready) in the third. A request
-of an older generation is dropped there. Otherwise the job starts at
-once, with these fields:
+A channel's reacquisition request arrives on s_reacq as a stream of five
+32-bit words with valid, ready and last (the reacquisition request of the
+design document). s_reacq_ready is registered and is high while the
+request slot is free, so a header taken there always has room for the
+whole request. The words are written into row 18 as they arrive, one a
+clock, and the write port is theirs in those clocks: a host access or a
+push copy step waits for the clock after. Ready never falls in the middle
+of a request. The channel, the generation and R are kept in flops from
+the header, and the request is acted on only once its last word has been
+taken, after which ready stays low until the request leaves the slot.
+
+==========  ============================  ==================================
+Word        Contents                      Row 18 field
+==========  ============================  ==================================
+0           header: channel [3:0],        JOB_THRESHOLD, as received
+            generation [7:4], pilot
+            index n [12:8], period P
+            [31:16]
+1           carrier rate r                JOB_REFERENCE
+2           epoch position p [15:0]       JOB_BIN_STEP
+3           data LFSR states, A in        JOB_DATA_STATES, in the staging
+            [12:0], B in [25:13]          layout
+4           pilot LFSR states             JOB_PILOT_STATES, as word 3
+==========  ============================  ==================================
+
+A request in the slot waits until the scheduler is idle, which it is
+only when no job runs, drains, writes its record or waits for its
+handoff to be taken. It then goes ahead of the queue. dgn_acq_jobs reads
+row 18, and the scheduler loads the request's fields from the read port
+(job_load) while the request's generation is compared with the
+channel's entry of channel_generation. Row 17 is read next, and two
+clocks after the load the request is taken and leaves the slot. A
+request of an older generation is dropped there. Otherwise the job
+starts at once (job_start), with the settings of row 17 on the read
+port and these fields:
 
 ==============  ==============================================================
 Field           Value
@@ -475,7 +530,7 @@ LFSR states     the request's
 
 Here o = floor(q / 2) with q = p + 1, or q = 0 when p + 1 = N, and the
 first block is formed as floor((q + 64 - 64 R) / 128) without forming o.
-R is fixed from c and L in the clock the request arrives, from a copy of
+R is fixed from c and L in the clock the header arrives, from a copy of
 c kept beside row 17. The reference's upper 16 bits are those of the
 first frame that the set-up sees, less one when the low bits are ahead of
 that frame's, so the reference is the latest period with those low bits.
@@ -497,9 +552,10 @@ register file. A push sets the flag of its row in the clock after the row
 takes the channel's generation, and the job keeps its handoff only if the
 flag is still set when it starts. Every advance of a channel clears the
 flag of each row of that channel, and an advance in the clock of the set
-wins. The sequencer only ever adds one to a generation, so an advance is
-seen as a change of its lowest bit, and 16 flops of those bits replace a
-copy of channel_generation.
+wins. An advance is any change of the channel's whole 4-bit generation
+from the clock before, seen against a registered copy of
+channel_generation, so the flags do not depend on how far a generation
+moves in one step.
 
 After a channel's job a host job
 waiting at the head of the queue goes next, ahead of any other request.
@@ -520,7 +576,7 @@ division:
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 195 clocks. The handoff then waits on m_handoff until it
+This takes about 210 clocks. The handoff then waits on m_handoff until it
 is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected
@@ -577,15 +633,10 @@ search_skip_event       out     1      a replay was skipped
 job_refused_event       out     1      a pushed job or a channel's job was refused
 code_nominal            in      32     CODE_NOMINAL, for the handoff's code rate
 channel_generation      in      64     every channel's generation, 4 bits each
-s_reacq_valid, _ready   in/out  1      channel request, held until taken
-s_reacq_channel         in      4      channel
-s_reacq_generation      in      4      generation the request was formed with
-s_reacq_carrier_rate    in      32     channel's carrier rate r
-s_reacq_position        in      16     epoch position p of the dump
-s_reacq_period          in      16     low bits of the dump's period P
-s_reacq_pilot_index     in      5      pilot index n of the dump
-s_reacq_data_states     in      26     INIT_DATA_STATES, A in [12:0]
-s_reacq_pilot_states    in      26     INIT_PILOT_STATES, A in [12:0]
+s_reacq_valid, _ready   in/out  1      channel request stream, ready while the slot
+                                       is free
+s_reacq_data            in      32     request words, as in Channel jobs and handoffs
+s_reacq_last            in      1      last word of a request
 m_handoff_valid         out     1      handoff, held until m_handoff_ready
 m_handoff_ready         in      1      the sequencer takes the handoff
 m_handoff_channel       out     4      values as in Channel jobs and handoffs
@@ -643,10 +694,12 @@ The unit testbench in dv/unit/engine has two parts. dgn_acq_core_tb drives
 the core with frames and replay requests, starting the core from a random
 state, and checks the capture words on every replay read, the first
 replay's 256 correlations, every coherent sum written and every cell. dgn_acq_engine_tb drives the
-engine through the configuration bus, raises channel requests and changes
+engine through the configuration bus, streams channel requests and changes
 channel generations at set frames, with random back-pressure on the record
 and handoff ports, and compares the records and handoffs with
-engine_model.py, a NumPy implementation of this document. Both check every access's answer within
+engine_model.py, a NumPy implementation of this document. The terms
+checker is bound in the engine cases, so every cell of every job is seen
+to get exactly M terms. Both check every access's answer within
 48 clocks. The engine cases force a skip through the core's budget check
 where the table says so.
 
@@ -670,8 +723,12 @@ job-pilot       64     3   2   a refused job first, then a pilot-only job with t
                                register read-back, record
 job-restart     64     3   3   a skip in the last term, restart and ignored cells
 job-stop        64     2   2   stop on detection after the first group, t = 100,000
-job-short       16     1   2   one block a bin, so every request changes bin, no skip
-job-refused     64     2   2   one push breaking each refusal rule, then a job
+job-short       20     2   2   one block a bin, so every request changes bin, no skip
+job-drain       64     6   3   the largest R that the budget admits with the drain,
+                               R = 7 refused first, R replays in every period
+job-drain-      64     6   2   the same in mode 1, R = 7 refused first
+pilot
+job-refused     98     2   2   one push breaking each refusal rule, then a job
 job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
 job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
 job-handoff     100    3   2   blocks 6 to 8, past B = 4, offsets modulo 2L, stop on
@@ -698,27 +755,41 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_taps                    10,608
-dgn_acq_replay                   2,423
-dgn_acq_drain                    2,278
-dgn_acq_capture                    715
-dgn_acq_core, own logic            501
-dgn_acq_sched                    3,313
-dgn_acq_jobs                     1,375
-dgn_acq_peaks                    1,760
-dgn_acq_engine, own logic        1,163
-dgn_acq_engine (all)            24,136  17,000
+dgn_acq_taps                    10,627
+dgn_acq_replay                   2,472
+dgn_acq_drain                    2,706
+dgn_acq_capture                    764
+dgn_acq_core, own logic            498
+dgn_acq_sched                    3,213
+dgn_acq_jobs                     1,627
+dgn_acq_peaks                    1,818
+dgn_acq_engine, own logic        1,276
+dgn_acq_engine (all)            25,001  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 17 ps to spare by the layout estimate, on
-the path from the accumulator memory through the energy sum, and exceeds
-its cell budget by 7,136 cells. The macros take 10,151 um2 (48 macros),
-330 um2 less than with the base memory of the tap sums. The one squarer
-saved about 680 cells in the drain. Clearing the partial counters costs
-a gate on each of their 2,048 bits, about 1,450 cells more in the tap
-sums than the free-running counters with a base memory, and their width
-cannot shrink below 8 bits with 13 products between spills. The peak list
-holds its size, because the registers it gains for the candidate and the
-rotation offset the comparators and the slot numbers it loses. Two
-equivalent forms of the peak list's RTL have given engine totals 541 cells
-apart, so differences of that size are not significant.
+The engine meets the clock with 11 ps to spare by the layout estimate, and
+exceeds its cell budget by 8,001 cells. The macros take 11,068 um2 (53
+macros), 330 um2 less than with the base memory of the tap sums. With the
+same synthesis settings the engine before the drain, tap and peak list
+changes gave 23,295 cells (tap sums 8,898, drain 3,044, peak list 1,625).
+The one squarer saves about 340 cells in the drain, whose accumulator
+memory of 64 x 64 tiles also brings a ten-way read multiplexer. Clearing
+the partial counters costs a gate on each of their 2,048 bits, about
+1,700 cells more in the tap sums than the free-running counters with a
+base memory, and their width cannot shrink below 8 bits with 13 products
+between spills. The peak list grew by about 190 cells, because its rank
+registers take the candidate, the entry above and the entry below, where
+the fixed slots took only the new cell.
+
+The job file holds five 32 x 46 macros (412 um2), as before the request
+slot moved into row 18. The scheduler lost about 350 cells when the phase
+product and the code scale moved into the multiplier's adder, and most of
+its remaining area is its 648 flops, each with its inverter and hold
+multiplexer. The job file gained about 190 cells for the registered copy
+of channel_generation that the handoff flags compare against, the request
+header flops, and the registered write word and field selects that keep
+the bus decode off the macro pins. In the whole-block synthesis (make
+synth) the scheduler takes 3,170 cells and the job file 1,582, where they
+took 3,400 and 1,321 before the request stream, the drain rule and the
+adder changes. Equivalent RTL has given engine totals up to about 540
+cells apart, so differences of that size are not significant.

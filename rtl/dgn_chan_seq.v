@@ -40,34 +40,15 @@ module dgn_chan_seq #(
     input  wire [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
     input  wire [       LANES*`DGN_GEN_W-1:0] s_event_generation,
 
-    output wire [             LANES-1:0] m_ctl_valid,
-    input  wire [             LANES-1:0] m_ctl_ready,
-    output wire [    `DGN_LANE_OP_W-1:0] m_ctl_op,
-    output wire [       `DGN_SLOT_W-1:0] m_ctl_channel,
-    output wire [        `DGN_GEN_W-1:0] m_ctl_generation,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_carrier_rate,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_code_rate,
-    output wire [      `DGN_PHASE_W-1:0] m_ctl_code_phase,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_data_states,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_pilot_states,
-    output wire [2*`DGN_SEC_INDEX_W-1:0] m_ctl_secondary,
-    output wire [                  31:0] m_ctl_arm_time,
-    output wire [    `DGN_SPACING_W-1:0] m_ctl_spacing,
-    output wire                          m_ctl_half_dump,
-    output wire [                   1:0] m_ctl_secondary_mask,
-    output wire [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
+    output wire [      LANES-1:0] m_ctl_valid,
+    input  wire [      LANES-1:0] m_ctl_ready,
+    output wire [`DGN_WORD_W-1:0] m_ctl_data,
+    output wire                   m_ctl_last,
 
-    output wire                            m_job_valid,
-    input  wire                            m_job_ready,
-    output wire [     `DGN_JOB_TYPE_W-1:0] m_job_type,
-    output wire [      `DGN_CHANNEL_W-1:0] m_job_channel,
-    output wire [          `DGN_GEN_W-1:0] m_job_generation,
-    output wire [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
-    output wire [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
-    output wire [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
-    output wire [    `DGN_HALF_SUMS_W-1:0] m_job_half_sums,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_code,
+    output wire                   m_job_valid,
+    input  wire                   m_job_ready,
+    output wire [`DGN_WORD_W-1:0] m_job_data,
+    output wire                   m_job_last,
 
     input  wire                         s_result_valid,
     output wire                         s_result_ready,
@@ -82,16 +63,10 @@ module dgn_chan_seq #(
 
     output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
-    output wire                         m_reacq_valid,
-    input  wire                         m_reacq_ready,
-    output wire [   `DGN_CHANNEL_W-1:0] m_reacq_channel,
-    output wire [       `DGN_GEN_W-1:0] m_reacq_generation,
-    output wire [      `DGN_RATE_W-1:0] m_reacq_carrier_rate,
-    output wire [  `DGN_POSITION_W-1:0] m_reacq_position,
-    output wire [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
-    output wire [ `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_data_states,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+    output wire                   m_reacq_valid,
+    input  wire                   m_reacq_ready,
+    output wire [`DGN_WORD_W-1:0] m_reacq_data,
+    output wire                   m_reacq_last,
 
     input  wire                       s_handoff_valid,
     output wire                       s_handoff_ready,
@@ -136,104 +111,162 @@ module dgn_chan_seq #(
   wire [                 CHANNELS-1:0] symbols_enable;
 
   // registers to control
-  wire                                 command_valid;
-  wire                                 command_ready;
-  wire [           `DGN_CHANNEL_W-1:0] command_channel;
-  wire [                          1:0] command_kind;
-  wire                                 rate_valid;
-  wire                                 rate_ready;
-  wire [           `DGN_CHANNEL_W-1:0] rate_channel;
-  wire [              `DGN_RATE_W-1:0] rate_carrier;
-  wire [              `DGN_RATE_W-1:0] rate_code;
-  wire                                 ram_request;
-  wire                                 ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] ram_row;
-  wire [              `DGN_DATA_W-1:0] ram_wdata;
-  wire                                 ram_grant;
-  wire [              `DGN_DATA_W-1:0] ram_rdata;
-  wire                                 control_ram_request;
-  wire                                 host_write;
-  wire [         `DGN_CHANNEL_W+4-1:0] host_row;
-  wire                                 control_ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] control_ram_row;
-  wire [              `DGN_DATA_W-1:0] control_ram_wdata;
-  wire                                 sync_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] sync_ram_row;
-  wire                                 reacq_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
+  // lane operations, streamed as words
+  wire [                    LANES-1:0] lane_op_valid;
+  wire [                    LANES-1:0] lane_op_ready;
+  wire [           `DGN_LANE_OP_W-1:0] lane_op_op;
+  wire [              `DGN_SLOT_W-1:0] lane_op_channel;
+  wire [               `DGN_GEN_W-1:0] lane_op_generation;
+  wire [              `DGN_RATE_W-1:0] lane_op_carrier_rate;
+  wire [              `DGN_RATE_W-1:0] lane_op_code_rate;
+  wire [             `DGN_PHASE_W-1:0] lane_op_code_phase;
+  wire [            2*`DGN_LFSR_W-1:0] lane_op_data_states;
+  wire [            2*`DGN_LFSR_W-1:0] lane_op_pilot_states;
+  wire [       2*`DGN_SEC_INDEX_W-1:0] lane_op_secondary;
+  wire [                         31:0] lane_op_arm_time;
+  wire [           `DGN_SPACING_W-1:0] lane_op_spacing;
+  wire                                 lane_op_half_dump;
+  wire [                          1:0] lane_op_secondary_mask;
+  wire [        `DGN_PERIOD_LOW_W-1:0] lane_op_period;
+
+  dgn_seq_ctl_words #(
+      .LANES(LANES)
+  ) u_ctl_words (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_op_valid         (lane_op_valid),
+      .s_op_ready         (lane_op_ready),
+      .s_op_op            (lane_op_op),
+      .s_op_channel       (lane_op_channel),
+      .s_op_generation    (lane_op_generation),
+      .s_op_carrier_rate  (lane_op_carrier_rate),
+      .s_op_code_rate     (lane_op_code_rate),
+      .s_op_code_phase    (lane_op_code_phase),
+      .s_op_data_states   (lane_op_data_states),
+      .s_op_pilot_states  (lane_op_pilot_states),
+      .s_op_secondary     (lane_op_secondary),
+      .s_op_arm_time      (lane_op_arm_time),
+      .s_op_spacing       (lane_op_spacing),
+      .s_op_half_dump     (lane_op_half_dump),
+      .s_op_secondary_mask(lane_op_secondary_mask),
+      .s_op_period        (lane_op_period),
+      .m_ctl_valid        (m_ctl_valid),
+      .m_ctl_ready        (m_ctl_ready),
+      .m_ctl_data         (m_ctl_data),
+      .m_ctl_last         (m_ctl_last)
+  );
+
+  wire                            command_valid;
+  wire                            command_ready;
+  wire [      `DGN_CHANNEL_W-1:0] command_channel;
+  wire [                     1:0] command_kind;
+  wire                            rate_valid;
+  wire                            rate_ready;
+  wire [      `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [         `DGN_RATE_W-1:0] rate_carrier;
+  wire [         `DGN_RATE_W-1:0] rate_code;
+  wire                            ram_request;
+  wire                            ram_write;
+  wire [    `DGN_CHANNEL_W+5-1:0] ram_row;
+  wire [         `DGN_DATA_W-1:0] ram_wdata;
+  wire                            ram_grant;
+  wire [         `DGN_DATA_W-1:0] ram_rdata;
+  wire                            control_ram_request;
+  wire                            host_write;
+  wire [    `DGN_CHANNEL_W+4-1:0] host_row;
+  wire                            control_ram_write;
+  wire [    `DGN_CHANNEL_W+5-1:0] control_ram_row;
+  wire [         `DGN_DATA_W-1:0] control_ram_wdata;
+  wire                            sync_ram_request;
+  wire [    `DGN_CHANNEL_W+5-1:0] sync_ram_row;
+  wire                            reacq_ram_request;
+  wire [    `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
 
   // Reacquire dumps to the request former
-  wire                                 reacq_dump;
-  wire [           `DGN_CHANNEL_W-1:0] reacq_dump_channel;
-  wire [              `DGN_DATA_W-1:0] reacq_dump_epoch;
-  wire [         `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
+  wire                            reacq_dump;
+  wire [      `DGN_CHANNEL_W-1:0] reacq_dump_channel;
+  wire [         `DGN_DATA_W-1:0] reacq_dump_epoch;
+  wire [    `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
 
   // sums to the synchronization engine and back
-  wire                                 sync_valid;
-  wire                                 sync_done;
-  wire [           `DGN_CHANNEL_W-1:0] sync_channel;
-  wire                                 sync_pullin;
-  wire [               `DGN_SUM_W-1:0] sync_pilot;
-  wire [               `DGN_SUM_W-1:0] sync_data;
-  wire [        `DGN_PERIOD_LOW_W-1:0] sync_period;
-  wire [          `DGN_JOB_TYPE_W-1:0] sync_type;
-  wire [                          1:0] sync_transition;
-  wire                                 op_valid;
-  wire                                 op_ready;
-  wire [           `DGN_CHANNEL_W-1:0] op_channel;
-  wire [                          1:0] op_mask;
-  wire [       2*`DGN_SEC_INDEX_W-1:0] op_indices;
-  wire [        `DGN_PERIOD_LOW_W-1:0] op_period;
-  wire                                 flag_valid;
-  wire [           `DGN_CHANNEL_W-1:0] flag_channel;
-  wire                                 flag_pilot;
-  wire                                 flag_data;
-  wire                                 flag_inverted;
+  wire                            sync_valid;
+  wire                            sync_done;
+  wire [      `DGN_CHANNEL_W-1:0] sync_channel;
+  wire                            sync_pullin;
+  wire [          `DGN_SUM_W-1:0] sync_pilot;
+  wire [          `DGN_SUM_W-1:0] sync_data;
+  wire [   `DGN_PERIOD_LOW_W-1:0] sync_period;
+  wire [     `DGN_JOB_TYPE_W-1:0] sync_type;
+  wire [                     1:0] sync_transition;
+  wire                            op_valid;
+  wire                            op_ready;
+  wire [      `DGN_CHANNEL_W-1:0] op_channel;
+  wire [                     1:0] op_mask;
+  wire [  2*`DGN_SEC_INDEX_W-1:0] op_indices;
+  wire [   `DGN_PERIOD_LOW_W-1:0] op_period;
+  wire                            flag_valid;
+  wire [      `DGN_CHANNEL_W-1:0] flag_channel;
+  wire                            flag_pilot;
+  wire                            flag_data;
+  wire                            flag_inverted;
 
   // soft symbols
-  wire                                 symbol_valid;
-  wire                                 symbol_ready;
-  wire                                 symbol_locked;
-  wire [           `DGN_CHANNEL_W-1:0] symbol_channel;
-  wire [              `DGN_DATA_W-1:0] symbol_word;
-  wire [              `DGN_DATA_W-1:0] symbol_value;
+  wire                            symbol_valid;
+  wire                            symbol_ready;
+  wire                            symbol_locked;
+  wire [      `DGN_CHANNEL_W-1:0] symbol_channel;
+  wire [         `DGN_DATA_W-1:0] symbol_word;
+  wire [         `DGN_DATA_W-1:0] symbol_value;
 
   // control to sums and records
-  wire                                 clear_valid;
-  wire [           `DGN_CHANNEL_W-1:0] clear_channel;
-  wire                                 status_valid;
-  wire                                 status_ready;
-  wire [           `DGN_CHANNEL_W-1:0] status_channel;
-  wire [              `DGN_DATA_W-1:0] status_word;
-  wire [              `DGN_RATE_W-1:0] status_carrier;
-  wire [              `DGN_RATE_W-1:0] status_code;
-  wire [               `DGN_CN0_W-1:0] status_cn0;
-  wire                                 clear_skip;
+  wire                            clear_valid;
+  wire [      `DGN_CHANNEL_W-1:0] clear_channel;
+  wire                            status_valid;
+  wire                            status_ready;
+  wire [      `DGN_CHANNEL_W-1:0] status_channel;
+  wire [         `DGN_DATA_W-1:0] status_word;
+  wire [         `DGN_RATE_W-1:0] status_carrier;
+  wire [         `DGN_RATE_W-1:0] status_code;
+  wire [          `DGN_CN0_W-1:0] status_cn0;
+  wire                            clear_skip;
+
+  // job held for the loop processor until it is finished
+  wire                                 held_job_valid;
+  wire                                 held_job_ready;
+  wire [          `DGN_JOB_TYPE_W-1:0] held_job_type;
+  wire [           `DGN_CHANNEL_W-1:0] held_job_channel;
+  wire [               `DGN_GEN_W-1:0] held_job_generation;
+  wire [         `DGN_JOB_FLAGS_W-1:0] held_job_flags;
+  wire [        `DGN_PERIOD_LOW_W-1:0] held_job_period;
+  wire [     `DGN_COHERENT_SUMS_W-1:0] held_job_sums;
+  wire [         `DGN_HALF_SUMS_W-1:0] held_job_half_sums;
+  wire [              `DGN_RATE_W-1:0] held_job_init_carrier;
+  wire [              `DGN_RATE_W-1:0] held_job_init_code;
 
   // loop jobs of the executor
-  wire                                 exec_job_valid;
-  wire                                 exec_job_ready;
-  wire [          `DGN_JOB_TYPE_W-1:0] exec_job_type;
-  wire [           `DGN_CHANNEL_W-1:0] exec_job_channel;
-  wire [               `DGN_GEN_W-1:0] exec_job_generation;
-  wire [         `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_carrier;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_code;
+  wire                            exec_job_valid;
+  wire                            exec_job_ready;
+  wire [     `DGN_JOB_TYPE_W-1:0] exec_job_type;
+  wire [      `DGN_CHANNEL_W-1:0] exec_job_channel;
+  wire [          `DGN_GEN_W-1:0] exec_job_generation;
+  wire [    `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
+  wire [         `DGN_RATE_W-1:0] exec_job_init_carrier;
+  wire [         `DGN_RATE_W-1:0] exec_job_init_code;
 
   // finished intervals
-  wire                                 track_valid;
-  wire                                 track_ready;
-  wire                                 track_locked;
-  wire                                 corr_valid;
-  wire                                 corr_ready;
-  wire                                 corr_locked;
-  wire [           `DGN_CHANNEL_W-1:0] out_channel;
-  wire [                          1:0] job_transition;
-  wire [         `DGN_JOB_FLAGS_W-1:0] out_flags;
-  wire [              `DGN_DATA_W-1:0] out_epoch;
-  wire [              `DGN_DATA_W-1:0] out_indices;
-  wire [     `DGN_COHERENT_SUMS_W-1:0] out_sums;
-  wire [         `DGN_HALF_SUMS_W-1:0] out_half_sums;
+  wire                            track_valid;
+  wire                            track_ready;
+  wire                            track_locked;
+  wire                            corr_valid;
+  wire                            corr_ready;
+  wire                            corr_locked;
+  wire [      `DGN_CHANNEL_W-1:0] out_channel;
+  wire [                     1:0] job_transition;
+  wire [    `DGN_JOB_FLAGS_W-1:0] out_flags;
+  wire [         `DGN_DATA_W-1:0] out_epoch;
+  wire [         `DGN_DATA_W-1:0] out_indices;
+  wire [`DGN_COHERENT_SUMS_W-1:0] out_sums;
+  wire [    `DGN_HALF_SUMS_W-1:0] out_half_sums;
 
   dgn_seq_registers #(
       .CHANNELS(CHANNELS)
@@ -335,22 +368,22 @@ module dgn_chan_seq #(
       .flag_pilot            (flag_pilot),
       .flag_data             (flag_data),
       .flag_inverted         (flag_inverted),
-      .m_ctl_valid           (m_ctl_valid),
-      .m_ctl_ready           (m_ctl_ready),
-      .m_ctl_op              (m_ctl_op),
-      .m_ctl_channel         (m_ctl_channel),
-      .m_ctl_generation      (m_ctl_generation),
-      .m_ctl_carrier_rate    (m_ctl_carrier_rate),
-      .m_ctl_code_rate       (m_ctl_code_rate),
-      .m_ctl_code_phase      (m_ctl_code_phase),
-      .m_ctl_data_states     (m_ctl_data_states),
-      .m_ctl_pilot_states    (m_ctl_pilot_states),
-      .m_ctl_secondary       (m_ctl_secondary),
-      .m_ctl_arm_time        (m_ctl_arm_time),
-      .m_ctl_spacing         (m_ctl_spacing),
-      .m_ctl_half_dump       (m_ctl_half_dump),
-      .m_ctl_secondary_mask  (m_ctl_secondary_mask),
-      .m_ctl_period          (m_ctl_period),
+      .m_ctl_valid           (lane_op_valid),
+      .m_ctl_ready           (lane_op_ready),
+      .m_ctl_op              (lane_op_op),
+      .m_ctl_channel         (lane_op_channel),
+      .m_ctl_generation      (lane_op_generation),
+      .m_ctl_carrier_rate    (lane_op_carrier_rate),
+      .m_ctl_code_rate       (lane_op_code_rate),
+      .m_ctl_code_phase      (lane_op_code_phase),
+      .m_ctl_data_states     (lane_op_data_states),
+      .m_ctl_pilot_states    (lane_op_pilot_states),
+      .m_ctl_secondary       (lane_op_secondary),
+      .m_ctl_arm_time        (lane_op_arm_time),
+      .m_ctl_spacing         (lane_op_spacing),
+      .m_ctl_half_dump       (lane_op_half_dump),
+      .m_ctl_secondary_mask  (lane_op_secondary_mask),
+      .m_ctl_period          (lane_op_period),
       .m_job_valid           (exec_job_valid),
       .m_job_ready           (exec_job_ready),
       .m_job_type            (exec_job_type),
@@ -497,6 +530,17 @@ module dgn_chan_seq #(
       .out_half_sums     (out_half_sums)
   );
 
+  wire                         request_valid;
+  wire                         request_ready;
+  wire [   `DGN_CHANNEL_W-1:0] request_channel;
+  wire [       `DGN_GEN_W-1:0] request_generation;
+  wire [      `DGN_RATE_W-1:0] request_carrier_rate;
+  wire [  `DGN_POSITION_W-1:0] request_position;
+  wire [`DGN_PERIOD_LOW_W-1:0] request_period;
+  wire [ `DGN_SEC_INDEX_W-1:0] request_pilot_index;
+  wire [    2*`DGN_LFSR_W-1:0] request_data_states;
+  wire [    2*`DGN_LFSR_W-1:0] request_pilot_states;
+
   dgn_seq_reacq #(
       .CHANNELS(CHANNELS)
   ) u_reacq (
@@ -513,16 +557,36 @@ module dgn_chan_seq #(
       .m_ram_row           (reacq_ram_row),
       .m_ram_grant         (reacq_ram_grant),
       .ram_rdata           (ram_rdata),
-      .m_reacq_valid       (m_reacq_valid),
-      .m_reacq_ready       (m_reacq_ready),
-      .m_reacq_channel     (m_reacq_channel),
-      .m_reacq_generation  (m_reacq_generation),
-      .m_reacq_carrier_rate(m_reacq_carrier_rate),
-      .m_reacq_position    (m_reacq_position),
-      .m_reacq_period      (m_reacq_period),
-      .m_reacq_pilot_index (m_reacq_pilot_index),
-      .m_reacq_data_states (m_reacq_data_states),
-      .m_reacq_pilot_states(m_reacq_pilot_states)
+      .m_reacq_valid       (request_valid),
+      .m_reacq_ready       (request_ready),
+      .m_reacq_channel     (request_channel),
+      .m_reacq_generation  (request_generation),
+      .m_reacq_carrier_rate(request_carrier_rate),
+      .m_reacq_position    (request_position),
+      .m_reacq_period      (request_period),
+      .m_reacq_pilot_index (request_pilot_index),
+      .m_reacq_data_states (request_data_states),
+      .m_reacq_pilot_states(request_pilot_states)
+  );
+
+  // the engine takes the request as words
+  dgn_seq_reacq_words u_reacq_words (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_request_valid       (request_valid),
+      .s_request_ready       (request_ready),
+      .s_request_channel     (request_channel),
+      .s_request_generation  (request_generation),
+      .s_request_carrier_rate(request_carrier_rate),
+      .s_request_position    (request_position),
+      .s_request_period      (request_period),
+      .s_request_pilot_index (request_pilot_index),
+      .s_request_data_states (request_data_states),
+      .s_request_pilot_states(request_pilot_states),
+      .m_reacq_valid         (m_reacq_valid),
+      .m_reacq_ready         (m_reacq_ready),
+      .m_reacq_data          (m_reacq_data),
+      .m_reacq_last          (m_reacq_last)
   );
 
   assign channel_generation = generation;
@@ -554,9 +618,9 @@ module dgn_chan_seq #(
       .m_rec_ready     (m_rec_ready),
       .m_rec_data      (m_rec_data),
       .m_rec_last      (m_rec_last),
-      .job_valid       (m_job_valid),
-      .job_channel     (m_job_channel),
-      .job_generation  (m_job_generation)
+      .job_valid       (held_job_valid),
+      .job_channel     (held_job_channel),
+      .job_generation  (held_job_generation)
   );
 
   // loop job port, INIT, STOP and RESUME jobs go first and hold back the channel's
@@ -567,7 +631,7 @@ module dgn_chan_seq #(
 
   reg [1:0] job_owner_reg;
   reg [1:0] job_owner_next;
-  wire job_transfer = m_job_valid && m_job_ready;
+  wire job_transfer = held_job_valid && held_job_ready;
   wire job_exec = job_owner_reg == JOB_EXEC;
   wire job_track = job_owner_reg == JOB_TRACK;
 
@@ -589,24 +653,45 @@ module dgn_chan_seq #(
     end
   end
 
-  assign m_job_valid = job_owner_reg != JOB_NONE;
-  assign m_job_type = job_exec ? exec_job_type : out_indices[31:29];
-  assign m_job_channel = job_exec ? exec_job_channel : out_channel;
-  assign m_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
-  assign m_job_flags = job_exec ? exec_job_flags : out_flags;
-  assign m_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
-  assign m_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
-  assign m_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
+  assign held_job_valid = job_owner_reg != JOB_NONE;
+  assign held_job_type = job_exec ? exec_job_type : out_indices[31:29];
+  assign held_job_channel = job_exec ? exec_job_channel : out_channel;
+  assign held_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
+  assign held_job_flags = job_exec ? exec_job_flags : out_flags;
+  assign held_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
+  assign held_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
+  assign held_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
 
   // a result belongs to the interval job still on the port
   assign job_transition = (job_track && (s_result_channel == out_channel)) ?
       out_indices[22:21] : 2'd0;
-  assign m_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
-  assign m_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
+  assign held_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
+  assign held_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
 
   assign exec_job_ready = job_exec && job_transfer;
   assign track_ready = job_track && job_transfer;
   assign track_locked = job_track;
 
+  dgn_seq_job_words u_job_words (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_job_valid       (held_job_valid),
+      .s_job_ready       (held_job_ready),
+      .s_job_type        (held_job_type),
+      .s_job_channel     (held_job_channel),
+      .s_job_generation  (held_job_generation),
+      .s_job_flags       (held_job_flags),
+      .s_job_period      (held_job_period),
+      .s_job_sums        (held_job_sums),
+      .s_job_half_sums   (held_job_half_sums),
+      .s_job_init_carrier(held_job_init_carrier),
+      .s_job_init_code   (held_job_init_code),
+      .result_fire       (s_result_valid && s_result_ready),
+      .result_channel    (s_result_channel),
+      .m_job_valid       (m_job_valid),
+      .m_job_ready       (m_job_ready),
+      .m_job_data        (m_job_data),
+      .m_job_last        (m_job_last)
+  );
 
 endmodule

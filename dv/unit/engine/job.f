@@ -1,5 +1,6 @@
 -Irtl
 rtl/dgn_acq_core.v
+rtl/dgn_acq_job_check.v
 rtl/dgn_acq_jobs.v
 rtl/dgn_acq_sched.v
 rtl/dgn_acq_peaks.v
@@ -16,6 +17,7 @@ dv/checkers/dgn_acq_engine_checker.sv
 dv/checkers/dgn_acq_peaks_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
+dv/checkers/dgn_acq_terms_checker.sv
 dv/checkers/dgn_ram_1r1w_checker.sv
 dv/checkers/dgn_ram_1p_checker.sv
 dv/unit/engine/dgn_acq_engine_tb.sv

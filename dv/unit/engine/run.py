@@ -14,7 +14,7 @@ CORE_CASES = ["dual", "pilot", "extreme", "budget", "overrun", "wrap", "coherent
 # cases that start the unit from unknown values instead of a random state
 UNKNOWN_CASES = ["unknown"]
 JOB_CASES = ["job-pilot", "job-restart", "job-stop", "job-short", "job-window", "job-refused",
-             "job-full", "job-cancel", "job-wrap", "job-drift", "job-coherent", "job-few",
+             "job-full", "job-cancel", "job-drain", "job-drain-pilot", "job-wrap", "job-drift", "job-coherent", "job-few",
              "job-ties", "job-handoff", "job-advance", "job-advance-wait", "job-advance-run",
              "job-advance-other", "job-reacq", "job-reacq-short", "job-reacq-drop",
              "job-reacq-busy"]
