@@ -755,29 +755,29 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_taps                    10,627
-dgn_acq_replay                   2,472
-dgn_acq_drain                    2,706
-dgn_acq_capture                    764
-dgn_acq_core, own logic            498
-dgn_acq_sched                    3,213
-dgn_acq_jobs                     1,627
-dgn_acq_peaks                    1,818
-dgn_acq_engine, own logic        1,276
-dgn_acq_engine (all)            25,001  17,000
+dgn_acq_taps                    10,706
+dgn_acq_replay                   2,427
+dgn_acq_drain                    2,552
+dgn_acq_capture                    713
+dgn_acq_core, own logic            502
+dgn_acq_sched                    3,090
+dgn_acq_jobs                     1,607
+dgn_acq_peaks                    1,732
+dgn_acq_engine, own logic        1,136
+dgn_acq_engine (all)            24,465  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 11 ps to spare by the layout estimate, and
-exceeds its cell budget by 8,001 cells. The macros take 11,068 um2 (53
+The engine meets the clock with 17 ps to spare by the layout estimate, and
+exceeds its cell budget by 7,465 cells. The macros take 11,068 um2 (53
 macros), 330 um2 less than with the base memory of the tap sums. With the
 same synthesis settings the engine before the drain, tap and peak list
 changes gave 23,295 cells (tap sums 8,898, drain 3,044, peak list 1,625).
-The one squarer saves about 340 cells in the drain, whose accumulator
+The one squarer saves about 490 cells in the drain, whose accumulator
 memory of 64 x 64 tiles also brings a ten-way read multiplexer. Clearing
 the partial counters costs a gate on each of their 2,048 bits, about
-1,700 cells more in the tap sums than the free-running counters with a
+1,800 cells more in the tap sums than the free-running counters with a
 base memory, and their width cannot shrink below 8 bits with 13 products
-between spills. The peak list grew by about 190 cells, because its rank
+between spills. The peak list grew by about 110 cells, because its rank
 registers take the candidate, the entry above and the entry below, where
 the fixed slots took only the new cell.
 
