@@ -26,15 +26,13 @@ rtl/dgn_chan_seq.v
 rtl/dgn_multiplier.v
 rtl/dgn_cordic.v
 rtl/dgn_loop_log_table.v
-rtl/dgn_loop_select.v
 rtl/dgn_loop_regs.v
 rtl/dgn_loop_accumulator.v
-rtl/dgn_loop_rows.v
-rtl/dgn_loop_cusum.v
-rtl/dgn_loop_status.v
-rtl/dgn_loop_operation.v
 rtl/dgn_loop_carry_select.v
 rtl/dgn_loop_receive.v
+rtl/dgn_loop_steps.v
+rtl/dgn_loop_control.v
+rtl/dgn_loop_datapath.v
 rtl/dgn_loop_proc.v
 rtl/dgn_acq_capture.v
 rtl/dgn_acq_replay.v

@@ -7,10 +7,10 @@ module dgn_cordic #(
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
+    input  wire                  load_x,
     input  wire                  start,
     input  wire                  linear,
     input  wire                  fold,
-    input  wire                  clear,
     input  wire signed [X_W-1:0] x_in,
     input  wire signed [Y_W-1:0] y_in,
     output wire                  busy,
@@ -105,8 +105,9 @@ module dgn_cordic #(
       .sum     (z_rotated)
   );
 
-  // start, with the half-turn pre-rotation for x < 0, or a plain fold
-  wire flip = !linear && x_in[X_W-1];
+  // start from the x loaded before, with the half-turn pre-rotation for x < 0 or a plain fold
+  wire flip = !linear && x_reg[X_W-1];
+  wire x_zero = ~|x_reg;
   wire [X_W-1:0] x_start;
   wire [Y_W-1:0] y_start;
 
@@ -114,7 +115,7 @@ module dgn_cordic #(
       .WIDTH(X_W),
       .LOW_W(X_W / 2)
   ) u_x_negate (
-      .a       (x_in ^ {X_W{flip}}),
+      .a       (x_reg ^ {X_W{flip}}),
       .b       ({X_W{1'b0}}),
       .carry_in(flip),
       .sum     (x_start)
@@ -140,7 +141,10 @@ module dgn_cordic #(
     busy_next   = busy_reg;
     linear_next = linear_reg;
 
-    if (clear) begin
+    if (load_x) begin
+      x_next = x_in;
+    end else if (start && linear && x_zero) begin
+      // a zero denominator gives a zero ratio
       z_next    = {Z_W{1'b0}};
       busy_next = 1'b0;
     end else if (start) begin

@@ -5,6 +5,7 @@ module dgn_loop_accumulator #(
     parameter RATE_W = 32
 ) (
     input  wire                             clk,
+    input  wire                             enable,
     input  wire        [`DGN_LOOP_OP_W-1:0] op,
     input  wire signed [         ACC_W-1:0] operand,
     output wire signed [         ACC_W-1:0] acc,
@@ -79,8 +80,9 @@ module dgn_loop_accumulator #(
         ({ACC_W{|(op & OP_QUADRUPLE)}} & (acc_reg <<< 2));
   end
 
+  // the enable is late, so it only picks between the result and the held value
   always @(posedge clk) begin
-    acc_reg <= acc_next;
+    if (enable) acc_reg <= acc_next;
   end
 
   assign acc       = acc_reg;

@@ -3,9 +3,11 @@
 module dgn_loop_regs #(
     parameter CHANNELS = `DGN_CHANNELS,
     parameter ROW_W = 5,
-    parameter [ROW_W-1:0] FILL_FIRST_ROW = 5'd14,
-    parameter [ROW_W-1:0] ACTIVE_CARRIER_ROW = 5'd14,
-    parameter [ROW_W-1:0] ACTIVE_CODE_ROW = 5'd15
+    parameter ADDR_W = `DGN_CHANNEL_W + 5,
+    parameter [ROW_W-1:0] FILL_FIRST_ROW = 5'd9,
+    parameter [ROW_W-1:0] FILL_GAP_ROW = 5'd11,
+    parameter [ROW_W-1:0] ACTIVE_CARRIER_ROW = 5'd10,
+    parameter [ROW_W-1:0] ACTIVE_CODE_ROW = 5'd11
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,17 +20,20 @@ module dgn_loop_regs #(
     output wire                   s_cfg_error,
     output wire [`DGN_DATA_W-1:0] s_cfg_rdata,
 
-    input  wire                      job_ram_request,
-    input  wire                      job_ram_priority,
-    input  wire                      job_ram_write,
-    input  wire [`DGN_CHANNEL_W-1:0] job_ram_channel,
-    input  wire [         ROW_W-1:0] job_ram_row,
-    input  wire [   `DGN_DATA_W-1:0] job_ram_wdata,
-    output wire                      job_ram_grant,
-    output wire [   `DGN_DATA_W-1:0] ram_rdata
+    input wire                   rx_write,
+    input wire [     ADDR_W-1:0] rx_addr,
+    input wire [`DGN_DATA_W-1:0] rx_wdata,
+
+    input  wire                   job_ram_request,
+    input  wire                   job_ram_priority,
+    input  wire                   job_ram_write,
+    input  wire                   job_ram_fill_check,
+    input  wire [     ADDR_W-1:0] job_ram_addr,
+    input  wire [`DGN_DATA_W-1:0] job_ram_wdata,
+    output wire                   job_ram_grant,
+    output wire [`DGN_DATA_W-1:0] ram_rdata
 );
 
-  localparam ADDR_W = `DGN_CHANNEL_W + ROW_W;
   localparam DEPTH = CHANNELS << ROW_W;
   localparam DATA_W = `DGN_DATA_W;
   localparam [DATA_W-1:0] DRIFT_MASK = 32'h00FF_FFFF;
@@ -53,6 +58,7 @@ module dgn_loop_regs #(
 
   // configuration states
   localparam STATE_W = 4;
+  localparam [ROW_W-1:0] HOST_FIRST_ROW = 5'd16;
   localparam [STATE_W-1:0] CFG_IDLE = 4'd0;
   localparam [STATE_W-1:0] CFG_ACCESS = 4'd1;
   localparam [STATE_W-1:0] CFG_CAPTURE = 4'd2;
@@ -89,22 +95,27 @@ module dgn_loop_regs #(
       (cfg_row == CUSUM_THRESHOLD_ROW) ? s_cfg_wdata & THRESHOLD_MASK :
       (cfg_row == CN0_CONFIG_ROW) ? s_cfg_wdata & CN0_CONFIG_MASK : s_cfg_wdata;
 
-  // commit sequence holds the port so a job never sees half of it
+  // the commit sequence holds the port, so a job never sees half of it
   wire cfg_locked = (state_reg == CFG_HOLD_CARRIER) || (state_reg == CFG_WRITE_CARRIER) ||
       (state_reg == CFG_READ_CODE) || (state_reg == CFG_HOLD_CODE) ||
       (state_reg == CFG_WRITE_CODE);
   wire cfg_wants = state_reg == CFG_ACCESS;
   wire cfg_filled = filled_reg[cfg_channel];
-  wire job_filled = filled_reg[job_ram_channel];
+  wire [`DGN_CHANNEL_W-1:0] job_ram_channel = job_ram_addr[ADDR_W-1:ROW_W];
+  wire job_filled = filled_reg[job_ram_channel] || !job_ram_fill_check;
 
-  // port arbitration: fill, commit, job pair, host, job
+  // port arbitration: job words, fill, commit, job pair, host, job
+  wire port_free = !rx_write;
+  wire shared = port_free && !fill_reg && !cfg_locked;
   wire job_first = job_ram_request && job_ram_priority;
-  wire cfg_turn = !fill_reg && !cfg_locked && !job_first && cfg_wants;
-  wire job_turn = !fill_reg && !cfg_locked && !cfg_turn && job_ram_request;
+  wire cfg_turn = shared && !job_first && cfg_wants;
+  wire job_turn = shared && !cfg_turn && job_ram_request;
   wire cfg_go = cfg_turn && cfg_filled;
   wire job_go = job_turn && job_filled;
   wire fill_start = (cfg_turn && !cfg_filled) || (job_turn && !job_filled);
   wire [`DGN_CHANNEL_W-1:0] fill_start_channel = cfg_turn ? cfg_channel : job_ram_channel;
+  wire fill_go = port_free && fill_reg;
+  wire commit_go = port_free && cfg_locked;
 
   reg ram_enable;
   reg ram_write;
@@ -114,10 +125,15 @@ module dgn_loop_regs #(
   always @(*) begin
     ram_enable = 1'b0;
     ram_write  = 1'b0;
-    ram_addr   = {job_ram_channel, job_ram_row};
+    ram_addr   = job_ram_addr;
     ram_wdata  = job_ram_wdata;
 
-    if (fill_reg) begin
+    if (rx_write) begin
+      ram_enable = 1'b1;
+      ram_write  = 1'b1;
+      ram_addr   = rx_addr;
+      ram_wdata  = rx_wdata;
+    end else if (fill_reg) begin
       ram_enable = 1'b1;
       ram_write  = 1'b1;
       ram_addr   = {fill_channel_reg, fill_row_reg};
@@ -147,15 +163,15 @@ module dgn_loop_regs #(
     end
   end
 
-  // zero fill of a channel's host and aiding rows on its first access after reset
+  // zero fill of a channel's generation, aiding and host rows on its first access after reset
   always @(*) begin
     fill_next         = fill_reg;
     fill_channel_next = fill_channel_reg;
     fill_row_next     = fill_row_reg;
     filled_next       = filled_reg;
 
-    if (fill_reg) begin
-      fill_row_next = fill_row_reg + 1'b1;
+    if (fill_go) begin
+      fill_row_next = (fill_row_reg == FILL_GAP_ROW) ? HOST_FIRST_ROW : fill_row_reg + 1'b1;
       if (&fill_row_reg) begin
         fill_next                     = 1'b0;
         filled_next[fill_channel_reg] = 1'b1;
@@ -194,15 +210,17 @@ module dgn_loop_regs #(
         data_next  = ram_rdata;
         state_next = CFG_WRITE_CARRIER;
       end
-      CFG_WRITE_CARRIER: state_next = CFG_READ_CODE;
-      CFG_READ_CODE: state_next = CFG_HOLD_CODE;
+      CFG_WRITE_CARRIER: if (commit_go) state_next = CFG_READ_CODE;
+      CFG_READ_CODE: if (commit_go) state_next = CFG_HOLD_CODE;
       CFG_HOLD_CODE: begin
         data_next  = ram_rdata;
         state_next = CFG_WRITE_CODE;
       end
       CFG_WRITE_CODE: begin
-        data_next  = {DATA_W{1'b0}};
-        state_next = CFG_ACK;
+        if (commit_go) begin
+          data_next  = {DATA_W{1'b0}};
+          state_next = CFG_ACK;
+        end
       end
       default: state_next = CFG_IDLE;
     endcase

@@ -8,7 +8,6 @@ module dgn_multiplier #(
     input  wire        [      TAG_W-1:0] issue_tag,
     input  wire signed [  OPERAND_W-1:0] a,
     input  wire signed [  OPERAND_W-1:0] b,
-    output wire                          ready,
     output wire                          pending,
     output wire                          product_next_valid,
     output wire        [      TAG_W-1:0] product_next_tag,
@@ -49,7 +48,6 @@ module dgn_multiplier #(
   end
 
   // the product register is loaded at the next edge
-  assign ready              = 1'b1;
   assign pending            = operand_valid_reg;
   assign product_next_valid = operand_valid_reg;
   assign product_next_tag   = operand_tag_reg;
