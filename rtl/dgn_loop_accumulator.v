@@ -30,7 +30,6 @@ module dgn_loop_accumulator #(
   localparam [OP_W-1:0] OP_LIMIT = `DGN_LOOP_OP_LIMIT;
   localparam [OP_W-1:0] OP_HALVE = `DGN_LOOP_OP_HALVE;
   localparam [OP_W-1:0] OP_DOUBLE = `DGN_LOOP_OP_DOUBLE;
-  localparam [OP_W-1:0] OP_QUADRUPLE = `DGN_LOOP_OP_QUADRUPLE;
 
   reg signed [ACC_W-1:0] acc_reg;
   reg signed [ACC_W-1:0] acc_next;
@@ -71,18 +70,17 @@ module dgn_loop_accumulator #(
   wire adder_used = load || plain || reverse || shift_add || left_add;
 
   always @(*) begin
-    acc_next = ({ACC_W{adder_used}} & adder_sum) | ({ACC_W{hold}} & acc_reg) |
+    acc_next = ({ACC_W{adder_used}} & adder_sum) |
         ({ACC_W{|(op & OP_SATURATE)}} & acc_sat_wide) |
         ({ACC_W{|(op & OP_WRAP)}} & acc_wrapped) |
         ({ACC_W{|(op & OP_LIMIT)}} & acc_limit_wide) |
         ({ACC_W{|(op & OP_HALVE)}} & acc_halved) |
-        ({ACC_W{|(op & OP_DOUBLE)}} & (acc_reg <<< 1)) |
-        ({ACC_W{|(op & OP_QUADRUPLE)}} & (acc_reg <<< 2));
+        ({ACC_W{|(op & OP_DOUBLE)}} & (acc_reg <<< 1));
   end
 
   // the enable is late, so it only picks between the result and the held value
   always @(posedge clk) begin
-    if (enable) acc_reg <= acc_next;
+    if (enable && !hold) acc_reg <= acc_next;
   end
 
   assign acc       = acc_reg;

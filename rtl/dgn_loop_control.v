@@ -105,6 +105,8 @@ module dgn_loop_control #(
   reg [COUNT_W-1:0] count_reg;
   reg [CN0_W-1:0] cn0_reg;
   reg hit_reg;
+  reg test_reg;
+  reg sent_reg;
   reg change_reg;
   reg [RATE_W-1:0] carrier_rate_reg;
   reg [RATE_W-1:0] code_rate_reg;
@@ -132,12 +134,11 @@ module dgn_loop_control #(
 
   // conditions
   wire dd_small = (~|acc_low[31:21]) || ((&acc_low[31:21]) && (|acc_low[20:0]));
-  wire rate_ready = |(m_rate_ready & m_rate_valid);
   reg  cond;
   always @(*) begin
     case (cond_code)
       `DGN_LOOP_COND_QUEUED: cond = job_queued;
-      `DGN_LOOP_COND_STALE: cond = data[GEN_W-1:0] != generation_reg;
+      `DGN_LOOP_COND_TEST: cond = test_reg;
       `DGN_LOOP_COND_FLL: cond = is_fll;
       `DGN_LOOP_COND_TRACK: cond = is_track;
       `DGN_LOOP_COND_DUAL: cond = is_track && track_mode == `DGN_TRACK_DUAL_CUSUM;
@@ -146,14 +147,9 @@ module dgn_loop_control #(
       `DGN_LOOP_COND_CODE_ORDER2: cond = flags_reg[`DGN_JOB_CODE_ORDER2];
       `DGN_LOOP_COND_AIDED: cond = flags_reg[`DGN_JOB_CARRIER_AIDED];
       `DGN_LOOP_COND_ACC_NEGATIVE: cond = acc_negative;
-      `DGN_LOOP_COND_ACC_POSITIVE: cond = !acc_negative && (|acc_low);
       `DGN_LOOP_COND_ACC_TOP: cond = acc_low[31];
-      `DGN_LOOP_COND_DD_SMALL: cond = dd_small;
       `DGN_LOOP_COND_CORDIC_IDLE: cond = !cordic_busy;
-      `DGN_LOOP_COND_RATE_READY: cond = rate_ready;
-      `DGN_LOOP_COND_RESULT_READY: cond = m_result_ready;
-      `DGN_LOOP_COND_CN0_OFF: cond = data[7:0] == 8'd0;
-      `DGN_LOOP_COND_COUNT_REACHED: cond = count_reg >= h_count;
+      `DGN_LOOP_COND_SENT: cond = sent_reg;
       default: cond = loop_reg == 5'd0;
     endcase
   end
@@ -174,7 +170,7 @@ module dgn_loop_control #(
   wire [PC_W-1:0] pc_step = pc_reg + 1'b1;
 
   always @(*) begin
-    case (data[`DGN_JOB_HDR_TYPE])
+    case (type_reg)
       `DGN_JOB_TRACK, `DGN_JOB_FLL, `DGN_JOB_COSTAS: entry = `DGN_LOOP_PC_LOOP;
       `DGN_JOB_INIT: entry = `DGN_LOOP_PC_INIT;
       `DGN_JOB_STOP: entry = `DGN_LOOP_PC_STOP;
@@ -197,21 +193,19 @@ module dgn_loop_control #(
     end
   end
 
+  // The reset goes in front of the table, so the step word leaves reset as the idle step
+  // without a reset gate on each of its bits.
+  wire [  PC_W-1:0] pc_fetch = rst_n ? pc_next : `DGN_LOOP_PC_IDLE;
   wire [STEP_W-1:0] step_next;
 
   dgn_loop_steps u_steps (
-      .pc  (pc_next),
+      .pc  (pc_fetch),
       .step(step_next)
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pc_reg   <= `DGN_LOOP_PC_IDLE;
-      step_reg <= `DGN_LOOP_STEP_IDLE;
-    end else begin
-      pc_reg   <= pc_next;
-      step_reg <= step_next;
-    end
+    pc_reg   <= pc_fetch;
+    step_reg <= step_next;
   end
 
   // reads of the processor, and state rows that read as zero before the channel's first INIT
@@ -234,23 +228,9 @@ module dgn_loop_control #(
   wire [RUN_W-1:0] run_up = (&run_reg) ? run_reg : run_reg + 1'b1;
   wire [RUN_W-1:0] run_needed = locked_reg ? lock_misses : lock_hits;
 
+  // every field below is loaded by a job before it is used
   always @(posedge clk) begin
-    if (!rst_n) begin
-      type_reg       <= `DGN_JOB_TRACK;
-      channel_reg    <= {`DGN_CHANNEL_W{1'b0}};
-      generation_reg <= {GEN_W{1'b0}};
-      flags_reg      <= {`DGN_JOB_FLAGS_W{1'b0}};
-      period_reg     <= {`DGN_PERIOD_LOW_W{1'b0}};
-      started_reg    <= {CHANNELS{1'b0}};
-      locked_reg     <= 1'b0;
-      run_reg        <= {RUN_W{1'b0}};
-      count_reg      <= {COUNT_W{1'b0}};
-      cn0_reg        <= {CN0_W{1'b0}};
-      hit_reg        <= 1'b0;
-      change_reg     <= 1'b0;
-      h_reg          <= 1'b0;
-      loop_reg       <= 5'd0;
-    end else if (proceed) begin
+    if (proceed) begin
       if (step_reg[`DGN_LOOP_LOOP_SET]) loop_reg <= 5'd31;
       if (step_reg[`DGN_LOOP_LOOP_STEP]) loop_reg <= loop_reg - 1'b1;
       case (misc)
@@ -262,6 +242,10 @@ module dgn_loop_control #(
           period_reg     <= data[`DGN_JOB_HDR_PERIOD];
           change_reg     <= 1'b0;
         end
+        `DGN_LOOP_MISC_TEST_STALE: test_reg <= data[GEN_W-1:0] != generation_reg;
+        `DGN_LOOP_MISC_TEST_CN0_OFF: test_reg <= data[7:0] == 8'd0;
+        `DGN_LOOP_MISC_TEST_POSITIVE: test_reg <= !acc_negative && (|acc_low);
+        `DGN_LOOP_MISC_TEST_DD_SMALL: test_reg <= dd_small;
         `DGN_LOOP_MISC_LOCK_READ: begin
           cn0_reg    <= data[CN0_W-1:0];
           count_reg  <= data[CN0_W+:COUNT_W];
@@ -282,7 +266,10 @@ module dgn_loop_control #(
         `DGN_LOOP_MISC_H_READ: h_reg <= data[DATA_W-1];
         `DGN_LOOP_MISC_H_TOGGLE: h_reg <= !h_reg;
         `DGN_LOOP_MISC_HIT: hit_reg <= !acc_negative;
-        `DGN_LOOP_MISC_COUNT_UP: count_reg <= count_reg + 1'b1;
+        `DGN_LOOP_MISC_COUNT_UP: begin
+          count_reg <= count_reg + 1'b1;
+          test_reg  <= {1'b0, count_reg} + 9'd1 >= {1'b0, h_count};
+        end
         `DGN_LOOP_MISC_COUNT_CLEAR: count_reg <= {COUNT_W{1'b0}};
         `DGN_LOOP_MISC_CN0_ZERO: cn0_reg <= {CN0_W{1'b0}};
         `DGN_LOOP_MISC_CN0_MAX: cn0_reg <= CN0_MAX;
@@ -298,9 +285,16 @@ module dgn_loop_control #(
             run_reg <= run_up;
           end
         end
-        `DGN_LOOP_MISC_STARTED: started_reg[channel_reg] <= 1'b1;
         default: ;
       endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= {CHANNELS{1'b0}};
+    end else if (proceed && misc == `DGN_LOOP_MISC_STARTED) begin
+      started_reg[channel_reg] <= 1'b1;
     end
   end
 
@@ -310,7 +304,21 @@ module dgn_loop_control #(
     if (proceed && misc == `DGN_LOOP_MISC_CODE_RATE) code_rate_reg <= acc_clamped;
   end
 
-  wire rate_send = misc == `DGN_LOOP_MISC_RATE_SEND;
+  // A send step ends the clock after its transfer, so the ready inputs only set a flop and stay
+  // off the path through the step table.
+  wire rate_send = (misc == `DGN_LOOP_MISC_RATE_SEND) && !sent_reg;
+  wire result_send = (misc == `DGN_LOOP_MISC_RESULT_SEND) && !sent_reg;
+  wire sent_now = |(m_rate_ready & m_rate_valid) || (m_result_valid && m_result_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_reg <= 1'b0;
+    end else if (proceed) begin
+      sent_reg <= 1'b0;
+    end else if (sent_now) begin
+      sent_reg <= 1'b1;
+    end
+  end
 
   genvar lane;
   generate
@@ -334,7 +342,7 @@ module dgn_loop_control #(
   assign m_rate_code           = code_rate_reg;
   assign m_rate_period         = period_reg;
 
-  assign m_result_valid        = misc == `DGN_LOOP_MISC_RESULT_SEND;
+  assign m_result_valid        = result_send;
   assign m_result_channel      = channel_reg;
   assign m_result_generation   = generation_reg;
   assign m_result_carrier_rate = carrier_rate_reg;

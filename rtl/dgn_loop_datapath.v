@@ -58,8 +58,9 @@ module dgn_loop_datapath (
   localparam signed [MUL_W-1:0] POWER_MAX = (1 << (POWER_W - 1)) - 1;
   localparam signed [MUL_W-1:0] POWER_MIN = -(1 << (POWER_W - 1));
 
-  wire [3:0] aop = step[`DGN_LOOP_AOP];
-  wire [3:0] asrc = step[`DGN_LOOP_ASRC];
+  wire [OP_W-1:0] aop = step[`DGN_LOOP_AOP];
+  wire [1:0] adyn = step[`DGN_LOOP_ADYN];
+  wire [9:0] asrc = step[`DGN_LOOP_ASRC];
   wire [2:0] ma = step[`DGN_LOOP_MA];
   wire [3:0] mb = step[`DGN_LOOP_MB];
   wire [2:0] mtag = step[`DGN_LOOP_MTAG];
@@ -123,11 +124,12 @@ module dgn_loop_datapath (
     end
   end
 
-  // working registers E and H, and the remainder of the square root
+  // working registers E and H, the remainder of the square root, the CORDIC's turn flags
+  reg flip_reg;
+  reg y_negative_reg;
   reg [DATA_W-1:0] e_reg;
   reg signed [MUL_W-1:0] h_reg;
   reg [ROOT_W-3:0] root_reg;
-  wire signed [ANGLE_W-1:0] cordic_z;
   wire [ROOT_W-1:0] root_remainder = {root_reg, acc[ACC_W-1:ACC_W-2]};
   wire [ROOT_W:0] root_difference = {1'b0, root_remainder} -
       {{(ROOT_W - DATA_W - 1) {1'b0}}, e_reg, 2'b01};
@@ -137,7 +139,6 @@ module dgn_loop_datapath (
     if (proceed) begin
       case (eload)
         `DGN_LOOP_ELOAD_ACC: e_reg <= acc[DATA_W-1:0];
-        `DGN_LOOP_ELOAD_Z: e_reg <= {{(DATA_W - ANGLE_W) {cordic_z[ANGLE_W-1]}}, cordic_z};
         `DGN_LOOP_ELOAD_SHORT_LOW: e_reg[HALF_W-1:0] <= short_value[HALF_W-1:0];
         `DGN_LOOP_ELOAD_SHORT_HIGH: e_reg[DATA_W-1:HALF_W] <= short_value[HALF_W-1:0];
         `DGN_LOOP_ELOAD_ZERO: e_reg <= {DATA_W{1'b0}};
@@ -233,24 +234,11 @@ module dgn_loop_datapath (
   end
 
   // accumulator operation and operand of the step
-  reg [OP_W-1:0] step_op;
-  always @(*) begin
-    case (aop)
-      `DGN_LOOP_AOP_LOAD: step_op = `DGN_LOOP_OP_LOAD;
-      `DGN_LOOP_AOP_ADD: step_op = `DGN_LOOP_OP_ADD;
-      `DGN_LOOP_AOP_SUBTRACT: step_op = `DGN_LOOP_OP_SUBTRACT;
-      `DGN_LOOP_AOP_REVERSE: step_op = `DGN_LOOP_OP_REVERSE;
-      `DGN_LOOP_AOP_SHIFT_ADD: step_op = `DGN_LOOP_OP_SHIFT_ADD;
-      `DGN_LOOP_AOP_LEFT_ADD: step_op = `DGN_LOOP_OP_LEFT_ADD;
-      `DGN_LOOP_AOP_SATURATE: step_op = `DGN_LOOP_OP_SATURATE;
-      `DGN_LOOP_AOP_WRAP: step_op = `DGN_LOOP_OP_WRAP;
-      `DGN_LOOP_AOP_LIMIT: step_op = `DGN_LOOP_OP_LIMIT;
-      `DGN_LOOP_AOP_HALVE: step_op = `DGN_LOOP_OP_HALVE;
-      `DGN_LOOP_AOP_DOUBLE: step_op = `DGN_LOOP_OP_DOUBLE;
-      `DGN_LOOP_AOP_QUADRUPLE: step_op = `DGN_LOOP_OP_QUADRUPLE;
-      default: step_op = `DGN_LOOP_OP_HOLD;
-    endcase
-  end
+  // The step word holds the operation and the operand select one bit each, so only a sign
+  // test sits between the step register and the adder.
+  wire negate = ((adyn == `DGN_LOOP_ADYN_ABSOLUTE) && acc[ACC_W-1]) ||
+      ((adyn == `DGN_LOOP_ADYN_NEGATE_FLIPPED) && flip_reg);
+  wire [OP_W-1:0] step_op = aop | ({OP_W{negate}} & `DGN_LOOP_OP_REVERSE);
 
   // log of the normalized accumulator: position from the shift count, fraction from the table
   wire [7:0] log_fraction;
@@ -262,36 +250,55 @@ module dgn_loop_datapath (
 
   wire [LOG_W-1:0] log_value = {loop_count, log_fraction};
 
-  reg  [ACC_W-1:0] step_operand;
-  always @(*) begin
-    case (asrc)
-      `DGN_LOOP_ASRC_READ: step_operand = {{HEAD_W{data_now[DATA_W-1]}}, data_now};
-      `DGN_LOOP_ASRC_READ_UNSIGNED: step_operand = {{HEAD_W{1'b0}}, data_now};
-      `DGN_LOOP_ASRC_READ_LOW31: step_operand = {{(HEAD_W + 1) {1'b0}}, data_now[DATA_W-2:0]};
-      `DGN_LOOP_ASRC_READ_HIGH:
-      step_operand = {{(ACC_W - HALF_W) {data_now[DATA_W-1]}}, data_now[DATA_W-1:HALF_W]};
-      `DGN_LOOP_ASRC_Z: step_operand = {{(ACC_W - ANGLE_W) {cordic_z[ANGLE_W-1]}}, cordic_z};
-      `DGN_LOOP_ASRC_E: step_operand = {{HEAD_W{e_reg[DATA_W-1]}}, e_reg};
-      `DGN_LOOP_ASRC_HALF_CYCLE: step_operand = h_flag ? HALF_CYCLE : {ACC_W{1'b0}};
-      `DGN_LOOP_ASRC_NOMINAL: step_operand = {{HEAD_W{1'b0}}, nominal_reg};
-      `DGN_LOOP_ASRC_LOG: step_operand = {{(ACC_W - LOG_W) {1'b0}}, log_value};
-      `DGN_LOOP_ASRC_H: step_operand = {{(ACC_W - MUL_W) {h_reg[MUL_W-1]}}, h_reg};
-      default: step_operand = {ACC_W{1'b0}};
-    endcase
-  end
+  wire [ACC_W-1:0] z_start;
+  wire [ACC_W-1:0] step_operand =
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_READ]}} & {{HEAD_W{data_now[DATA_W-1]}}, data_now}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_READ_UNSIGNED]}} & {{HEAD_W{1'b0}}, data_now}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_READ_LOW31]}} & {{(HEAD_W + 1) {1'b0}}, data_now[DATA_W-2:0]}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_READ_HIGH]}} &
+       {{(ACC_W - HALF_W) {data_now[DATA_W-1]}}, data_now[DATA_W-1:HALF_W]}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_Z_START]}} & z_start) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_E]}} & {{HEAD_W{e_reg[DATA_W-1]}}, e_reg}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_HALF_CYCLE] && h_flag}} & HALF_CYCLE) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_NOMINAL]}} & {{HEAD_W{1'b0}}, nominal_reg}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_LOG]}} & {{(ACC_W - LOG_W) {1'b0}}, log_value}) |
+      ({ACC_W{asrc[`DGN_LOOP_ASRC_H]}} & {{(ACC_W - MUL_W) {h_reg[MUL_W-1]}}, h_reg});
 
-  // The step table never places an accumulator step where a product lands, so the product
-  // simply takes the accumulator in its clock.
-  wire [OP_W-1:0] acc_op = land_reg ? land_tag_reg : step_op;
-  wire [ACC_W-1:0] acc_operand = land_reg ?
-      {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product} : step_operand;
+  // The step table never places an accumulator step where a product lands or while the CORDIC
+  // runs. The CORDIC's angle is summed in the accumulator, one micro-rotation a clock.
+  wire cordic_up;
+  wire [ANGLE_W-1:0] cordic_angle;
+  // the choice of product, angle or step is made a clock ahead into flops of its own
+  wire cordic_busy_next;
+  reg use_angle_reg;
+  reg use_step_reg;
+  wire use_product = land_reg;
+  wire use_angle = use_angle_reg;
+  wire use_step = use_step_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_angle_reg <= 1'b0;
+      use_step_reg  <= 1'b1;
+    end else begin
+      use_angle_reg <= cordic_busy_next && !product_next_valid;
+      use_step_reg  <= !cordic_busy_next && !product_next_valid;
+    end
+  end
+  wire [OP_W-1:0] angle_op = cordic_up ? `DGN_LOOP_OP_ADD : `DGN_LOOP_OP_SUBTRACT;
+  wire [OP_W-1:0] acc_op = ({OP_W{use_product}} & land_tag_reg) |
+      ({OP_W{use_angle}} & angle_op) | ({OP_W{use_step}} & step_op);
+  wire [ACC_W-1:0] acc_operand =
+      ({ACC_W{use_product}} & {{(ACC_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product}) |
+      ({ACC_W{use_angle}} & {{(ACC_W - ANGLE_W) {1'b0}}, cordic_angle}) |
+      ({ACC_W{use_step}} & step_operand);
 
   dgn_loop_accumulator #(
       .ACC_W (ACC_W),
       .RATE_W(DATA_W)
   ) u_accumulator (
       .clk      (clk),
-      .enable   (land_reg || proceed),
+      .enable   (land_reg || cordic_busy || proceed),
       .op       (acc_op),
       .operand  (acc_operand),
       .acc      (acc),
@@ -299,27 +306,35 @@ module dgn_loop_datapath (
       .clamped  (acc_clamped)
   );
 
-  // cordic, with x and y both taken from the accumulator
+  // CORDIC, with x and y taken from the accumulator already turned into the right half plane
+  wire cordic_linear = cordic_op == `DGN_LOOP_CORDIC_LINEAR;
   wire cordic_fold = (cordic_op == `DGN_LOOP_CORDIC_FOLD) ||
       ((cordic_op == `DGN_LOOP_CORDIC_PILOT) && fold_pilot);
-  wire cordic_start = proceed && (cordic_op != `DGN_LOOP_CORDIC_NONE) &&
-      (cordic_op != `DGN_LOOP_CORDIC_LOAD_X);
+  wire cordic_start = proceed && (cordic_op >= `DGN_LOOP_CORDIC_ATAN);
+  wire half_turn = flip_reg && !cordic_fold && !cordic_linear;
+  assign z_start = !half_turn ? {ACC_W{1'b0}} : y_negative_reg ? -HALF_CYCLE : HALF_CYCLE;
+
+  always @(posedge clk) begin
+    if (proceed && cordic_op == `DGN_LOOP_CORDIC_FLIP) flip_reg <= acc[ACC_W-1];
+    if (proceed && cordic_op == `DGN_LOOP_CORDIC_Y_SIGN) y_negative_reg <= acc[ACC_W-1];
+  end
 
   dgn_cordic #(
       .X_W(CORDIC_X_W),
       .Y_W(CORDIC_Y_W),
       .Z_W(ANGLE_W)
   ) u_cordic (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_x(proceed && (cordic_op == `DGN_LOOP_CORDIC_LOAD_X)),
-      .start (cordic_start),
-      .linear(cordic_op == `DGN_LOOP_CORDIC_LINEAR),
-      .fold  (cordic_fold),
-      .x_in  (acc[CORDIC_X_W-1:0]),
-      .y_in  (acc[CORDIC_Y_W-1:0]),
-      .busy  (cordic_busy),
-      .z     (cordic_z)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load_x   (proceed && (cordic_op == `DGN_LOOP_CORDIC_LOAD_X)),
+      .start    (cordic_start),
+      .linear   (cordic_linear),
+      .x_in     (acc[CORDIC_X_W-1:0]),
+      .y_in     (acc[CORDIC_Y_W-1:0]),
+      .busy     (cordic_busy),
+      .busy_next(cordic_busy_next),
+      .rotate_up(cordic_up),
+      .angle    (cordic_angle)
   );
 
   // memory write data

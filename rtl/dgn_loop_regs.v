@@ -104,7 +104,7 @@ module dgn_loop_regs #(
   wire [`DGN_CHANNEL_W-1:0] job_ram_channel = job_ram_addr[ADDR_W-1:ROW_W];
   wire job_filled = filled_reg[job_ram_channel] || !job_ram_fill_check;
 
-  // port arbitration: job words, fill, commit, job pair, host, job
+  // port order: job words, fill, a commit under way, the job's aiding pair, host, job
   wire port_free = !rx_write;
   wire shared = port_free && !fill_reg && !cfg_locked;
   wire job_first = job_ram_request && job_ram_priority;

@@ -16,7 +16,7 @@ from pathlib import Path
 FIELDS = [
     ("FLOW", 3), ("COND", 5), ("TARGET", 9), ("DRAIN", 1),
     ("MEM", 2), ("KIND", 2), ("INDEX", 5), ("WSRC", 3), ("PRIORITY", 1),
-    ("AOP", 4), ("ASRC", 4),
+    ("AOP", 11), ("ADYN", 2), ("ASRC", 10),
     ("MUL", 1), ("MA", 3), ("MB", 4), ("MTAG", 3),
     ("CORDIC", 3), ("ELOAD", 3), ("HLOAD", 2), ("SOP", 3), ("MISC", 5),
     ("LOOP_SET", 1), ("LOOP_STEP", 1),
@@ -24,26 +24,27 @@ FIELDS = [
 
 CODES = {
     "FLOW": ["NEXT", "JUMP", "IF", "UNLESS", "WAIT", "DISPATCH", "END"],
-    "COND": ["QUEUED", "STALE", "FLL", "TRACK", "DUAL", "CODE_ONLY", "ORDER3", "CODE_ORDER2",
-             "AIDED", "ACC_NEGATIVE", "ACC_POSITIVE", "ACC_TOP", "DD_SMALL", "CORDIC_IDLE",
-             "RATE_READY", "RESULT_READY", "CN0_OFF", "COUNT_REACHED", "LOOP_DONE"],
+    "COND": ["QUEUED", "TEST", "FLL", "TRACK", "DUAL", "CODE_ONLY", "ORDER3", "CODE_ORDER2",
+             "AIDED", "ACC_NEGATIVE", "ACC_TOP", "CORDIC_IDLE", "SENT", "LOOP_DONE"],
     "MEM": ["NONE", "READ", "WRITE"],
     "KIND": ["ROW", "JOB", "TEMP", "COEF"],
     "WSRC": ["ACC", "ACC_SAT", "ACC_HIGH", "GP", "LOCK", "GENERATION", "ZERO"],
     "AOP": ["HOLD", "LOAD", "ADD", "SUBTRACT", "REVERSE", "SHIFT_ADD", "LEFT_ADD", "SATURATE",
-            "WRAP", "LIMIT", "HALVE", "DOUBLE", "QUADRUPLE"],
-    "ASRC": ["ZERO", "READ", "READ_UNSIGNED", "READ_LOW31", "READ_HIGH", "Z", "E", "HALF_CYCLE",
-             "NOMINAL", "LOG", "H"],
+            "WRAP", "LIMIT", "HALVE", "DOUBLE"],
+    "ADYN": ["NONE", "ABSOLUTE", "NEGATE_FLIPPED"],
+    "ASRC": ["ZERO", "READ", "READ_UNSIGNED", "READ_LOW31", "READ_HIGH", "Z_START", "E",
+             "HALF_CYCLE", "NOMINAL", "LOG", "H"],
     "MA": ["READ_LOW", "READ_HIGH", "READ_HIGH_UNSIGNED", "SHORT", "POWER", "IN_PHASE",
            "QUADRATURE", "SCALE"],
     "MB": ["E_LOW", "E_HIGH", "E_LOW_SIGNED", "H", "SHORT", "POWER", "UNITY", "RATIO_LOW",
            "RATIO_HIGH"],
     "MTAG": ["LOAD", "ADD", "SUBTRACT", "SHIFT_ADD", "LEFT_ADD"],
-    "CORDIC": ["NONE", "LOAD_X", "ATAN", "FOLD", "PILOT", "LINEAR"],
-    "ELOAD": ["NONE", "ACC", "Z", "SHORT_LOW", "SHORT_HIGH", "ZERO", "ROOT"],
+    "CORDIC": ["NONE", "LOAD_X", "FLIP", "Y_SIGN", "ATAN", "FOLD", "PILOT", "LINEAR"],
+    "ELOAD": ["NONE", "ACC", "SHORT_LOW", "SHORT_HIGH", "ZERO", "ROOT"],
     "HLOAD": ["NONE", "SHORT", "ACC", "COUNT"],
     "SOP": ["NONE", "SPREAD_FIRST", "SPREAD", "SHIFT_CODE", "SHIFT_PULLIN", "SHIFT_CN0"],
-    "MISC": ["NONE", "HEADER", "LOCK_READ", "LOCK_RESUME", "LOCK_INIT", "H_READ", "H_TOGGLE",
+    "MISC": ["NONE", "HEADER", "TEST_STALE", "TEST_CN0_OFF", "TEST_POSITIVE", "TEST_DD_SMALL",
+             "LOCK_READ", "LOCK_RESUME", "LOCK_INIT", "H_READ", "H_TOGGLE",
              "CARRIER_RATE", "CODE_RATE", "RATE_SEND", "RESULT_SEND", "HIT", "COUNT_UP",
              "COUNT_CLEAR", "CN0_ZERO", "CN0_MAX", "CN0_ACC", "LOCK_UPDATE", "ROOT_CLEAR",
              "ROOT_STEP", "STARTED"],
@@ -66,7 +67,7 @@ JOB = {"HEADER": 0, "PEI": 1, "PEQ": 2, "PPI": 3, "PPQ": 4, "PLI": 5, "PLQ": 6, 
 
 # working words of the running job
 TEMPS = {"CA": 1, "CD": 2, "DD": 3, "GP": 4, "GN": 5, "PI2": 6, "PQ2": 7, "DI2": 8, "DQ2": 9,
-         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14}
+         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14, "EA": 15}
 
 
 class Program:
@@ -91,8 +92,11 @@ class Program:
             if write:
                 word["WSRC"] = code("WSRC", write[1])
         if op:
-            word["AOP"] = code("AOP", op[0])
-            word["ASRC"] = code("ASRC", op[1] if len(op) > 1 else "ZERO")
+            if op[0] in CODES["ADYN"]:
+                word["ADYN"] = code("ADYN", op[0])
+            else:
+                word["AOP"] = one_hot("AOP", op[0])
+            word["ASRC"] = one_hot("ASRC", op[1] if len(op) > 1 else "ZERO")
         if mul:
             word["MUL"] = 1
             word["MA"] = code("MA", mul[0])
@@ -124,6 +128,12 @@ def code(field, name):
     return CODES[field].index(name)
 
 
+def one_hot(field, name):
+    """One bit per operation or operand, none for HOLD and ZERO."""
+    index = CODES[field].index(name)
+    return 0 if index == 0 else 1 << (index - 1)
+
+
 def row(name):
     return ("ROW", ROWS[name])
 
@@ -148,6 +158,14 @@ def long_product(p, multiplier_low, multiplier_high):
     p.step(mul=("READ_HIGH", multiplier_high, "SHIFT_ADD"))
 
 
+def atan(p, start):
+    """x in the accumulator and y on the read port: both turned to the right half plane."""
+    p.step(cordic="FLIP", op=("ABSOLUTE",))
+    p.step(cordic="LOAD_X", op=("LOAD", "READ"))
+    p.step(cordic="Y_SIGN", op=("NEGATE_FLIPPED",))
+    p.step(cordic=start, op=("LOAD", "Z_START"))
+
+
 def normalize(p, name):
     """Shifts the accumulator up to its top bit and loads lg of the value."""
     p.step(loop_set=True)
@@ -165,14 +183,15 @@ def build():
     p.label("idle")
     p.step(flow="WAIT", cond="QUEUED")
     p.step(read=job("HEADER"))
-    p.step(misc="HEADER", flow="DISPATCH")
+    p.step(misc="HEADER")
+    p.step(flow="DISPATCH")
 
     # TRACK, FLL and COSTAS: generation, aiding pair, lock row
     p.label("loop")
     p.step(read=row("GENERATION"))
-    p.step(flow="IF", cond="STALE", to="end")
-    p.step(read=row("ACTIVE_CARRIER"))
-    p.step(read=row("ACTIVE_CODE"), priority=True, op=("LOAD", "READ"))
+    p.step(read=row("ACTIVE_CARRIER"), misc="TEST_STALE")
+    p.step(read=row("ACTIVE_CODE"), priority=True, op=("LOAD", "READ"), flow="IF", cond="TEST",
+           to="end")
     p.step(write=(temp("CA"), "ACC"), op=("LOAD", "READ"))
     p.step(write=(temp("CD"), "ACC"))
     p.step(read=row("LOCK"))
@@ -182,21 +201,18 @@ def build():
     # pilot atan2, folded for COSTAS
     p.step(read=job("PPI"))
     p.step(read=job("PPQ"), op=("LOAD", "READ"))
-    p.step(cordic="LOAD_X", op=("LOAD", "READ"))
-    p.step(cordic="PILOT")
+    atan(p, "PILOT")
     p.step(flow="WAIT", cond="CORDIC_IDLE")
-    p.step(e="Z", flow="UNLESS", cond="DUAL", to="filter")
+    p.step(e="ACC", flow="UNLESS", cond="DUAL", to="filter")
 
     # data atan on the folded prompt, then the CUSUM on the data minus pilot error
     p.step(read=job("DPI"))
     p.step(read=job("DPQ"), op=("LOAD", "READ"))
-    p.step(cordic="LOAD_X", op=("LOAD", "READ"))
-    p.step(cordic="FOLD")
+    atan(p, "FOLD")
     p.step(read=row("GP"))
     p.step(misc="H_READ")
     p.step(flow="WAIT", cond="CORDIC_IDLE")
-    p.step(op=("LOAD", "Z"))
-    p.label("difference")
+    p.step(write=(temp("EA"), "ACC"))
     p.step(op=("ADD", "HALF_CYCLE"))
     p.step(op=("SUBTRACT", "E"))
     p.step(op=("WRAP",))
@@ -230,12 +246,15 @@ def build():
     p.label("toggle")
     p.step(misc="H_TOGGLE", op=("LOAD", "ZERO"))
     p.step(write=(row("GP"), "GP"))
-    p.step(write=(row("GN"), "ACC"), op=("LOAD", "Z"))
+    p.step(write=(row("GN"), "ACC"))
+    p.step(read=temp("EA"))
+    p.step(op=("LOAD", "READ"))
     p.step(op=("ADD", "HALF_CYCLE"))
     p.step(op=("SUBTRACT", "E"))
     p.step(op=("WRAP",))
     p.label("mean")
-    p.step(flow="UNLESS", cond="DD_SMALL", to="filter")
+    p.step(misc="TEST_DD_SMALL")
+    p.step(flow="UNLESS", cond="TEST", to="filter")
     p.step(op=("HALVE",))
     p.step(op=("ADD", "E"))
     p.step(e="ACC")
@@ -291,7 +310,7 @@ def build():
                  (job("DI1"), temp("DI2"), "ADD"), (job("DQ1"), temp("DQ2"), "ADD")]
     pairs_cross = [(job("PI1"), temp("PQ2"), "LOAD"), (job("PQ1"), temp("PI2"), "SUBTRACT"),
                    (job("DI1"), temp("DQ2"), "ADD"), (job("DQ1"), temp("DI2"), "SUBTRACT")]
-    for pairs, start in ((pairs_dot, "LOAD_X"), (pairs_cross, "ATAN")):
+    for pairs in (pairs_dot, pairs_cross):
         p.step(read=pairs[0][0])
         for k, (first, second, tag) in enumerate(pairs):
             p.step(read=second, h="SHORT")
@@ -299,9 +318,13 @@ def build():
                 p.step(read=pairs[k + 1][0], mul=("SHORT", "H", tag))
             else:
                 p.step(mul=("SHORT", "H", tag))
-        p.step(cordic=start, drain=True)
+        if pairs is pairs_dot:
+            p.step(cordic="FLIP", op=("ABSOLUTE",), drain=True)
+            p.step(cordic="LOAD_X")
+    p.step(cordic="Y_SIGN", op=("NEGATE_FLIPPED",), drain=True)
+    p.step(cordic="ATAN", op=("LOAD", "Z_START"))
     p.step(flow="WAIT", cond="CORDIC_IDLE")
-    p.step(e="Z", flow="JUMP", to="filter_c1")
+    p.step(e="ACC", flow="JUMP", to="filter_c1")
 
     # code discriminator: spread of the twelve sums, den, num, linear CORDIC
     p.label("code")
@@ -327,9 +350,9 @@ def build():
             p.step(read=job(groups[k + 1][0]), mul=("SHORT", "H", "SUBTRACT"))
         else:
             p.step(mul=("SHORT", "H", "SUBTRACT"))
-    p.step(cordic="LINEAR", drain=True)
+    p.step(cordic="LINEAR", op=("LOAD", "Z_START"), drain=True)
     p.step(flow="WAIT", cond="CORDIC_IDLE")
-    p.step(e="Z", flow="UNLESS", cond="CODE_ORDER2", to="code_k0")
+    p.step(e="ACC", flow="UNLESS", cond="CODE_ORDER2", to="code_k0")
     p.step(read=row("CODE_COEF1"))
     long_product(p, "E_LOW", "E_HIGH")
     p.step(read=row("W1D"), drain=True)
@@ -353,7 +376,7 @@ def build():
     p.step(read=temp("OUT_D"), op=("ADD", "NOMINAL"))
     p.step(op=("ADD", "READ"))
     p.step(misc="CODE_RATE")
-    p.step(misc="RATE_SEND", flow="WAIT", cond="RATE_READY")
+    p.step(misc="RATE_SEND", flow="WAIT", cond="SENT")
     p.step(flow="UNLESS", cond="TRACK", to="result")
 
     # phase lock test: (i^2 (4096 - T) - q^2 (4096 + T)) >= 0
@@ -374,8 +397,8 @@ def build():
 
     # moments of the prompt power
     p.step(read=row("CN0_CONFIG"))
-    p.step(sop="SHIFT_CN0", h="COUNT", flow="IF", cond="CN0_OFF", to="restart")
-    p.step(read=job("PPI"))
+    p.step(sop="SHIFT_CN0", h="COUNT", misc="TEST_CN0_OFF")
+    p.step(read=job("PPI"), flow="IF", cond="TEST", to="restart")
     p.step(read=job("PPQ"), mul=("POWER", "POWER", "LOAD"))
     p.step(mul=("POWER", "POWER", "ADD"))
     p.step(e="ACC", drain=True)
@@ -399,7 +422,7 @@ def build():
     p.step(op=("LOAD", "READ"))
     p.step(op=("ADD", "E"))
     p.step(write=(row("S2"), "ACC"), e="ACC", misc="COUNT_UP")
-    p.step(flow="UNLESS", cond="COUNT_REACHED", to="lock")
+    p.step(flow="UNLESS", cond="TEST", to="lock")
 
     # estimate: -D = N S4 - 2 S2^2 in 16-bit digits, then sqrt and the two logarithms
     p.step(read=row("S4_HIGH"))
@@ -420,15 +443,16 @@ def build():
     p.step(flow="UNLESS", cond="ACC_NEGATIVE", to="estimate_zero", drain=True)
     p.step(op=("REVERSE", "ZERO"), e="ZERO", misc="ROOT_CLEAR", loop_set=True)
     p.label("root")
-    p.step(op=("QUADRUPLE",), e="ROOT", misc="ROOT_STEP", loop_step=True,
-           flow="UNLESS", cond="LOOP_DONE", to="root")
+    p.step(op=("DOUBLE",), e="ROOT", misc="ROOT_STEP")
+    p.step(op=("DOUBLE",), loop_step=True, flow="UNLESS", cond="LOOP_DONE", to="root")
     p.step(op=("LOAD", "E"))
     normalize(p, "log_root")
     p.step(h="ACC")
     p.step(read=row("S2"))
     p.step(op=("LOAD", "READ"))
     p.step(op=("SUBTRACT", "E"))
-    p.step(flow="UNLESS", cond="ACC_POSITIVE", to="estimate_max")
+    p.step(misc="TEST_POSITIVE")
+    p.step(flow="UNLESS", cond="TEST", to="estimate_max")
     normalize(p, "log_error")
     p.step(op=("REVERSE", "H"))
     p.step(h="ACC")
@@ -456,7 +480,7 @@ def build():
     p.step(misc="LOCK_UPDATE")
     p.step(write=(row("LOCK"), "LOCK"))
     p.label("result")
-    p.step(misc="RESULT_SEND", flow="WAIT", cond="RESULT_READY")
+    p.step(misc="RESULT_SEND", flow="WAIT", cond="SENT")
     p.label("end")
     p.step(flow="END")
 
@@ -503,8 +527,23 @@ def build():
     return p
 
 
+def uses_acc(word):
+    """Whether a step changes or reads the accumulator."""
+    reads = (word["MEM"] == code("MEM", "WRITE") and
+             word["WSRC"] in [code("WSRC", n) for n in ("ACC", "ACC_SAT", "ACC_HIGH", "GP")])
+    reads |= word["ELOAD"] in (code("ELOAD", "ACC"), code("ELOAD", "ROOT"))
+    reads |= word["HLOAD"] == code("HLOAD", "ACC")
+    reads |= word["CORDIC"] != code("CORDIC", "NONE")
+    reads |= word["MISC"] in [code("MISC", n) for n in
+                              ("HIT", "TEST_POSITIVE", "TEST_DD_SMALL", "CN0_ACC", "CARRIER_RATE",
+                               "CODE_RATE", "ROOT_STEP")]
+    reads |= (word["FLOW"] in (code("FLOW", "IF"), code("FLOW", "UNLESS")) and
+              word["COND"] in (code("COND", "ACC_NEGATIVE"), code("COND", "ACC_TOP")))
+    return reads or word["AOP"] != 0 or word["ADYN"] != 0
+
+
 def check(p, words):
-    """An accumulator step must not meet a product that leaves the multiplier."""
+    """A step that uses the accumulator must not meet a product that leaves the multiplier."""
     flow_jump = code("FLOW", "JUMP")
     flow_end = code("FLOW", "END")
     predecessors = {k: set() for k in range(len(words))}
@@ -516,12 +555,14 @@ def check(p, words):
     for k, word in enumerate(words):
         if word["DRAIN"] and word["MUL"]:
             raise SystemExit("step %d issues a product while it drains" % k)
-        if word["AOP"] == 0 or word["DRAIN"]:
+        if not uses_acc(word) or word["DRAIN"]:
             continue
-        near = set(predecessors[k])
-        for j in list(near):
-            if not words[j]["DRAIN"]:
-                near |= predecessors[j]
+        # a product lands three clocks after its issue
+        near = set()
+        edge = {k}
+        for _ in range(3):
+            edge = {j for i in edge if i == k or not words[i]["DRAIN"] for j in predecessors[i]}
+            near |= edge
         near.discard(k)
         for j in near:
             if words[j]["MUL"]:
@@ -544,12 +585,15 @@ def main():
         header.append("`define DGN_LOOP_%s %d:%d" % (name, low + bits - 1, low))
         low += bits
     header.append("")
-    for field in ("FLOW", "COND", "MEM", "KIND", "WSRC", "AOP", "ASRC", "MA", "MB", "MTAG",
-                  "CORDIC", "ELOAD", "HLOAD", "SOP", "MISC"):
-        bits = dict(FIELDS)[field if field != "KIND" else "KIND"]
+    for field in ("FLOW", "COND", "MEM", "KIND", "WSRC", "ADYN", "MA", "MB", "MTAG", "CORDIC",
+                  "ELOAD", "HLOAD", "SOP", "MISC"):
+        bits = dict(FIELDS)[field]
         for k, name in enumerate(CODES[field]):
             header.append("`define DGN_LOOP_%s_%s %d'd%d" % (field, name, bits, k))
         header.append("")
+    for k, name in enumerate(CODES["ASRC"][1:]):
+        header.append("`define DGN_LOOP_ASRC_%s %d" % (name, k))
+    header.append("")
     idle = 0
     low = 0
     for name, bits in FIELDS:
