@@ -8,6 +8,7 @@ module dgn_loop_tb;
   localparam int JobFields = 30;
   localparam int JobClocks = 4000;
   localparam int CfgClocks = 64;
+  localparam int CfgBudget = 48;
 
   // ops.txt kinds
   localparam int OpWrite = 0;
@@ -251,6 +252,34 @@ module dgn_loop_tb;
     s_cfg_valid = 1'b0;
   endtask
 
+  // a read of one of the channel's loop registers, answered within the configuration bus's
+  // limit; its value is not known here, so only its timing and status are checked
+  int busy_reads = 0;
+
+  task automatic busy_read(input logic [`DGN_CHANNEL_W-1:0] channel);
+    int clocks = 0;
+    logic [6:0] offset;
+    do offset = 7'h40 + 7'(4 * $urandom_range(15)); while (offset == `DGN_CH_AIDING_COMMIT);
+    @(negedge clk);
+    s_cfg_valid = 1'b1;
+    s_cfg_write = 1'b0;
+    s_cfg_addr  = `DGN_CHANNEL_BASE + {1'b0, channel, offset};
+    forever begin
+      @(posedge clk);
+      clocks++;
+      if (s_cfg_ack) break;
+      if (clocks >= CfgBudget) begin
+        fail($sformatf("read at %03h during a job not answered in %0d clocks", s_cfg_addr,
+                       CfgBudget));
+        break;
+      end
+    end
+    compare("read error during a job", s_cfg_error, 0);
+    busy_reads++;
+    @(negedge clk);
+    s_cfg_valid = 1'b0;
+  endtask
+
   // longest job of each type without the clocks its outputs were held back
   int longest[8] = '{default: 0};
 
@@ -315,17 +344,29 @@ module dgn_loop_tb;
     s_job_last  = 1'b0;
     s_job_data  = $urandom;
 
-    // a job is finished when the processor has nothing left to do
-    forever begin
-      if ((rate_any && !rate_fire) || (m_result_valid && !m_result_ready)) held++;
-      if (dut.job_idle) break;
-      @(negedge clk);
-      clocks++;
-      if (clocks > JobClocks) begin
-        fail("job did not finish");
-        break;
+    // A job is finished when the processor has nothing left to do. Host reads of the job's
+    // channel meet its memory steps on the way and must still be answered in time.
+    fork
+      begin
+        forever begin
+          if ((rate_any && !rate_fire) || (m_result_valid && !m_result_ready)) held++;
+          if (dut.job_idle) break;
+          @(negedge clk);
+          clocks++;
+          if (clocks > JobClocks) begin
+            fail("job did not finish");
+            break;
+          end
+        end
       end
-    end
+      begin
+        int reads = $urandom_range(3);
+        for (int k = 0; k < reads; k++) begin
+          repeat ($urandom_range(60)) @(negedge clk);
+          busy_read(field[FieldChannel][`DGN_CHANNEL_W-1:0]);
+        end
+      end
+    join
     job_open = 1'b0;
     jobs++;
     if (clocks - held > longest[job_type]) longest[job_type] = clocks - held;
@@ -418,8 +459,8 @@ module dgn_loop_tb;
         "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
         longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
         longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
-    $display("loop: %0d lines, %0d jobs, %0d checks, %0d errors", line_number, jobs, checks,
-             errors);
+    $display("loop: %0d lines, %0d jobs, %0d checks, %0d reads during jobs, %0d errors",
+             line_number, jobs, checks, busy_reads, errors);
     if (errors == 0) $display("loop: PASS");
     else $error("loop: FAIL");
     $finish;
