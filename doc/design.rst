@@ -724,71 +724,49 @@ the multiplexers of the per-channel flops, most of which have many writers.
 Loop processor
 --------------
 
-The loop processor runs one job at a time for all sixteen channels. A job
-is a fixed sequence of steps chosen by its type and flags, and every
-arithmetic step goes through one of three shared units: the accumulator's
-adder, the multiplier and the CORDIC. Per-channel values live in the state
-memory, not in flops.
+The loop processor runs the jobs of all sixteen channels one at a time
+through one datapath: the accumulator, the multiplier and the CORDIC. A
+table of steps sequences them for each job type. The channels' loop state,
+their loop registers and active aiding, the words of the waiting jobs and
+the working values of the running job all sit in the state memory, a
+one-port 512 by 32 memory (two fakeram7_256x32 macros) shared with the
+host window.
 
-Datapath
-~~~~~~~~
+Job words
+~~~~~~~~~
 
-====================  ========================================================
-Part                  Contents
-====================  ========================================================
-Accumulator           64-bit register and adder with load, add, subtract,
-                      negate, shift-add and the saturating, limiting and
-                      wrapping writes of a 32-bit result, one bit per
-                      operation (dgn_loop_accumulator)
-Operand select        one operand per clock from the state memory's read
-                      data, the job's rates and start values, a product, the
-                      CORDIC angle or a working register, one bit per operand
-Operation plan        the accumulator's operation and operand of the next
-                      clock, registered (dgn_loop_operation)
-Multiplier            17 by 17 signed, two pipeline stages, one product issued
-                      per clock (dgn_multiplier)
-CORDIC                16 iterations of one clock each, circular vectoring for
-                      atan2 and the folded atan, linear vectoring for the code
-                      discriminator, adds split in halves with a carry select
-                      (dgn_cordic, dgn_loop_carry_select)
-Sum select            one coherent sum per clock, shifted and clamped for the
-                      multiplier, with the spread of the sums seen
-                      (dgn_loop_select)
-State memory port     one-port 512 by 32 memory shared with the host window
-                      (dgn_loop_regs), rows and write data per step
-                      (dgn_loop_rows)
-Step control          job sequence (dgn_loop_proc), with the CUSUM steps
-                      (dgn_loop_cusum) and the lock and C/N0 steps
-                      (dgn_loop_status) decoded in modules of their own
-====================  ========================================================
+Jobs are received into two job slots in the state memory. The receiver
+keeps these rules:
 
-A 32 by 32 product is formed from four digit products, low digits first,
-each added into the accumulator as it leaves the multiplier. A step that
-needs a product in the accumulator is held until the multiplier has
-drained. The early-minus-late difference of the code discriminator is
-formed from two registers at the multiplier's input, so no subtraction
-sits on a path through the sums. The square root of the C/N0 estimate
-takes two bits per clock through the accumulator and a 36-bit remainder
-register.
+- s_job_ready is registered. It is high while a slot is free or a job is
+  being received, and low otherwise.
+- A header takes the next slot in turn, and ready stays high until the
+  job's last word. Ready high therefore means room for the whole job.
+- Each word is written into the state memory one clock after it is
+  taken, ahead of every other user of the memory port, so ready never
+  falls within a job.
+- A job can start once its last word is in memory. Slots run in the
+  order they were filled, which keeps the arrival order of all jobs and
+  so of the jobs of one channel.
+- A slot is freed by the last step of its job. For a TRACK-class job
+  with outputs that is after its result has been taken.
 
-The sum select and the accumulator's operation and operand are registered
-a clock ahead, so the step decode is off the paths through the sums and
-the adder. Each is taken from the step that the current step enters, or
-else from the next step of the current state, and never from the job's
-full next-state logic, which settles late in the clock. A product about to
-leave the multiplier replaces the planned operation. Three steps act on a
-test of the accumulator they change (the sign before the square root and
-the two normalizing loops of the logarithms), so their operation keeps a
-one-bit choice in front of the adder. The step decoders of the job, the
-CUSUM and the lock and C/N0 steps only sequence the steps and load the
-working registers.
+Rows 12 to 15 of every channel form a job area of 64 words, in which area
+word w is row 12 + (w mod 4) of channel w / 4 (rounded down).
 
-State rows
-~~~~~~~~~~
+=====================  ================================================
+Area words             Contents
+=====================  ================================================
+0 to 16                slot 0: header, then the job's payload words
+17 to 31               working values of the running job
+32 to 48               slot 1, as slot 0
+=====================  ================================================
 
-The state memory holds 32 rows per channel. Rows 16 to 31 are the
-channel's loop registers of the interface specification, rows 14 and 15
-the active aiding pair.
+State memory
+~~~~~~~~~~~~
+
+Each channel has 32 rows. Rows 16 to 31 are the channel's loop registers
+of the interface specification, at their window offsets.
 
 =====  =================  ====================================================
 Row    Name               Contents
@@ -801,52 +779,125 @@ Row    Name               Contents
 5      LOCK               locked, run length, C/N0 job count, C/N0
 6      S2                 C/N0 second moment sum
 7, 8   S4                 C/N0 fourth moment sum, low and high word
-13     GENERATION         generation of the channel's current jobs
-14     ACTIVE_CARRIER     committed carrier aiding
-15     ACTIVE_CODE        committed code aiding
+9      GENERATION         generation of the channel's current jobs
+10     ACTIVE_CARRIER     committed carrier aiding
+11     ACTIVE_CODE        committed code aiding
+12-15  job area           see Job words
 =====  =================  ====================================================
 
-Rows 13 to 31 are zeroed on the channel's first access after reset. Rows
-0 to 12 read as zero until the channel's first INIT job, which a flag per
-channel records. A TRACK, FLL or COSTAS job reads the generation row first
-and ends at once when it is stale. INIT, STOP and RESUME write the row as
-their last step. The two aiding rows are read in consecutive clocks ahead
-of any host access, so an AIDING_COMMIT is seen whole. The integrators are
-read when the filter adds them and written back as they are formed.
+Rows 9 to 11 and 16 to 31 are zeroed on the channel's first access after
+reset, and rows 0 to 8 read as zero until the channel's first INIT job,
+which a flag per channel records. The memory port is given in this order:
 
-The flops that remain are the accumulator, the multiplier and CORDIC
-registers, the outgoing rates, the aiding pair (which holds the lock and
-C/N0 settings after the rate write), the CUSUM and C/N0 working values
-(den, coef, hold, late, angle and the two moment registers) and the lock
-fields.
+1. the write of a job word;
+2. the zero fill of a channel, one row a clock;
+3. the remaining steps of an AIDING_COMMIT once it has started;
+4. a job's read of ACTIVE_CODE, which follows its read of ACTIVE_CARRIER;
+5. a host access;
+6. a step of the running job.
+
+A host access therefore waits only for job words being written and, on a
+channel's first access, for its fill of 19 rows, however long the running
+job is. A job reads the two aiding rows with nothing of the host between
+them, so an AIDING_COMMIT is seen whole or not at all.
+
+Datapath
+~~~~~~~~
+
+=====================  ========================================================
+Part                   Contents
+=====================  ========================================================
+Read register          the latest word the job side read, kept while the host
+                       uses the port, with the sum shifter and clamps in front
+                       of the multiplier (dgn_loop_datapath)
+Accumulator            64-bit register and adder: load, add, subtract, reverse,
+                       shift-add and left-add by 16 bits, saturate, wrap,
+                       limit, halve, double, and a negation that depends on a
+                       sign (dgn_loop_accumulator)
+Working registers      E (32 bits: an angle, a second multiplier operand, the
+                       square root) and H (17 bits: a shifted sum, the C/N0 job
+                       count, a logarithm), the shift and spread of the sums
+Multiplier             17 by 17 signed, three stages (operands, the products of
+                       the low and high digits of one operand, their sum), one
+                       product issued per clock (dgn_multiplier)
+CORDIC                 x and y registers and their adders split with a carry
+                       select, 16 iterations of one clock, circular or linear
+                       vectoring, the angle of the next iteration registered
+                       (dgn_cordic, dgn_loop_carry_select)
+Square root            36-bit remainder, two bits a step, root in E
+Step control           step counter, step word register, conditions, job
+                       header, lock fields and outgoing rates
+                       (dgn_loop_control)
+Step table             constant table of 355 step words of 83 bits
+                       (dgn_loop_steps, generated by rtl/dgn_loop_steps.py)
+=====================  ========================================================
+
+A step word names at most one memory access, one accumulator operation,
+one product, one CORDIC action and a few register loads, and how the step
+counter moves on (next, jump, branch on a condition, wait for a condition,
+dispatch by job type, end). The table is read with the next step's number
+and registered, so every control of the datapath comes from a flop, and
+the accumulator's operation and operand are one bit each in the step word.
+A step waits for its condition, for the multiplier to drain when it says
+so, and for the memory port. A waiting step does not ask for the port.
+
+Conditions are flops or single bits of the accumulator, because they sit in
+front of the table. A test of a read word, of the whole accumulator or of
+the C/N0 job count is therefore made by one step into a test flop and used
+by the next. A rate write or result step ends in the clock after its
+transfer, so the ready inputs only set a flop.
+
+A product carries the accumulator operation it was issued with and is
+applied three clocks after its issue, whatever step is then running. The
+table places no step that uses the accumulator in those clocks unless it
+waits for the multiplier to drain, and the generator stops with an error
+when it would. Whether the accumulator takes a product, a CORDIC angle or
+the step's operation is decided a clock ahead into flops. While the CORDIC runs, its angle is added to
+or subtracted from the accumulator each clock, so the final angle is left
+in the accumulator. x and y are loaded from the accumulator in two steps,
+after a step that negates x when it is negative and one that negates y
+when x was, and the start loads the accumulator with the half turn of the
+interface specification.
+
+A 32 by 32 product is formed from four digit products, low digits first,
+with the shift-add of the accumulator between them. The early-minus-late
+products of the code discriminator are formed as the early product minus
+the late one. The moments and the C/N0 estimate use 16-bit digits of the
+memory words against E and H in the same way.
 
 Steps and clocks
 ~~~~~~~~~~~~~~~~
 
 The table gives the steps of each job type in order and its largest clock
-count over loop_seed1 and loop_seed2, from the job's valid to its ready
-without the clocks in which the rate write or the result was held back, as
-the testbench prints it. It must stay below 1,000 clocks, so sixteen jobs
-fit one 1,023-chip test period.
+count over loop_seed1 and loop_seed2, from the clock its header is taken
+to the end of its last step, without the clocks in which the rate write or
+the result was held back, as the testbench prints it. The counts include
+the testbench's host reads during the jobs. A job must stay below 1,000
+clocks, so sixteen jobs fit one 1,023-chip test period. Counted along the
+table, the longest TRACK job (dual mode, third-order carrier, second-order
+code, carrier aiding, a C/N0 estimate and 31 shifts in each logarithm)
+takes 535 clocks, and each job received meanwhile and each host access can
+hold it for the clocks in which they have the memory port.
 
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       generation, aiding pair, lock row, pilot atan2, in dual mode      353
-            the data atan and the CUSUM, carrier filter (two or three long
-            products), code discriminator (spread, den, num, linear
-            CORDIC), code filter, code aiding product, rate write, lock
-            test, moments, every N jobs the C/N0 estimate (square root and
-            two logarithms), state write-back, result
-FLL         as TRACK with the half-period dot and cross products and a        157
-            second atan2 in place of the pilot atan2, first-order filter,
-            no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               136
+TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   528
+            mode the data atan and the CUSUM, carrier filter (two or three
+            long products), code discriminator (spread, den, num, linear
+            CORDIC), code filter, code aiding product, code rate, rate
+            write, lock test, moments, every N jobs the C/N0 estimate
+            (square root and two logarithms), lock row, result
+FLL         as TRACK with the two half-period prompt sets, their dot and      218
+            cross products and a second atan2 in place of the pilot atan2,
+            first-order filter, no lock test
+COSTAS      as TRACK with the folded pilot atan and the pull-in               180
             coefficients, no lock test
-INIT        aiding pair, start integrators, code aiding product, state        26
-            rows zeroed, generation
-RESUME      lock and C/N0 rows cleared, generation                            11
-STOP        generation                                                        3
+INIT        header, aiding pair, start integrators, code aiding product,      39
+            state rows cleared, generation
+RESUME      header, lock row, CUSUM, lock and moment rows cleared,            17
+            generation
+STOP        header, generation                                                7
 ==========  ================================================================  ======
 
 Area
@@ -855,22 +906,22 @@ Area
 Cells per part from synthesis of dgn_loop_proc alone (SDC syn/unit.sdc).
 The budget of the unit is 4,500 cells.
 
-==================  ======
-Part                Cells
-==================  ======
-Step control        3,523
-Operation plan      95
-Accumulator         1,009
-Multiplier          1,166
-CORDIC              1,339
-Sum select          287
-State memory port   393
-Total               7,812
-==================  ======
+=======================================  ======
+Part                                     Cells
+=======================================  ======
+Step control and step table              2,458
+Multiplier                               969
+Accumulator                              894
+CORDIC                                   879
+Working registers and selects            762
+State memory port and RAM wrapper        462
+Receiver                                 103
+Total                                    6,527
+=======================================  ======
 
-Step control contains the operand select, the working registers (439
-flops) and the decode of every step, which synthesis flattens into one
-block. In the whole block the unit takes 7,720 cells.
+The step table alone synthesizes to 777 cells. The unit misses its budget
+by about 2,000 cells, mostly in the step control and the table. In the
+whole block the unit takes 6,802 cells.
 
 The G table of the C/N0 logarithm is a constant table generated by
 rtl/dgn_loop_log_table.py.
