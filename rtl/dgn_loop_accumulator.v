@@ -66,7 +66,19 @@ module dgn_loop_accumulator #(
       ({ACC_W{plain}} & acc_reg);
   wire [ACC_W-1:0] adder_b = operand ^ {ACC_W{subtract}};
   wire carry_in = subtract || reverse;
-  wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
+  wire [ACC_W-1:0] adder_sum;
+
+  // halves with a carry select, because the operand select in front of a whole ripple add
+  // does not fit the clock
+  dgn_loop_carry_select #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_add (
+      .a       (adder_a),
+      .b       (adder_b),
+      .carry_in(carry_in),
+      .sum     (adder_sum)
+  );
   wire adder_used = load || plain || reverse || shift_add || left_add;
 
   always @(*) begin

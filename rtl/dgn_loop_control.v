@@ -33,9 +33,9 @@ module dgn_loop_control #(
     input wire [`DGN_DATA_W-1:0] data,
     input wire                   acc_negative,
     input wire [           31:0] acc_low,
-    input wire [`DGN_RATE_W-1:0] acc_saturated,
     input wire [`DGN_RATE_W-1:0] acc_clamped,
     input wire [            7:0] h_count,
+    input wire [`DGN_RATE_W-1:0] e_value,
     input wire                   cordic_busy,
     input wire                   drained,
 
@@ -64,7 +64,6 @@ module dgn_loop_control #(
   localparam PC_W = `DGN_LOOP_PC_W;
   localparam STEP_W = `DGN_LOOP_STEP_W;
   localparam DATA_W = `DGN_DATA_W;
-  localparam RATE_W = `DGN_RATE_W;
   localparam GEN_W = `DGN_GEN_W;
   localparam CN0_W = `DGN_CN0_W;
   localparam ROW_W = 5;
@@ -108,8 +107,6 @@ module dgn_loop_control #(
   reg test_reg;
   reg sent_reg;
   reg change_reg;
-  reg [RATE_W-1:0] carrier_rate_reg;
-  reg [RATE_W-1:0] code_rate_reg;
 
   // memory address of the step
   reg [ROW_W-1:0] row;
@@ -298,12 +295,6 @@ module dgn_loop_control #(
     end
   end
 
-  // outgoing rates
-  always @(posedge clk) begin
-    if (proceed && misc == `DGN_LOOP_MISC_CARRIER_RATE) carrier_rate_reg <= acc_saturated;
-    if (proceed && misc == `DGN_LOOP_MISC_CODE_RATE) code_rate_reg <= acc_clamped;
-  end
-
   // A send step ends the clock after its transfer, so the ready inputs only set a flop and stay
   // off the path through the step table.
   wire rate_send = (misc == `DGN_LOOP_MISC_RATE_SEND) && !sent_reg;
@@ -338,15 +329,15 @@ module dgn_loop_control #(
 
   assign m_rate_slot           = channel_reg[`DGN_SLOT_W-1:0];
   assign m_rate_generation     = generation_reg;
-  assign m_rate_carrier        = carrier_rate_reg;
-  assign m_rate_code           = code_rate_reg;
+  assign m_rate_carrier        = e_value;
+  assign m_rate_code           = acc_clamped;
   assign m_rate_period         = period_reg;
 
   assign m_result_valid        = result_send;
   assign m_result_channel      = channel_reg;
   assign m_result_generation   = generation_reg;
-  assign m_result_carrier_rate = carrier_rate_reg;
-  assign m_result_code_rate    = code_rate_reg;
+  assign m_result_carrier_rate = e_value;
+  assign m_result_code_rate    = acc_clamped;
   assign m_result_period       = period_reg;
   assign m_result_lock         = is_track && locked_reg;
   assign m_result_lock_change  = is_track && change_reg;

@@ -26,10 +26,10 @@ module dgn_loop_datapath (
     output wire [`DGN_DATA_W-1:0] data,
     output wire                   acc_negative,
     output wire [           31:0] acc_low,
-    output wire [`DGN_RATE_W-1:0] acc_saturated,
     output wire [`DGN_RATE_W-1:0] acc_clamped,
     output reg  [`DGN_DATA_W-1:0] write_data,
     output wire [            7:0] h_count,
+    output wire [`DGN_DATA_W-1:0] e_value,
     output wire                   cordic_busy,
     output wire                   drained
 );
@@ -51,6 +51,7 @@ module dgn_loop_datapath (
   localparam OP_W = `DGN_LOOP_OP_W;
 
   wire signed [ACC_W-1:0] acc;
+  wire [DATA_W-1:0] acc_saturated;
   localparam [ACC_W-1:0] HALF_CYCLE = 64'd8388608;
   localparam [DATA_W-1:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
   localparam [12:0] LOCK_UNITY = 13'd4096;
@@ -143,6 +144,7 @@ module dgn_loop_datapath (
         `DGN_LOOP_ELOAD_SHORT_HIGH: e_reg[DATA_W-1:HALF_W] <= short_value[HALF_W-1:0];
         `DGN_LOOP_ELOAD_ZERO: e_reg <= {DATA_W{1'b0}};
         `DGN_LOOP_ELOAD_ROOT: e_reg <= {e_reg[DATA_W-2:0], root_fits};
+        `DGN_LOOP_ELOAD_READ: e_reg <= data_now;
         default: ;
       endcase
       case (hload)
@@ -346,6 +348,7 @@ module dgn_loop_datapath (
       `DGN_LOOP_WSRC_GP: write_data = {h_flag, acc[DATA_W-2:0]};
       `DGN_LOOP_WSRC_LOCK: write_data = lock_word;
       `DGN_LOOP_WSRC_GENERATION: write_data = {{(DATA_W - `DGN_GEN_W) {1'b0}}, generation};
+      `DGN_LOOP_WSRC_ACC_CLAMP: write_data = acc_clamped;
       default: write_data = {DATA_W{1'b0}};
     endcase
   end
@@ -354,6 +357,7 @@ module dgn_loop_datapath (
   assign acc_negative = acc[ACC_W-1];
   assign acc_low      = acc[DATA_W-1:0];
   assign h_count      = h_reg[7:0];
+  assign e_value      = e_reg;
   assign drained      = !mul_pending && !land_reg;
 
 endmodule

@@ -121,9 +121,9 @@ module dgn_loop_proc #(
   wire [DATA_W-1:0] data;
   wire acc_negative;
   wire [31:0] acc_low;
-  wire [`DGN_RATE_W-1:0] acc_saturated;
   wire [`DGN_RATE_W-1:0] acc_clamped;
   wire [7:0] h_count;
+  wire [DATA_W-1:0] e_value;
   wire cordic_busy;
   wire drained;
 
@@ -161,9 +161,9 @@ module dgn_loop_proc #(
       .data                 (data),
       .acc_negative         (acc_negative),
       .acc_low              (acc_low),
-      .acc_saturated        (acc_saturated),
       .acc_clamped          (acc_clamped),
       .h_count              (h_count),
+      .e_value              (e_value),
       .cordic_busy          (cordic_busy),
       .drained              (drained),
       .m_rate_valid         (m_rate_valid),
@@ -187,28 +187,28 @@ module dgn_loop_proc #(
   );
 
   dgn_loop_datapath u_datapath (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .step         (step),
-      .proceed      (proceed),
-      .fold_pilot   (fold_pilot),
-      .code_nominal (code_nominal),
-      .ram_rdata    (ram_rdata),
-      .read_valid   (read_valid),
-      .read_zero    (read_zero),
-      .h_flag       (h_flag),
-      .lock_word    (lock_word),
-      .generation   (generation),
-      .loop_count   (loop_count),
-      .data         (data),
-      .acc_negative (acc_negative),
-      .acc_low      (acc_low),
-      .acc_saturated(acc_saturated),
-      .acc_clamped  (acc_clamped),
-      .write_data   (ram_wdata),
-      .h_count      (h_count),
-      .cordic_busy  (cordic_busy),
-      .drained      (drained)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (step),
+      .proceed     (proceed),
+      .fold_pilot  (fold_pilot),
+      .code_nominal(code_nominal),
+      .ram_rdata   (ram_rdata),
+      .read_valid  (read_valid),
+      .read_zero   (read_zero),
+      .h_flag      (h_flag),
+      .lock_word   (lock_word),
+      .generation  (generation),
+      .loop_count  (loop_count),
+      .data        (data),
+      .acc_negative(acc_negative),
+      .acc_low     (acc_low),
+      .acc_clamped (acc_clamped),
+      .write_data  (ram_wdata),
+      .h_count     (h_count),
+      .e_value     (e_value),
+      .cordic_busy (cordic_busy),
+      .drained     (drained)
   );
 
 endmodule

@@ -28,7 +28,7 @@ CODES = {
              "AIDED", "ACC_NEGATIVE", "ACC_TOP", "CORDIC_IDLE", "SENT", "LOOP_DONE"],
     "MEM": ["NONE", "READ", "WRITE"],
     "KIND": ["ROW", "JOB", "TEMP", "COEF"],
-    "WSRC": ["ACC", "ACC_SAT", "ACC_HIGH", "GP", "LOCK", "GENERATION", "ZERO"],
+    "WSRC": ["ACC", "ACC_SAT", "ACC_HIGH", "GP", "LOCK", "GENERATION", "ZERO", "ACC_CLAMP"],
     "AOP": ["HOLD", "LOAD", "ADD", "SUBTRACT", "REVERSE", "SHIFT_ADD", "LEFT_ADD", "SATURATE",
             "WRAP", "LIMIT", "HALVE", "DOUBLE"],
     "ADYN": ["NONE", "ABSOLUTE", "NEGATE_FLIPPED"],
@@ -40,12 +40,12 @@ CODES = {
            "RATIO_HIGH"],
     "MTAG": ["LOAD", "ADD", "SUBTRACT", "SHIFT_ADD", "LEFT_ADD"],
     "CORDIC": ["NONE", "LOAD_X", "FLIP", "Y_SIGN", "ATAN", "FOLD", "PILOT", "LINEAR"],
-    "ELOAD": ["NONE", "ACC", "SHORT_LOW", "SHORT_HIGH", "ZERO", "ROOT"],
+    "ELOAD": ["NONE", "ACC", "SHORT_LOW", "SHORT_HIGH", "ZERO", "ROOT", "READ"],
     "HLOAD": ["NONE", "SHORT", "ACC", "COUNT"],
     "SOP": ["NONE", "SPREAD_FIRST", "SPREAD", "SHIFT_CODE", "SHIFT_PULLIN", "SHIFT_CN0"],
     "MISC": ["NONE", "HEADER", "TEST_STALE", "TEST_CN0_OFF", "TEST_POSITIVE", "TEST_DD_SMALL",
              "LOCK_READ", "LOCK_RESUME", "LOCK_INIT", "H_READ", "H_TOGGLE",
-             "CARRIER_RATE", "CODE_RATE", "RATE_SEND", "RESULT_SEND", "HIT", "COUNT_UP",
+             "RATE_SEND", "RESULT_SEND", "HIT", "COUNT_UP",
              "COUNT_CLEAR", "CN0_ZERO", "CN0_MAX", "CN0_ACC", "LOCK_UPDATE", "ROOT_CLEAR",
              "ROOT_STEP", "STARTED"],
 }
@@ -67,7 +67,7 @@ JOB = {"HEADER": 0, "PEI": 1, "PEQ": 2, "PPI": 3, "PPQ": 4, "PLI": 5, "PLQ": 6, 
 
 # working words of the running job
 TEMPS = {"CA": 1, "CD": 2, "DD": 3, "GP": 4, "GN": 5, "PI2": 6, "PQ2": 7, "DI2": 8, "DQ2": 9,
-         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14, "EA": 15}
+         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14, "CODE": 14, "EA": 15}
 
 
 class Program:
@@ -286,7 +286,7 @@ def build():
     p.step(read=temp("CA"))
     p.step(op=("ADD", "READ"))
     p.label("carrier_rate")
-    p.step(misc="CARRIER_RATE", write=(temp("CR"), "ACC_SAT"), flow="JUMP", to="code")
+    p.step(write=(temp("CR"), "ACC_SAT"), flow="JUMP", to="code")
     p.label("code_only")
     p.step(read=temp("CA"))
     p.step(op=("LOAD", "READ"), flow="JUMP", to="carrier_rate")
@@ -374,8 +374,8 @@ def build():
     p.step(op=("LOAD", "READ"))
     p.label("code_sum")
     p.step(read=temp("OUT_D"), op=("ADD", "NOMINAL"))
-    p.step(op=("ADD", "READ"))
-    p.step(misc="CODE_RATE")
+    p.step(read=temp("CR"), op=("ADD", "READ"))
+    p.step(e="READ", write=(temp("CODE"), "ACC_CLAMP"))
     p.step(misc="RATE_SEND", flow="WAIT", cond="SENT")
     p.step(flow="UNLESS", cond="TRACK", to="result")
 
@@ -479,6 +479,9 @@ def build():
     p.step(read=row("LOCK_CONFIG"))
     p.step(misc="LOCK_UPDATE")
     p.step(write=(row("LOCK"), "LOCK"))
+    p.step(read=temp("CR"))
+    p.step(read=temp("CODE"), e="READ")
+    p.step(op=("LOAD", "READ_UNSIGNED"))
     p.label("result")
     p.step(misc="RESULT_SEND", flow="WAIT", cond="SENT")
     p.label("end")
@@ -530,13 +533,14 @@ def build():
 def uses_acc(word):
     """Whether a step changes or reads the accumulator."""
     reads = (word["MEM"] == code("MEM", "WRITE") and
-             word["WSRC"] in [code("WSRC", n) for n in ("ACC", "ACC_SAT", "ACC_HIGH", "GP")])
+             word["WSRC"] in [code("WSRC", n) for n in ("ACC", "ACC_SAT", "ACC_HIGH", "GP",
+                                                         "ACC_CLAMP")])
     reads |= word["ELOAD"] in (code("ELOAD", "ACC"), code("ELOAD", "ROOT"))
     reads |= word["HLOAD"] == code("HLOAD", "ACC")
     reads |= word["CORDIC"] != code("CORDIC", "NONE")
     reads |= word["MISC"] in [code("MISC", n) for n in
-                              ("HIT", "TEST_POSITIVE", "TEST_DD_SMALL", "CN0_ACC", "CARRIER_RATE",
-                               "CODE_RATE", "ROOT_STEP")]
+                              ("HIT", "TEST_POSITIVE", "TEST_DD_SMALL", "CN0_ACC", "ROOT_STEP",
+                               "RATE_SEND", "RESULT_SEND")]
     reads |= (word["FLOW"] in (code("FLOW", "IF"), code("FLOW", "UNLESS")) and
               word["COND"] in (code("COND", "ACC_NEGATIVE"), code("COND", "ACC_TOP")))
     return reads or word["AOP"] != 0 or word["ADYN"] != 0
