@@ -29,6 +29,7 @@ rtl/dgn_loop_log_table.v
 rtl/dgn_loop_regs.v
 rtl/dgn_loop_accumulator.v
 rtl/dgn_loop_carry_select.v
+rtl/dgn_loop_block_adder.v
 rtl/dgn_loop_receive.v
 rtl/dgn_loop_steps.v
 rtl/dgn_loop_control.v

@@ -68,11 +68,11 @@ module dgn_loop_accumulator #(
   wire carry_in = subtract || reverse;
   wire [ACC_W-1:0] adder_sum;
 
-  // halves with a carry select, because the operand select in front of a whole ripple add
-  // does not fit the clock
-  dgn_loop_carry_select #(
-      .WIDTH(ACC_W),
-      .LOW_W(ACC_W / 2)
+  // blocks with a carry select, because the operand select in front of a whole ripple add does
+  // not fit the clock
+  dgn_loop_block_adder #(
+      .WIDTH  (ACC_W),
+      .BLOCK_W(ACC_W / 4)
   ) u_add (
       .a       (adder_a),
       .b       (adder_b),

@@ -176,22 +176,20 @@ module dgn_loop_control #(
     endcase
   end
 
+  // The table is read for the step that follows when this one proceeds, so the memory port's
+  // grant only picks between that word and the held one, off the path through the table.
   always @(*) begin
-    pc_next = pc_reg;
-    if (proceed) begin
-      case (flow)
-        `DGN_LOOP_FLOW_JUMP: pc_next = target;
-        `DGN_LOOP_FLOW_IF: pc_next = cond ? target : pc_step;
-        `DGN_LOOP_FLOW_UNLESS: pc_next = cond ? pc_step : target;
-        `DGN_LOOP_FLOW_DISPATCH: pc_next = entry;
-        `DGN_LOOP_FLOW_END: pc_next = `DGN_LOOP_PC_IDLE;
-        default: pc_next = pc_step;
-      endcase
-    end
+    case (flow)
+      `DGN_LOOP_FLOW_JUMP: pc_next = target;
+      `DGN_LOOP_FLOW_IF: pc_next = cond ? target : pc_step;
+      `DGN_LOOP_FLOW_UNLESS: pc_next = cond ? pc_step : target;
+      `DGN_LOOP_FLOW_DISPATCH: pc_next = entry;
+      `DGN_LOOP_FLOW_END: pc_next = `DGN_LOOP_PC_IDLE;
+      default: pc_next = pc_step;
+    endcase
   end
 
-  // The reset goes in front of the table, so the step word leaves reset as the idle step
-  // without a reset gate on each of its bits.
+  // the reset loads the idle step through the table
   wire [  PC_W-1:0] pc_fetch = rst_n ? pc_next : `DGN_LOOP_PC_IDLE;
   wire [STEP_W-1:0] step_next;
 
@@ -201,8 +199,10 @@ module dgn_loop_control #(
   );
 
   always @(posedge clk) begin
-    pc_reg   <= pc_fetch;
-    step_reg <= step_next;
+    if (proceed || !rst_n) begin
+      pc_reg   <= pc_fetch;
+      step_reg <= step_next;
+    end
   end
 
   // reads of the processor, and state rows that read as zero before the channel's first INIT
