@@ -269,8 +269,7 @@ module dgn_loop_tb;
       clocks++;
       if (s_cfg_ack) break;
       if (clocks >= CfgBudget) begin
-        fail($sformatf("read at %03h during a job not answered in %0d clocks", s_cfg_addr,
-                       CfgBudget));
+        fail($sformatf("read at %03h during a job not answered in time", s_cfg_addr));
         break;
       end
     end
