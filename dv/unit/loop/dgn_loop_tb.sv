@@ -252,29 +252,37 @@ module dgn_loop_tb;
     s_cfg_valid = 1'b0;
   endtask
 
-  // a read of one of the channel's loop registers, answered within the configuration bus's
-  // limit; its value is not known here, so only its timing and status are checked
+  // An access to one of the job's channel registers while the job runs, answered within the
+  // configuration bus's limit. A read's value is not known here, so only its timing and status
+  // are checked. A write goes to a staged aiding register with the value it already holds, as
+  // the last write of the case left it, so the reference is not changed by it.
   int busy_reads = 0;
+  int busy_writes = 0;
+  logic [`DGN_DATA_W-1:0] staged[logic [`DGN_ADDR_W-1:0]];
 
-  task automatic busy_read(input logic [`DGN_CHANNEL_W-1:0] channel);
+  task automatic busy_access(input logic [`DGN_CHANNEL_W-1:0] channel);
     int clocks = 0;
+    bit write = $urandom_range(1);
     logic [6:0] offset;
-    do offset = 7'h40 + 7'(4 * $urandom_range(15)); while (offset == `DGN_CH_AIDING_COMMIT);
+    if (write) offset = $urandom_range(1) ? `DGN_CH_CARRIER_AIDING : `DGN_CH_CODE_AIDING;
+    else do offset = 7'h40 + 7'(4 * $urandom_range(15)); while (offset == `DGN_CH_AIDING_COMMIT);
     @(negedge clk);
     s_cfg_valid = 1'b1;
-    s_cfg_write = 1'b0;
+    s_cfg_write = write;
     s_cfg_addr  = `DGN_CHANNEL_BASE + {1'b0, channel, offset};
+    s_cfg_wdata = staged.exists(s_cfg_addr) ? staged[s_cfg_addr] : '0;
     forever begin
       @(posedge clk);
       clocks++;
       if (s_cfg_ack) break;
       if (clocks >= CfgBudget) begin
-        fail($sformatf("read at %03h during a job not answered in time", s_cfg_addr));
+        fail($sformatf("access at %03h during a job not answered in time", s_cfg_addr));
         break;
       end
     end
-    compare("read error during a job", s_cfg_error, 0);
-    busy_reads++;
+    compare("access error during a job", s_cfg_error, 0);
+    if (write) busy_writes++;
+    else busy_reads++;
     @(negedge clk);
     s_cfg_valid = 1'b0;
   endtask
@@ -362,7 +370,7 @@ module dgn_loop_tb;
         int reads = $urandom_range(3);
         for (int k = 0; k < reads; k++) begin
           repeat ($urandom_range(60)) @(negedge clk);
-          busy_read(field[FieldChannel][`DGN_CHANNEL_W-1:0]);
+          busy_access(field[FieldChannel][`DGN_CHANNEL_W-1:0]);
         end
       end
     join
@@ -432,6 +440,9 @@ module dgn_loop_tb;
           count = $fscanf(file, "%h %h %h", field[0], field[1], field[2]);
           if (count != 3) $fatal(1, "loop: line %0d is short", line_number);
           cfg_access(kind == OpWrite, field[0], field[1], field[2][0]);
+          if (kind == OpWrite && !field[2][0] && (field[0][6:0] == `DGN_CH_CARRIER_AIDING ||
+                                                  field[0][6:0] == `DGN_CH_CODE_AIDING))
+            staged[field[0][`DGN_ADDR_W-1:0]] = field[1];
         end
         OpNominal: begin
           if ($fscanf(file, "%h", field[0]) != 1) $fatal(1, "loop: line %0d is short", line_number);
@@ -458,8 +469,9 @@ module dgn_loop_tb;
         "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
         longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
         longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
-    $display("loop: %0d lines, %0d jobs, %0d checks, %0d reads during jobs, %0d errors",
-             line_number, jobs, checks, busy_reads, errors);
+    $display(
+        "loop: %0d lines, %0d jobs, %0d checks, %0d reads and %0d writes during jobs, %0d errors",
+        line_number, jobs, checks, busy_reads, busy_writes, errors);
     if (errors == 0) $display("loop: PASS");
     else $error("loop: FAIL");
     $finish;
