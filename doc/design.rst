@@ -877,12 +877,13 @@ The table gives the steps of each job type in order and its largest clock
 count over loop_seed1 and loop_seed2, from the clock its header is taken
 to the end of its last step, without the clocks in which the rate write or
 the result was held back, as the testbench prints it. The counts include
-the testbench's host reads during the jobs. A job must stay below 1,000
-clocks, so sixteen jobs fit one 1,023-chip test period. Counted along the
-table, the longest TRACK job (dual mode, third-order carrier, second-order
-code, carrier aiding, a C/N0 estimate and 31 shifts in each logarithm)
-takes 538 clocks, and each job received meanwhile and each host access can
-hold it for the clocks in which they have the memory port.
+the clocks taken by the testbench's host accesses during the jobs. A job
+must stay below 1,000 clocks, so sixteen jobs fit one 1,023-chip test
+period. Counted along the table, the longest TRACK job (dual mode,
+third-order carrier, second-order code, carrier aiding, a C/N0 estimate
+and 31 shifts in each logarithm) takes 538 clocks, and each job received
+meanwhile and each host access can hold it for the clocks in which they
+have the memory port.
 
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
@@ -894,12 +895,12 @@ TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   53
             write, lock test, moments, every N jobs the C/N0 estimate
             (square root and two logarithms), lock row, rates reloaded,
             result
-FLL         as TRACK with the two half-period prompt sets, their dot and      218
+FLL         as TRACK with the two half-period prompt sets, their dot and      219
             cross products and a second atan2 in place of the pilot atan2,
             first-order filter, no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               180
+COSTAS      as TRACK with the folded pilot atan and the pull-in               179
             coefficients, no lock test
-INIT        header, aiding pair, start integrators, code aiding product,      39
+INIT        header, aiding pair, start integrators, code aiding product,      38
             state rows cleared, generation
 RESUME      header, lock row, CUSUM, lock and moment rows cleared,            17
             generation
