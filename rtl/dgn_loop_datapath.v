@@ -50,8 +50,6 @@ module dgn_loop_datapath (
   localparam LOG_W = 13;
   localparam OP_W = `DGN_LOOP_OP_W;
 
-  wire signed [ACC_W-1:0] acc;
-  wire [DATA_W-1:0] acc_saturated;
   localparam [ACC_W-1:0] HALF_CYCLE = 64'd8388608;
   localparam [DATA_W-1:0] CODE_PER_CARRIER = `DGN_CODE_PER_CARRIER;
   localparam [12:0] LOCK_UNITY = 13'd4096;
@@ -59,6 +57,10 @@ module dgn_loop_datapath (
   localparam signed [MUL_W-1:0] POWER_MAX = (1 << (POWER_W - 1)) - 1;
   localparam signed [MUL_W-1:0] POWER_MIN = -(1 << (POWER_W - 1));
 
+  wire signed [ACC_W-1:0] acc;
+  wire [DATA_W-1:0] acc_saturated;
+
+  // step fields
   wire [OP_W-1:0] aop = step[`DGN_LOOP_AOP];
   wire [1:0] adyn = step[`DGN_LOOP_ADYN];
   wire [9:0] asrc = step[`DGN_LOOP_ASRC];
