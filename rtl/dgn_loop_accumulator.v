@@ -5,6 +5,7 @@ module dgn_loop_accumulator #(
     parameter RATE_W = 32
 ) (
     input  wire                             clk,
+    input  wire                             enable,
     input  wire        [`DGN_LOOP_OP_W-1:0] op,
     input  wire signed [         ACC_W-1:0] operand,
     output wire signed [         ACC_W-1:0] acc,
@@ -29,7 +30,6 @@ module dgn_loop_accumulator #(
   localparam [OP_W-1:0] OP_LIMIT = `DGN_LOOP_OP_LIMIT;
   localparam [OP_W-1:0] OP_HALVE = `DGN_LOOP_OP_HALVE;
   localparam [OP_W-1:0] OP_DOUBLE = `DGN_LOOP_OP_DOUBLE;
-  localparam [OP_W-1:0] OP_QUADRUPLE = `DGN_LOOP_OP_QUADRUPLE;
 
   reg signed [ACC_W-1:0] acc_reg;
   reg signed [ACC_W-1:0] acc_next;
@@ -66,21 +66,33 @@ module dgn_loop_accumulator #(
       ({ACC_W{plain}} & acc_reg);
   wire [ACC_W-1:0] adder_b = operand ^ {ACC_W{subtract}};
   wire carry_in = subtract || reverse;
-  wire [ACC_W-1:0] adder_sum = adder_a + adder_b + {{(ACC_W - 1) {1'b0}}, carry_in};
+  wire [ACC_W-1:0] adder_sum;
+
+  // blocks with a carry select, because the operand select in front of a whole ripple add does
+  // not fit the clock
+  dgn_loop_block_adder #(
+      .WIDTH  (ACC_W),
+      .BLOCK_W(ACC_W / 4)
+  ) u_add (
+      .a       (adder_a),
+      .b       (adder_b),
+      .carry_in(carry_in),
+      .sum     (adder_sum)
+  );
   wire adder_used = load || plain || reverse || shift_add || left_add;
 
   always @(*) begin
-    acc_next = ({ACC_W{adder_used}} & adder_sum) | ({ACC_W{hold}} & acc_reg) |
+    acc_next = ({ACC_W{adder_used}} & adder_sum) |
         ({ACC_W{|(op & OP_SATURATE)}} & acc_sat_wide) |
         ({ACC_W{|(op & OP_WRAP)}} & acc_wrapped) |
         ({ACC_W{|(op & OP_LIMIT)}} & acc_limit_wide) |
         ({ACC_W{|(op & OP_HALVE)}} & acc_halved) |
-        ({ACC_W{|(op & OP_DOUBLE)}} & (acc_reg <<< 1)) |
-        ({ACC_W{|(op & OP_QUADRUPLE)}} & (acc_reg <<< 2));
+        ({ACC_W{|(op & OP_DOUBLE)}} & (acc_reg <<< 1));
   end
 
+  // the enable is late, so it only picks between the result and the held value
   always @(posedge clk) begin
-    acc_reg <= acc_next;
+    if (enable && !hold) acc_reg <= acc_next;
   end
 
   assign acc       = acc_reg;
