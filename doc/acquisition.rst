@@ -93,21 +93,19 @@ counters add every value and hold W instead of the data sums.
 
 The 256 counters are arranged as 13 rows of 20 (five taps a row, the last
 row holding four). One row spills per clock in rotation, so a counter
-spills every 13 clocks. The counters never restart. They wrap modulo 256,
-and a base memory (dgn_ram_1r1w, 13 words of 160 bits, built from macros)
-keeps each row's counter values at its last spill. A spill reads the row's
-sums and base, adds the change of each counter since the last spill
-(taken modulo 256 as a signed value, at most 13 x 9 = 117 in magnitude)
-and writes the sums and the new base in the next clock. The first spill of
-each row in a replay writes the change without reading the sums. After the
-last code sample every row spills once more (13 clocks). The two tap-sum
-banks alternate between replays, so one replay's sums drain while the next
+spills every 13 clocks. At its spill a row's counters restart from the
+product of that clock, so a spilled value holds at most 13 products and
+lies within -117 to 117, which 8 bits carry. The spilled row is added to
+the row's sums in the next clock, and the first spill of each row in a
+replay writes the value without reading the sums. After the last code
+sample every row spills once more (13 clocks) with no product, which
+leaves every counter at zero for the next replay. The two tap-sum banks
+alternate between replays, so one replay's sums drain while the next
 accumulates.
 
-The partial counters have no reset and may start from any value. A spill
-pass runs for 13 clocks after reset and writes only the base memory, which
-is then consistent with the counters. Between replays the counters add
-nothing, so the first spill of a replay sees only that replay's values.
+The counters have no reset. A spill pass runs for 13 clocks after reset
+and writes nothing, which clears them, so every replay starts from zero
+and a simulation started from unknown values resolves after the pass.
 Every other bit of a counter is stored complemented, which lets synthesis
 use the inverting full adders and flops of the library without inverters.
 The memory ports of the tap sums and the drain are held off while reset is
@@ -117,18 +115,29 @@ edge.
 Drain and accumulator
 ---------------------
 
-A drained bank is read one cell per two clocks, data first and pilot
-second, from tap 0 to tap 63. Each correlation is shifted right
-arithmetically by the job's scale and clamped to -32,767 to 32,767. The
-term energy is DI^2 + DQ^2 + PI^2 + PQ^2 in the dual mode and PI^2 + PQ^2
-in the pilot-only mode, which is below 2^32.
+A drained bank is read one sum a clock through one lane select, DI, DQ,
+PI and PQ of tap 0 first, up to tap 63, so a cell takes four clocks in
+either mode. Each correlation is shifted right arithmetically by the job's
+scale and clamped to -32,767 to 32,767, and then squared in the one
+pipelined squarer. The term energy is DI^2 + DQ^2 + PI^2 + PQ^2 in the
+dual mode and PI^2 + PQ^2 in the pilot-only mode, which is below 2^32. In
+the pilot-only mode the data sums of a tap are read as the window sums of
+its pilot correlations and their squares are zero.
+
+A drain takes 256 clocks of reads and six of pipeline, 263 clocks from the
+clock that takes the bank to the clock that takes the next, within the D
+of 264 clocks that the job check counts. The pilot-only mode keeps the
+same four-clock cell, because the peak list takes one cell every four
+clocks.
 
 The accumulator memory (dgn_ram_1r1w, 608 words of 64 bits) holds the cells
 of one group, cell k of pair slot g at word 32 g + (k mod 32) and half
 k / 32, where k = 63 - j is the offset within the block. The first term of
 a group writes the energy, later terms add it with saturation at 2^32 - 1.
-After the last term the cell's energy, pair slot, offset and tag are
-presented on the cell output for the peak list.
+The old energy is read while the cell's last square is added into the
+term, and the sum is written two clocks later. After the last term the
+cell's energy, pair slot, offset and tag are presented on the cell output
+for the peak list.
 
 Coherent reacquisition
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -154,14 +163,13 @@ written into the energy field for the first term and added with
 saturation at 2^32 - 1 for later terms. Cells are presented to the peak
 list at the last capture of the last term.
 
-The drain reads the cell's word one clock before the pilot half of the
-cell reaches the correlation stage and writes the new sums back three
-clocks later. The energy is read again at the term stage and written
-three clocks after it, once the sum and its saturation have each been
-registered. The two reads, and the two writes, always fall on
-clocks of opposite parity, so the one-read one-write memory serves both.
-The word of a cell is not used again until the next capture of its pair,
-whose drain starts only after this drain has finished.
+Counted in clocks from the walk of a cell's DI, the drain reads the
+cell's word at clock 2 (the walk of PI), writes the new sums at clock 6,
+reads the energy at clock 7 and writes it at clock 9. The two reads fall
+on different clocks of the four-clock cell, and so do the two writes, so
+the one-read one-write memory serves both. The word of a cell is not used
+again until the next capture of its pair, whose drain starts only after
+this drain has finished.
 
 Replay requests and the period budget
 -------------------------------------
@@ -174,11 +182,13 @@ most two replays are between start and the end of their drain.
 
 The budget is counted in clocks until the writer returns to the bank, at
 ten clocks a frame, from frames_left of the capture. A replay needs 2L + 84
-clocks of it (set-up, reads and pipeline). One replay, with its drain
-overlapped, occupies the replay unit for 2L + 80 clocks when the previous
-drain has finished, so R replays fit a period when
-R (2L + 63 + 64) <= 40 L. The job checks apply the stricter rule that
-also counts the drain.
+clocks of it (set-up, reads and pipeline). A replay starts only when the
+tap-sum bank it will fill has drained, that is when the drain of the
+replay two before it has read its last row. One replay, with its drain
+overlapped, occupies the replay unit for 2L + 80 clocks, and a drain
+occupies the drain for 263 clocks, so R replays fit a period when
+R (max(2L, 264) + 63 + 64) <= 40 L, which is the rule the job start
+applies.
 
 Scheduler
 ---------
@@ -232,7 +242,7 @@ division is done. The bin values start from F, which the multiplier forms
 as b step with its sum preset to the first bin. A request is ready 205
 clocks after the one before it was taken, as measured in the engine
 cases. The period budget of the job checks gives every replay at least
-D + 127 clocks, 263 or more, so the scheduler keeps up with every job
+D + 127 clocks, 391, so the scheduler keeps up with every job
 that passes the checks.
 
 Job checks
@@ -245,29 +255,27 @@ CODE_LENGTH at the push:
 
 - R is 0 or above 19,
 - R (max(2L, D) + 127) > 40 L, with D the drain of one replay's 64 cells
-  (DGN_DRAIN_CLOCKS_DUAL, 264 clocks, in mode 0 and DGN_DRAIN_CLOCKS_PILOT,
-  136 clocks, in mode 1),
+  (DGN_DRAIN_CLOCKS_DUAL and DGN_DRAIN_CLOCKS_PILOT, 264 clocks in either
+  mode),
 - M, the bin count or the block count is 0,
 - the mode is 2 or 3,
 - K is 0 or above 100,
 - K is above 1 in mode 0, or above 1 with R above 9.
 
 The left side of the budget rule less 40 L falls as L grows, so the rule
-holds exactly when L reaches a least length for R and the mode. The check
-compares L with a table of these lengths instead of forming the product.
-The checks sit in dgn_acq_job_check, which the job file uses for a push
-and for the take of a channel's job.
-Where 2L reaches D the least length is ceil(127 R / (40 - 2R)), the same
-in both modes:
+holds exactly when L reaches a least length for R. The check compares L
+with a table of these lengths instead of forming the product. The checks
+sit in dgn_acq_job_check, which the job file uses for a push and for the
+take of a channel's job. The least lengths are:
 
 ======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 R       1     2     3     4     5     6     7     8     9     10    11    12    13
 ======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
-mode 0  10    20    30    40    49    59    69    79    88    98    108   118   128
-mode 1  7     14    20    27    33    40    47    53    60    66    78    96    118
+L       10    20    30    40    49    59    69    79    88    98    108   118   128
 ======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
-and 149, 191, 254, 360, 572 and 1,207 for R from 14 to 19 in both modes.
+and 149, 191, 254, 360, 572 and 1,207 for R from 14 to 19, where 2L
+reaches D and the least length is ceil(127 R / (40 - 2R)).
 
 A channel's job is checked when it is taken, with its R and L at that
 moment. The register ranges of REACQ_CONFIG leave only the period budget
@@ -369,13 +377,18 @@ and it and every ignored cell are left out. The offset kept for a peak is
 that of the first cell plus the cell's, less 2L when the sum reaches 2L.
 Every other cell adds its energy to the noise-floor sum and counts once,
 and enters the four-entry peak list when its energy is above
-JOB_THRESHOLD. The list is kept in decreasing energy, and a cell enters
-behind entries of equal energy, so the earlier cell wins a tie. The
-entries stay in four fixed slots, and a 2-bit slot number per rank gives
-their order. A new cell is written into the slot of the last rank, which
-is empty or holds the lowest entry, and only the slot numbers move.
+JOB_THRESHOLD. The list is kept in decreasing energy in four rank
+registers, and a cell enters behind entries of equal energy, so the
+earlier cell wins a tie. A taken cell is held as the candidate and
+compared with one rank a clock through one comparator, from the lowest
+rank up, where an empty rank compares as the threshold. When it beats the
+lowest rank that entry drops out, every rank it beats moves down one, and
+the candidate is written below the first rank it does not beat. The drain
+presents a cell at most every four clocks, which is what the four
+comparisons need.
 
-At the last cell of a group the list is checked. When it holds a peak and
+At the last cell of a group the list is checked once that cell's
+insertion has ended. When it holds a peak and
 the job has stop on detection, the job stops. The scheduler withdraws its
 offered request, waits until the core is idle and discards the cells of
 the group that had already started. This withdrawal is the one exception
@@ -386,8 +399,10 @@ At the end of a job the floor (the sum divided by the number of cells,
 rounded down, 0 for no cell) is formed by a 32-step shift-subtract
 division, the record is streamed on m_rec with last on its final word and
 the sequence field zero, and search_done_event pulses when the last word
-is taken. The record is the peak list record of the interface
-specification with these contents:
+is taken. The peaks are streamed from the head of the list. After each peak's
+energy word the ranks rotate up by one, so four rotations in a record
+bring the list back to its order for the handoff. The record is the peak
+list record of the interface specification with these contents:
 
 ======  ===============================================================
 Word    Contents
@@ -694,12 +709,14 @@ Case            L      R   M   Checks
 dual            64     3   2   core: capture words, correlations, cells, terms per cell
 pilot           100    2   3   core, pilot only, scale 2
 extreme         100    2   2   core, pilot only, full-scale input of both signs
-budget          16     4   2   core, R at the budget limit, no skip
+budget          64     6   2   core, R at the budget limit, no skip
 overrun         16     5   2   core, R over the budget, at least one skip
 wrap            100    2   3   core, pilot only, start addresses from 2L - 62, so
                                that every replay wraps twice
 coherent        1,100  2   3   core, K = 3 coherent terms on a strong pilot, CI
                                saturating both ways and the energy saturating
+unknown         64     3   2   core as in dual, started from unknown values instead
+                               of a random state
 job-window      1,207  19  10  3 groups across bin boundaries, 19 replays (1,216
                                cells) in each of the 30 periods, 30 captures, record
 job-pilot       64     3   2   a refused job first, then a pilot-only job with t = 37,
@@ -709,9 +726,9 @@ job-stop        64     2   2   stop on detection after the first group, t = 100,
 job-short       20     2   2   one block a bin, so every request changes bin, no skip
 job-drain       64     6   3   the largest R that the budget admits with the drain,
                                R = 7 refused first, R replays in every period
-job-drain-      64     9   2   the same in mode 1, R = 10 refused first
+job-drain-      64     6   2   the same in mode 1, R = 7 refused first
 pilot
-job-refused     66     2   2   one push breaking each refusal rule, then a job
+job-refused     98     2   2   one push breaking each refusal rule, then a job
 job-full        64     3   2   fifteen waiting, a push to the full queue, JOB_CANCEL
 job-cancel      64     2   2   JOB_CANCEL in mid-run, then a job
 job-handoff     100    3   2   blocks 6 to 8, past B = 4, offsets modulo 2L, stop on
@@ -738,24 +755,41 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_core                    15,402
-dgn_acq_sched                    3,119
-dgn_acq_jobs                     1,594
-dgn_acq_peaks                    1,685
-dgn_acq_engine (all)            23,054  17,000
+dgn_acq_taps                    10,706
+dgn_acq_replay                   2,427
+dgn_acq_drain                    2,552
+dgn_acq_capture                    713
+dgn_acq_core, own logic            502
+dgn_acq_sched                    3,090
+dgn_acq_jobs                     1,607
+dgn_acq_peaks                    1,732
+dgn_acq_engine, own logic        1,136
+dgn_acq_engine (all)            24,465  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 10 ps to spare by the layout estimate, and
-exceeds its cell budget by 6,054 cells. The job file holds five 32 x 46
-macros (412 um2), as before the request slot moved into row 18. The
-scheduler lost about 350 cells when the phase product and the code scale
-moved into the multiplier's adder, and most of its remaining area is its
-648 flops, each with its inverter and hold multiplexer. The job file
-gained about 190 cells for the registered copy of channel_generation
-that the handoff flags compare against, the request header flops, and the
-registered write word and field selects that keep the bus decode off the
-macro pins. In the whole-block synthesis (make synth) the scheduler takes
-3,170 cells and the job file 1,582, where they took 3,400 and 1,321
-before the request stream, the drain rule and the adder changes. The same
-synthesis run twice on unchanged core RTL has given core counts 490 cells
-apart, so differences of that size are not significant.
+The engine meets the clock with 17 ps to spare by the layout estimate, and
+exceeds its cell budget by 7,465 cells. The macros take 11,068 um2 (53
+macros), 330 um2 less than with the base memory of the tap sums. With the
+same synthesis settings the engine before the drain, tap and peak list
+changes gave 23,295 cells (tap sums 8,898, drain 3,044, peak list 1,625).
+The one squarer saves about 490 cells in the drain, whose accumulator
+memory of 64 x 64 tiles also brings a ten-way read multiplexer. Clearing
+the partial counters costs a gate on each of their 2,048 bits, about
+1,800 cells more in the tap sums than the free-running counters with a
+base memory, and their width cannot shrink below 8 bits with 13 products
+between spills. The peak list grew by about 110 cells, because its rank
+registers take the candidate, the entry above and the entry below, where
+the fixed slots took only the new cell.
+
+The job file holds five 32 x 46 macros (412 um2), as before the request
+slot moved into row 18. The scheduler lost about 350 cells when the phase
+product and the code scale moved into the multiplier's adder, and most of
+its remaining area is its 648 flops, each with its inverter and hold
+multiplexer. The job file gained about 190 cells for the registered copy
+of channel_generation that the handoff flags compare against, the request
+header flops, and the registered write word and field selects that keep
+the bus decode off the macro pins. In the whole-block synthesis (make
+synth) the scheduler takes 3,170 cells and the job file 1,582, where they
+took 3,400 and 1,321 before the request stream, the drain rule and the
+adder changes. Equivalent RTL has given engine totals up to about 540
+cells apart, so differences of that size are not significant.

@@ -279,11 +279,11 @@ def run_periods(dgn, periods, length, rng, signal=None, amplitude=2.0):
 
 
 def test_budget_refusal():
-    # short codes are held by the drain of a replay, 264 clocks with data and 136 without
+    # short codes are held by the drain of a replay, 264 clocks in either mode
     for length, replays, mode, refused in ((16, 1, 0, False), (16, 2, 0, True),
-                                           (16, 2, 1, False), (16, 3, 1, True),
+                                           (16, 1, 1, False), (16, 2, 1, True),
                                            (63, 6, 0, False), (63, 7, 0, True),
-                                           (63, 9, 1, False), (63, 10, 1, True),
+                                           (63, 6, 1, False), (63, 7, 1, True),
                                            (100, 10, 0, False), (100, 11, 0, True),
                                            (1207, 19, 0, False), (1206, 19, 0, True)):
         dgn = new_block(length)

@@ -47,7 +47,7 @@ assert model.requested and case.model.engine.requests
 case.read(engine.JOB_STATUS)
 case.write(IRQ_STATUS, EVENTS, expect_error=False)
 
-# At 32 chips R = 9 breaks the period budget, 9 (136 + 127) > 40 L. The code length may
+# At 32 chips R = 9 breaks the period budget, 9 (264 + 127) > 40 L. The code length may
 # change only while no channel runs, so the channel's records stay undefined until its
 # stop, but the refusal at the take is defined: the cancel frees the engine, which takes
 # the request, refuses it and stops the channel as an undetected job.

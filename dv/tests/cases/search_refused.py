@@ -35,9 +35,8 @@ def push():
 noise(SAMPLES + SAMPLES // 2)
 pushes = 0
 
-# R over the budget of L = 64 (R (max(2L, 264) + 127) > 40 L from R = 7, and with the
-# pilot alone R (max(2L, 136) + 127) > 40 L from R = 10), then every other rule; each
-# refusal shows on the next read
+# R over the budget of L = 64 (R (max(2L, 264) + 127) > 40 L from R = 7), then every
+# other rule; each refusal shows on the next read
 refusals = [dict(replays=7), dict(replays=0), dict(replays=20), dict(terms=0),
             dict(bin_count=0), dict(block_count=0), dict(mode=2), dict(mode=3),
             dict(coherent=0), dict(coherent=0, mode=1), dict(coherent=2),
@@ -50,19 +49,21 @@ for fields in refusals:
     case.write(IRQ_STATUS, JOB_REFUSED)
     noise(SAMPLES // 4)
 
-stage(replays=10, mode=1, first_bin=0, bin_count=1)
+# the pilot alone drains as long, so seven replays are refused in that mode too
+stage(replays=7, mode=1, first_bin=0, bin_count=1)
 pushes += push()
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
 case.write(IRQ_STATUS, JOB_REFUSED)
 
-# a pilot search over two periods and one over 100 at nine replays are legal jobs; a
-# refused push while they run and wait is not queued
+# a pilot search over two periods and one over 100 at six replays, the most that the
+# drain rule admits at this code, are legal jobs; a refused push while they run and wait
+# is not queued
 stage(first_bin=0, bin_count=1, block_count=1, replays=1, terms=4, coherent=2, mode=1)
 pushes += push()
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
-stage(first_bin=0, bin_count=1, block_count=9, replays=9, terms=1, coherent=100, mode=1)
+stage(first_bin=0, bin_count=1, block_count=6, replays=6, terms=1, coherent=100, mode=1)
 pushes += push()
 case.read(engine.JOB_STATUS)
 noise(SAMPLES // 4)

@@ -14,6 +14,7 @@ rtl/dgn_ram_1p.v
 rtl/dgn_ram_1r1w.v
 -f rtl/macros.f
 dv/checkers/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_peaks_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
 dv/checkers/dgn_acq_terms_checker.sv
