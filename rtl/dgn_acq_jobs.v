@@ -601,10 +601,7 @@ module dgn_acq_jobs #(
         // the request is taken here, with the settings of row 17 on the read port
         STATE_REACQ: begin
           if (reacq_taken) host_turn_reg <= 1'b1;
-          if (reacq_refused) begin
-            refused_event    <= 1'b1;
-            refused_seen_reg <= 1'b1;
-          end
+          if (reacq_refused) refused_event <= 1'b1;
           state_reg <= STATE_IDLE;
         end
 
