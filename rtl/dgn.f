@@ -12,15 +12,13 @@ rtl/dgn_lane_command.v
 rtl/dgn_lane_pipe.v
 rtl/dgn_lane_reader.v
 rtl/dgn_lane.v
-rtl/dgn_seq_registers.v
-rtl/dgn_seq_sums.v
-rtl/dgn_seq_records.v
-rtl/dgn_seq_channels.v
-rtl/dgn_seq_command.v
-rtl/dgn_seq_background.v
-rtl/dgn_seq_control.v
-rtl/dgn_seq_sync.v
-rtl/dgn_seq_reacq.v
+rtl/dgn_seq_host.v
+rtl/dgn_seq_multiplier.v
+rtl/dgn_seq_words.v
+rtl/dgn_seq_flow.v
+rtl/dgn_seq_result.v
+rtl/dgn_seq_dump.v
+rtl/dgn_seq_proc.v
 rtl/dgn_chan_seq.v
 rtl/dgn_multiplier.v
 rtl/dgn_cordic.v

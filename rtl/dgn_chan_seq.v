@@ -40,34 +40,15 @@ module dgn_chan_seq #(
     input  wire [      LANES*`DGN_SLOT_W-1:0] s_event_channel,
     input  wire [       LANES*`DGN_GEN_W-1:0] s_event_generation,
 
-    output wire [             LANES-1:0] m_ctl_valid,
-    input  wire [             LANES-1:0] m_ctl_ready,
-    output wire [    `DGN_LANE_OP_W-1:0] m_ctl_op,
-    output wire [       `DGN_SLOT_W-1:0] m_ctl_channel,
-    output wire [        `DGN_GEN_W-1:0] m_ctl_generation,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_carrier_rate,
-    output wire [       `DGN_RATE_W-1:0] m_ctl_code_rate,
-    output wire [      `DGN_PHASE_W-1:0] m_ctl_code_phase,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_data_states,
-    output wire [     2*`DGN_LFSR_W-1:0] m_ctl_pilot_states,
-    output wire [2*`DGN_SEC_INDEX_W-1:0] m_ctl_secondary,
-    output wire [                  31:0] m_ctl_arm_time,
-    output wire [    `DGN_SPACING_W-1:0] m_ctl_spacing,
-    output wire                          m_ctl_half_dump,
-    output wire [                   1:0] m_ctl_secondary_mask,
-    output wire [ `DGN_PERIOD_LOW_W-1:0] m_ctl_period,
+    output wire [      LANES-1:0] m_ctl_valid,
+    input  wire [      LANES-1:0] m_ctl_ready,
+    output wire [`DGN_WORD_W-1:0] m_ctl_data,
+    output wire                   m_ctl_last,
 
-    output wire                            m_job_valid,
-    input  wire                            m_job_ready,
-    output wire [     `DGN_JOB_TYPE_W-1:0] m_job_type,
-    output wire [      `DGN_CHANNEL_W-1:0] m_job_channel,
-    output wire [          `DGN_GEN_W-1:0] m_job_generation,
-    output wire [    `DGN_JOB_FLAGS_W-1:0] m_job_flags,
-    output wire [   `DGN_PERIOD_LOW_W-1:0] m_job_period,
-    output wire [`DGN_COHERENT_SUMS_W-1:0] m_job_sums,
-    output wire [    `DGN_HALF_SUMS_W-1:0] m_job_half_sums,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_carrier,
-    output wire [         `DGN_RATE_W-1:0] m_job_init_code,
+    output wire                   m_job_valid,
+    input  wire                   m_job_ready,
+    output wire [`DGN_WORD_W-1:0] m_job_data,
+    output wire                   m_job_last,
 
     input  wire                         s_result_valid,
     output wire                         s_result_ready,
@@ -82,16 +63,10 @@ module dgn_chan_seq #(
 
     output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
-    output wire                         m_reacq_valid,
-    input  wire                         m_reacq_ready,
-    output wire [   `DGN_CHANNEL_W-1:0] m_reacq_channel,
-    output wire [       `DGN_GEN_W-1:0] m_reacq_generation,
-    output wire [      `DGN_RATE_W-1:0] m_reacq_carrier_rate,
-    output wire [  `DGN_POSITION_W-1:0] m_reacq_position,
-    output wire [`DGN_PERIOD_LOW_W-1:0] m_reacq_period,
-    output wire [ `DGN_SEC_INDEX_W-1:0] m_reacq_pilot_index,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_data_states,
-    output wire [    2*`DGN_LFSR_W-1:0] m_reacq_pilot_states,
+    output wire                   m_reacq_valid,
+    input  wire                   m_reacq_ready,
+    output wire [`DGN_WORD_W-1:0] m_reacq_data,
+    output wire                   m_reacq_last,
 
     input  wire                       s_handoff_valid,
     output wire                       s_handoff_ready,
@@ -115,181 +90,213 @@ module dgn_chan_seq #(
 );
 
   localparam CHANNELS = LANES * LANE_CHANNELS;
+  localparam SLOT_BITS = (LANE_CHANNELS > 4) ? 3 : (LANE_CHANNELS > 2) ? 2 :
+      (LANE_CHANNELS > 1) ? 1 : 0;
 
-  // job type and transition bits of the interval word are not part of the record
-  localparam [`DGN_DATA_W-1:0] CORR_INDICES_MASK = 32'h1F1F_0F7F;
+  localparam [2:0] KIND_EVENT = 3'd0;
+  localparam [2:0] KIND_COMMAND = 3'd1;
+  localparam [2:0] KIND_RATE = 3'd2;
+  localparam [2:0] KIND_RESULT = 3'd3;
+  localparam [2:0] KIND_DUMP = 3'd4;
 
-  // channel state shared by the units
-  wire [    CHANNELS*`DGN_STATE_W-1:0] state;
-  wire [      CHANNELS*`DGN_GEN_W-1:0] generation;
-  wire [                 CHANNELS-1:0] missed_arm;
-  wire [                 CHANNELS-1:0] loop_late;
-  wire [       CHANNELS*`DGN_TP_W-1:0] interval;
-  wire [                 CHANNELS-1:0] records_enable;
-  wire [                 CHANNELS-1:0] loop_enable;
-  wire [CHANNELS*`DGN_JOB_FLAGS_W-1:0] job_flags;
-  wire [                 CHANNELS-1:0] job_pending;
-  wire [                 CHANNELS-1:0] locked;
-  wire [                 CHANNELS-1:0] inverted;
-  wire [                 CHANNELS-1:0] pilot_synced;
-  wire [                 CHANNELS-1:0] data_synced;
-  wire [                 CHANNELS-1:0] symbols_enable;
+  localparam [`DGN_SLOT_W-1:0] SLOT_MASK = LANE_CHANNELS[`DGN_SLOT_W-1:0] - 1'b1;
 
-  // registers to control
-  wire                                 command_valid;
-  wire                                 command_ready;
-  wire [           `DGN_CHANNEL_W-1:0] command_channel;
-  wire [                          1:0] command_kind;
-  wire                                 rate_valid;
-  wire                                 rate_ready;
-  wire [           `DGN_CHANNEL_W-1:0] rate_channel;
-  wire [              `DGN_RATE_W-1:0] rate_carrier;
-  wire [              `DGN_RATE_W-1:0] rate_code;
-  wire                                 ram_request;
-  wire                                 ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] ram_row;
-  wire [              `DGN_DATA_W-1:0] ram_wdata;
-  wire                                 ram_grant;
-  wire [              `DGN_DATA_W-1:0] ram_rdata;
-  wire                                 control_ram_request;
-  wire                                 host_write;
-  wire [         `DGN_CHANNEL_W+4-1:0] host_row;
-  wire                                 control_ram_write;
-  wire [         `DGN_CHANNEL_W+5-1:0] control_ram_row;
-  wire [              `DGN_DATA_W-1:0] control_ram_wdata;
-  wire                                 sync_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] sync_ram_row;
-  wire                                 reacq_ram_request;
-  wire [         `DGN_CHANNEL_W+5-1:0] reacq_ram_row;
+  function [`DGN_CHANNEL_W-1:0] lane_channel;
+    input lane;
+    input [`DGN_SLOT_W-1:0] slot;
+    reg [`DGN_CHANNEL_W-1:0] base;
+    begin
+      base = lane ? LANE_CHANNELS[`DGN_CHANNEL_W-1:0] : {`DGN_CHANNEL_W{1'b0}};
+      lane_channel = base | {1'b0, slot & SLOT_MASK};
+    end
+  endfunction
 
-  // Reacquire dumps to the request former
-  wire                                 reacq_dump;
-  wire [           `DGN_CHANNEL_W-1:0] reacq_dump_channel;
-  wire [              `DGN_DATA_W-1:0] reacq_dump_epoch;
-  wire [         `DGN_SEC_INDEX_W-1:0] reacq_dump_pilot_index;
+  // per-channel flops, the processor their one writer
+  reg  [CHANNELS*`DGN_GEN_W-1:0] generation_reg;
+  reg  [         CHANNELS*2-1:0] taken_reg;
+  reg  [           CHANNELS-1:0] applied_reg;
+  wire [         CHANNELS*2-1:0] commands_written;
+  wire [           CHANNELS-1:0] rate_writes;
+  wire [           CHANNELS-1:0] written_known;
 
-  // sums to the synchronization engine and back
-  wire                                 sync_valid;
-  wire                                 sync_done;
-  wire [           `DGN_CHANNEL_W-1:0] sync_channel;
-  wire                                 sync_pullin;
-  wire [               `DGN_SUM_W-1:0] sync_pilot;
-  wire [               `DGN_SUM_W-1:0] sync_data;
-  wire [        `DGN_PERIOD_LOW_W-1:0] sync_period;
-  wire [          `DGN_JOB_TYPE_W-1:0] sync_type;
-  wire [                          1:0] sync_transition;
-  wire                                 op_valid;
-  wire                                 op_ready;
-  wire [           `DGN_CHANNEL_W-1:0] op_channel;
-  wire [                          1:0] op_mask;
-  wire [       2*`DGN_SEC_INDEX_W-1:0] op_indices;
-  wire [        `DGN_PERIOD_LOW_W-1:0] op_period;
-  wire                                 flag_valid;
-  wire [           `DGN_CHANNEL_W-1:0] flag_channel;
-  wire                                 flag_pilot;
-  wire                                 flag_data;
-  wire                                 flag_inverted;
+  // receivers' ready, registered so that no valid depends on a ready in the same clock
+  reg  [              LANES-1:0] ctl_room_reg;
+  reg                            job_room_reg;
+  reg                            reacq_room_reg;
 
-  // soft symbols
-  wire                                 symbol_valid;
-  wire                                 symbol_ready;
-  wire                                 symbol_locked;
-  wire [           `DGN_CHANNEL_W-1:0] symbol_channel;
-  wire [              `DGN_DATA_W-1:0] symbol_word;
-  wire [              `DGN_DATA_W-1:0] symbol_value;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_room_reg   <= {LANES{1'b0}};
+      job_room_reg   <= 1'b0;
+      reacq_room_reg <= 1'b0;
+    end else begin
+      ctl_room_reg   <= m_ctl_ready & ~m_ctl_valid;
+      job_room_reg   <= m_job_ready && !m_job_valid;
+      reacq_room_reg <= m_reacq_ready && !m_reacq_valid;
+    end
+  end
 
-  // control to sums and records
-  wire                                 clear_valid;
-  wire [           `DGN_CHANNEL_W-1:0] clear_channel;
-  wire                                 status_valid;
-  wire                                 status_ready;
-  wire [           `DGN_CHANNEL_W-1:0] status_channel;
-  wire [              `DGN_DATA_W-1:0] status_word;
-  wire [              `DGN_RATE_W-1:0] status_carrier;
-  wire [              `DGN_RATE_W-1:0] status_code;
-  wire [               `DGN_CN0_W-1:0] status_cn0;
-  wire                                 clear_skip;
+  // host work waiting, a command only with room at its lane and the loop processor
+  reg     [CHANNELS-1:0] host_ready;
+  integer                c;
 
-  // loop jobs of the executor
-  wire                                 exec_job_valid;
-  wire                                 exec_job_ready;
-  wire [          `DGN_JOB_TYPE_W-1:0] exec_job_type;
-  wire [           `DGN_CHANNEL_W-1:0] exec_job_channel;
-  wire [               `DGN_GEN_W-1:0] exec_job_generation;
-  wire [         `DGN_JOB_FLAGS_W-1:0] exec_job_flags;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_carrier;
-  wire [              `DGN_RATE_W-1:0] exec_job_init_code;
+  always @(*) begin
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] &&
+          (((commands_written[c*2+:2] != taken_reg[c*2+:2]) && job_room_reg) ||
+           (rate_writes[c] != applied_reg[c]));
+    end
+  end
 
-  // finished intervals
-  wire                                 track_valid;
-  wire                                 track_ready;
-  wire                                 track_locked;
-  wire                                 corr_valid;
-  wire                                 corr_ready;
-  wire                                 corr_locked;
-  wire [           `DGN_CHANNEL_W-1:0] out_channel;
-  wire [                          1:0] job_transition;
-  wire [         `DGN_JOB_FLAGS_W-1:0] out_flags;
-  wire [              `DGN_DATA_W-1:0] out_epoch;
-  wire [              `DGN_DATA_W-1:0] out_indices;
-  wire [     `DGN_COHERENT_SUMS_W-1:0] out_sums;
-  wire [         `DGN_HALF_SUMS_W-1:0] out_half_sums;
+  // event arbiter: lane events, host work, results, then dumps
+  wire                         proc_idle;
+  wire                         event_done;
+  reg                          held_reg;
+  reg     [               2:0] kind_reg;
+  reg     [`DGN_CHANNEL_W-1:0] channel_reg;
+  reg                          lane_reg;
+  reg     [`DGN_CHANNEL_W-1:0] host_last_reg;
+  reg                          dump_last_reg;
+  reg                          take;
+  reg     [               2:0] take_kind;
+  reg     [`DGN_CHANNEL_W-1:0] take_channel;
+  reg                          take_lane;
+  reg                          found;
+  integer                      i;
+  integer                      candidate;
 
-  dgn_seq_registers #(
-      .CHANNELS(CHANNELS)
-  ) u_registers (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_cfg_valid      (s_cfg_valid),
-      .s_cfg_write      (s_cfg_write),
-      .s_cfg_addr       (s_cfg_addr),
-      .s_cfg_wdata      (s_cfg_wdata),
-      .s_cfg_ack        (s_cfg_ack),
-      .s_cfg_error      (s_cfg_error),
-      .s_cfg_rdata      (s_cfg_rdata),
-      .state            (state),
-      .generation       (generation),
-      .missed_arm       (missed_arm),
-      .loop_late        (loop_late),
-      .locked           (locked),
-      .inverted         (inverted),
-      .pilot_synced     (pilot_synced),
-      .data_synced      (data_synced),
-      .m_command_valid  (command_valid),
-      .m_command_ready  (command_ready),
-      .m_command_channel(command_channel),
-      .m_command_kind   (command_kind),
-      .m_rate_valid     (rate_valid),
-      .m_rate_ready     (rate_ready),
-      .m_rate_channel   (rate_channel),
-      .m_rate_carrier   (rate_carrier),
-      .m_rate_code      (rate_code),
-      .s_ram_request    (ram_request),
-      .s_ram_write      (ram_write),
-      .s_ram_row        (ram_row),
-      .s_ram_wdata      (ram_wdata),
-      .s_ram_host_write (host_write),
-      .s_ram_host_row   (host_row),
-      .s_ram_grant      (ram_grant),
-      .ram_rdata        (ram_rdata)
+  always @(*) begin
+    candidate = 0;
+    take = 1'b0;
+    take_kind = KIND_DUMP;
+    take_channel = {`DGN_CHANNEL_W{1'b0}};
+    take_lane = 1'b0;
+    found = 1'b0;
+    for (i = LANES - 1; i >= 0; i = i - 1) begin
+      if (s_event_valid[i]) begin
+        found = 1'b1;
+        take_kind = KIND_EVENT;
+        take_lane = i[0];
+        take_channel = lane_channel(i[0], s_event_channel[i*`DGN_SLOT_W+:`DGN_SLOT_W]);
+      end
+    end
+    if (!found) begin
+      for (i = CHANNELS; i >= 1; i = i - 1) begin
+        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
+        if (host_ready[candidate]) begin
+          found = 1'b1;
+          take_channel = candidate[`DGN_CHANNEL_W-1:0];
+          take_kind = (commands_written[candidate*2+:2] != taken_reg[candidate*2+:2]) ?
+              KIND_COMMAND : KIND_RATE;
+        end
+      end
+    end
+    if (!found && s_result_valid) begin
+      found = 1'b1;
+      take_kind = KIND_RESULT;
+      take_channel = s_result_channel;
+    end
+    if (!found) begin
+      for (i = LANES; i >= 1; i = i - 1) begin
+        candidate = ({31'd0, dump_last_reg} + i) % LANES;
+        if (s_dump_valid[candidate]) begin
+          found = 1'b1;
+          take_kind = KIND_DUMP;
+          take_lane = candidate[0];
+          take_channel =
+              lane_channel(candidate[0], s_dump_channel[candidate*`DGN_SLOT_W+:`DGN_SLOT_W]);
+        end
+      end
+    end
+    take = found && proc_idle && !held_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 1'b0;
+      kind_reg <= KIND_EVENT;
+      channel_reg <= {`DGN_CHANNEL_W{1'b0}};
+      lane_reg <= 1'b0;
+      host_last_reg <= CHANNELS - 1;
+      dump_last_reg <= 1'b0;
+    end else begin
+      if (take) begin
+        held_reg <= 1'b1;
+        kind_reg <= take_kind;
+        channel_reg <= take_channel;
+        lane_reg <= take_lane;
+        if ((take_kind == KIND_COMMAND) || (take_kind == KIND_RATE)) host_last_reg <= take_channel;
+        if (take_kind == KIND_DUMP) dump_last_reg <= take_lane;
+      end else if (event_done) begin
+        held_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign s_dump_ready = (event_done && (kind_reg == KIND_DUMP)) ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_reg) :
+      {LANES{1'b0}};
+  assign s_event_ready = (event_done && (kind_reg == KIND_EVENT)) ?
+      ({{(LANES - 1) {1'b0}}, 1'b1} << lane_reg) : {LANES{1'b0}};
+  assign s_result_ready = event_done && (kind_reg == KIND_RESULT);
+
+  // payload of the held event, read from its port
+  wire [`DGN_GEN_W-1:0] held_generation =
+      (kind_reg == KIND_RESULT) ? s_result_generation :
+      (kind_reg == KIND_EVENT) ? s_event_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W] :
+      s_dump_generation[lane_reg*`DGN_GEN_W+:`DGN_GEN_W];
+
+  wire ctl_lane = channel_reg >= LANE_CHANNELS[`DGN_CHANNEL_W-1:0];
+
+  // context memory
+  wire host_take;
+  wire host_read;
+  wire [9:0] host_row;
+  wire [63:0] host_wdata;
+  wire [63:0] host_wmask;
+  wire proc_read;
+  wire [9:0] proc_read_row;
+  wire proc_write;
+  wire [9:0] proc_write_row;
+  wire [63:0] proc_wdata;
+  wire [63:0] proc_wmask;
+  wire [63:0] ram_rdata;
+  wire proc_flag_read;
+  wire proc_read_pending;
+  wire [15:0] written_flags;
+  wire stream_lock;
+  wire sweep_done;
+
+  wire host_write = host_take && !host_read;
+  wire ram_read = host_read || proc_read;
+  wire ram_write = host_write || proc_write;
+
+  dgn_ram_1r1w #(
+      .DEPTH (CHANNELS * 64),
+      .WIDTH (64),
+      .ADDR_W(10)
+  ) u_context (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(host_read ? host_row : proc_read_row),
+      .rd_data(ram_rdata),
+      .wr_en  (ram_write),
+      .wr_addr(host_write ? host_row : proc_write_row),
+      .wr_data(host_write ? host_wdata : proc_wdata),
+      .wr_mask(host_write ? host_wmask : proc_wmask)
   );
 
-  dgn_seq_control #(
-      .LANES        (LANES),
-      .LANE_CHANNELS(LANE_CHANNELS)
-  ) u_control (
+  dgn_seq_host #(
+      .CHANNELS(CHANNELS)
+  ) u_host (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .s_frame_period        (s_frame_period),
-      .s_command_valid       (command_valid),
-      .s_command_ready       (command_ready),
-      .s_command_channel     (command_channel),
-      .s_command_kind        (command_kind),
-      .s_rate_valid          (rate_valid),
-      .s_rate_ready          (rate_ready),
-      .s_rate_channel        (rate_channel),
-      .s_rate_carrier        (rate_carrier),
-      .s_rate_code           (rate_code),
+      .s_cfg_valid           (s_cfg_valid),
+      .s_cfg_write           (s_cfg_write),
+      .s_cfg_addr            (s_cfg_addr),
+      .s_cfg_wdata           (s_cfg_wdata),
+      .s_cfg_ack             (s_cfg_ack),
+      .s_cfg_error           (s_cfg_error),
+      .s_cfg_rdata           (s_cfg_rdata),
       .s_handoff_valid       (s_handoff_valid),
       .s_handoff_ready       (s_handoff_ready),
       .s_handoff_channel     (s_handoff_channel),
@@ -300,313 +307,138 @@ module dgn_chan_seq #(
       .s_handoff_arm_time    (s_handoff_arm_time),
       .s_handoff_data_states (s_handoff_data_states),
       .s_handoff_pilot_states(s_handoff_pilot_states),
-      .m_ram_request         (control_ram_request),
-      .m_ram_write           (control_ram_write),
-      .m_ram_host_write      (host_write),
-      .m_ram_host_row        (host_row),
-      .m_ram_row             (control_ram_row),
-      .m_ram_wdata           (control_ram_wdata),
-      .m_ram_grant           (ram_grant),
+      .generation            (generation_reg),
+      .commands_taken        (taken_reg),
+      .command_busy          (held_reg && (kind_reg == KIND_COMMAND)),
+      .busy_channel          (channel_reg),
+      .stream_lock           (stream_lock),
+      .proc_read             (proc_read),
+      .proc_write            (proc_write),
+      .proc_read_pending     (proc_read_pending),
+      .proc_read_row         (proc_read_row),
+      .proc_write_row        (proc_write_row),
+      .sweep_done            (sweep_done),
+      .commands_written      (commands_written),
+      .rate_writes           (rate_writes),
+      .host_take             (host_take),
+      .host_read             (host_read),
+      .host_row              (host_row),
+      .host_wdata            (host_wdata),
+      .host_wmask            (host_wmask),
       .ram_rdata             (ram_rdata),
-      .s_event_valid         (s_event_valid),
-      .s_event_ready         (s_event_ready),
-      .s_event_type          (s_event_type),
-      .s_event_channel       (s_event_channel),
-      .s_event_generation    (s_event_generation),
-      .s_result_valid        (s_result_valid),
-      .s_result_ready        (s_result_ready),
-      .s_result_channel      (s_result_channel),
-      .s_result_generation   (s_result_generation),
-      .s_result_carrier_rate (s_result_carrier_rate),
-      .s_result_code_rate    (s_result_code_rate),
-      .s_result_period       (s_result_period),
-      .s_result_lock         (s_result_lock),
-      .s_result_lock_change  (s_result_lock_change),
-      .s_result_cn0          (s_result_cn0),
-      .result_transition     (job_transition),
-      .s_op_valid            (op_valid),
-      .s_op_ready            (op_ready),
-      .s_op_channel          (op_channel),
-      .s_op_mask             (op_mask),
-      .s_op_indices          (op_indices),
-      .s_op_period           (op_period),
-      .flag_valid            (flag_valid),
-      .flag_channel          (flag_channel),
-      .flag_pilot            (flag_pilot),
-      .flag_data             (flag_data),
-      .flag_inverted         (flag_inverted),
-      .m_ctl_valid           (m_ctl_valid),
-      .m_ctl_ready           (m_ctl_ready),
-      .m_ctl_op              (m_ctl_op),
-      .m_ctl_channel         (m_ctl_channel),
-      .m_ctl_generation      (m_ctl_generation),
-      .m_ctl_carrier_rate    (m_ctl_carrier_rate),
-      .m_ctl_code_rate       (m_ctl_code_rate),
-      .m_ctl_code_phase      (m_ctl_code_phase),
-      .m_ctl_data_states     (m_ctl_data_states),
-      .m_ctl_pilot_states    (m_ctl_pilot_states),
-      .m_ctl_secondary       (m_ctl_secondary),
-      .m_ctl_arm_time        (m_ctl_arm_time),
-      .m_ctl_spacing         (m_ctl_spacing),
-      .m_ctl_half_dump       (m_ctl_half_dump),
-      .m_ctl_secondary_mask  (m_ctl_secondary_mask),
-      .m_ctl_period          (m_ctl_period),
-      .m_job_valid           (exec_job_valid),
-      .m_job_ready           (exec_job_ready),
-      .m_job_type            (exec_job_type),
-      .m_job_channel         (exec_job_channel),
-      .m_job_generation      (exec_job_generation),
-      .m_job_flags           (exec_job_flags),
-      .m_job_init_carrier    (exec_job_init_carrier),
-      .m_job_init_code       (exec_job_init_code),
-      .m_status_valid        (status_valid),
-      .m_status_ready        (status_ready),
-      .m_status_channel      (status_channel),
-      .m_status_word         (status_word),
-      .m_status_carrier      (status_carrier),
-      .m_status_code         (status_code),
-      .m_status_cn0          (status_cn0),
-      .m_clear_valid         (clear_valid),
-      .m_clear_channel       (clear_channel),
-      .m_clear_skip          (clear_skip),
-      .state                 (state),
-      .generation            (generation),
-      .missed_arm            (missed_arm),
-      .loop_late             (loop_late),
-      .interval              (interval),
-      .records_enable        (records_enable),
-      .loop_enable           (loop_enable),
-      .job_flags             (job_flags),
-      .job_pending           (job_pending),
-      .locked                (locked),
-      .inverted              (inverted),
-      .pilot_synced          (pilot_synced),
-      .data_synced           (data_synced),
-      .symbols_enable        (symbols_enable),
-      .state_change_event    (state_change_event),
-      .lock_change_event     (lock_change_event),
-      .missed_arm_event      (missed_arm_event)
+      .proc_flag_read        (proc_flag_read),
+      .proc_flag_channel     (proc_read_row[9:6]),
+      .written_flags         (written_flags),
+      .written_known         (written_known)
   );
 
-  // staging memory: the control unit, the synchronization engine, then the request former
-  assign ram_request = control_ram_request || sync_ram_request || reacq_ram_request;
-  assign ram_write = control_ram_request && control_ram_write;
-  assign ram_row = control_ram_request ? control_ram_row :
-      sync_ram_request ? sync_ram_row : reacq_ram_row;
-  assign ram_wdata = control_ram_wdata;
-  wire sync_ram_grant = ram_grant && !control_ram_request;
-  wire reacq_ram_grant = ram_grant && !control_ram_request && !sync_ram_request;
+  // processor
+  wire                  command_taken;
+  wire                  rate_taken;
+  wire                  generation_write;
+  wire [`DGN_GEN_W-1:0] generation_next;
+  wire [           1:0] stream_target;
+  wire                  stream_valid;
+  wire [          31:0] stream_data;
+  wire                  stream_last;
 
-  dgn_seq_sync #(
-      .CHANNELS(CHANNELS)
-  ) u_sync (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_start_valid   (sync_valid),
-      .s_start_done    (sync_done),
-      .s_start_channel (sync_channel),
-      .s_start_pullin  (sync_pullin),
-      .s_start_pilot   (sync_pilot),
-      .s_start_data    (sync_data),
-      .s_start_period  (sync_period),
-      .done_type       (sync_type),
-      .done_transition (sync_transition),
-      .sec_data        (sec_data),
-      .sec_data_length (sec_data_length),
-      .sec_pilot       (sec_pilot),
-      .sec_pilot_length(sec_pilot_length),
-      .m_ram_request   (sync_ram_request),
-      .m_ram_row       (sync_ram_row),
-      .m_ram_grant     (sync_ram_grant),
-      .ram_rdata       (ram_rdata),
-      .s_clear_valid   (clear_valid),
-      .s_clear_channel (clear_channel),
-      .m_op_valid      (op_valid),
-      .m_op_ready      (op_ready),
-      .m_op_channel    (op_channel),
-      .m_op_mask       (op_mask),
-      .m_op_indices    (op_indices),
-      .m_op_period     (op_period),
-      .flag_valid      (flag_valid),
-      .flag_channel    (flag_channel),
-      .flag_pilot      (flag_pilot),
-      .flag_data       (flag_data),
-      .flag_inverted   (flag_inverted)
-  );
-
-  dgn_seq_sums #(
+  dgn_seq_proc #(
       .LANES        (LANES),
-      .LANE_CHANNELS(LANE_CHANNELS)
-  ) u_sums (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_dump_valid      (s_dump_valid),
-      .s_dump_ready      (s_dump_ready),
-      .s_dump_channel    (s_dump_channel),
-      .s_dump_generation (s_dump_generation),
-      .s_dump_half       (s_dump_half),
-      .s_dump_sums       (s_dump_sums),
-      .s_dump_data_chip  (s_dump_data_chip),
-      .s_dump_pilot_chip (s_dump_pilot_chip),
-      .s_dump_data_index (s_dump_data_index),
-      .s_dump_pilot_index(s_dump_pilot_index),
-      .s_dump_position   (s_dump_position),
-      .s_dump_period     (s_dump_period),
-      .state             (state),
-      .generation        (generation),
-      .interval          (interval),
-      .records_enable    (records_enable),
-      .loop_enable       (loop_enable),
-      .job_flags         (job_flags),
-      .inverted          (inverted),
-      .symbols_enable    (symbols_enable),
-      .sec_data_length   (sec_data_length),
-      .s_clear_valid     (clear_valid),
-      .s_clear_channel   (clear_channel),
-      .s_clear_skip      (clear_skip),
-      .m_sync_valid      (sync_valid),
-      .m_sync_done       (sync_done),
-      .m_sync_channel    (sync_channel),
-      .m_sync_pullin     (sync_pullin),
-      .m_sync_pilot      (sync_pilot),
-      .m_sync_data       (sync_data),
-      .m_sync_period     (sync_period),
-      .sync_type         (sync_type),
-      .sync_transition   (sync_transition),
-      .reacq_dump        (reacq_dump),
-      .reacq_channel     (reacq_dump_channel),
-      .reacq_epoch       (reacq_dump_epoch),
-      .reacq_pilot_index (reacq_dump_pilot_index),
-      .m_symbol_valid    (symbol_valid),
-      .m_symbol_ready    (symbol_ready),
-      .m_symbol_locked   (symbol_locked),
-      .m_symbol_channel  (symbol_channel),
-      .m_symbol_word     (symbol_word),
-      .m_symbol_value    (symbol_value),
-      .m_track_valid     (track_valid),
-      .m_track_ready     (track_ready),
-      .m_track_locked    (track_locked),
-      .m_corr_valid      (corr_valid),
-      .m_corr_ready      (corr_ready),
-      .m_corr_locked     (corr_locked),
-      .out_channel       (out_channel),
-      .out_flags         (out_flags),
-      .out_epoch         (out_epoch),
-      .out_indices       (out_indices),
-      .out_sums          (out_sums),
-      .out_half_sums     (out_half_sums)
+      .LANE_CHANNELS(LANE_CHANNELS),
+      .SLOT_BITS    (SLOT_BITS),
+      .CHANNELS     (CHANNELS)
+  ) u_proc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .frame_period       (s_frame_period),
+      .sec_data           (sec_data),
+      .sec_data_length    (sec_data_length),
+      .sec_pilot          (sec_pilot),
+      .sec_pilot_length   (sec_pilot_length),
+      .event_kind         (kind_reg),
+      .event_lane_kind    (s_event_type[lane_reg*`DGN_LANE_EVENT_W+:`DGN_LANE_EVENT_W]),
+      .event_channel      (channel_reg),
+      .event_take         (held_reg),
+      .event_generation   (held_generation),
+      .dump_half          (s_dump_half[lane_reg]),
+      .dump_sums          (s_dump_sums[lane_reg*`DGN_DUMP_SUMS_W+:`DGN_DUMP_SUMS_W]),
+      .dump_data_chip     (s_dump_data_chip[lane_reg]),
+      .dump_pilot_chip    (s_dump_pilot_chip[lane_reg]),
+      .dump_data_index    (s_dump_data_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+      .dump_pilot_index   (s_dump_pilot_index[lane_reg*`DGN_SEC_INDEX_W+:`DGN_SEC_INDEX_W]),
+      .dump_position      (s_dump_position[lane_reg*`DGN_POSITION_W+:`DGN_POSITION_W]),
+      .dump_period        (s_dump_period[lane_reg*`DGN_PERIOD_LOW_W+:`DGN_PERIOD_LOW_W]),
+      .result_carrier_rate(s_result_carrier_rate),
+      .result_code_rate   (s_result_code_rate),
+      .result_period      (s_result_period),
+      .result_lock        (s_result_lock),
+      .result_lock_change (s_result_lock_change),
+      .result_cn0         (s_result_cn0),
+      .event_done         (event_done),
+      .idle               (proc_idle),
+      .written_flags      (written_flags),
+      .channel_known      (written_known[proc_read_row[9:6]]),
+      .command_parity     (taken_reg[channel_reg*2]),
+      .flag_read          (proc_flag_read),
+      .read_pending       (proc_read_pending),
+      .stream_lock        (stream_lock),
+      .sweep_done         (sweep_done),
+      .command_taken      (command_taken),
+      .rate_taken         (rate_taken),
+      .generation         (generation_reg[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]),
+      .generation_write   (generation_write),
+      .generation_next    (generation_next),
+      .ram_read           (proc_read),
+      .ram_read_row       (proc_read_row),
+      .ram_rdata          (ram_rdata),
+      .ram_write          (proc_write),
+      .ram_write_row      (proc_write_row),
+      .ram_wdata          (proc_wdata),
+      .ram_wmask          (proc_wmask),
+      .ctl_ready          (m_ctl_ready[ctl_lane]),
+      .job_ready          (m_job_ready),
+      .reacq_ready        (m_reacq_ready),
+      .rec_ready          (m_rec_ready),
+      .ctl_room           (ctl_room_reg[ctl_lane]),
+      .job_room           (job_room_reg),
+      .reacq_room         (reacq_room_reg),
+      .stream_target      (stream_target),
+      .stream_valid       (stream_valid),
+      .stream_data        (stream_data),
+      .stream_last        (stream_last),
+      .state_change_event (state_change_event),
+      .lock_change_event  (lock_change_event),
+      .missed_arm_event   (missed_arm_event)
   );
-
-  dgn_seq_reacq #(
-      .CHANNELS(CHANNELS)
-  ) u_reacq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_dump_valid        (reacq_dump),
-      .s_dump_channel      (reacq_dump_channel),
-      .s_dump_epoch        (reacq_dump_epoch),
-      .s_dump_pilot_index  (reacq_dump_pilot_index),
-      .generation          (generation),
-      .s_clear_valid       (clear_valid),
-      .s_clear_channel     (clear_channel),
-      .m_ram_request       (reacq_ram_request),
-      .m_ram_row           (reacq_ram_row),
-      .m_ram_grant         (reacq_ram_grant),
-      .ram_rdata           (ram_rdata),
-      .m_reacq_valid       (m_reacq_valid),
-      .m_reacq_ready       (m_reacq_ready),
-      .m_reacq_channel     (m_reacq_channel),
-      .m_reacq_generation  (m_reacq_generation),
-      .m_reacq_carrier_rate(m_reacq_carrier_rate),
-      .m_reacq_position    (m_reacq_position),
-      .m_reacq_period      (m_reacq_period),
-      .m_reacq_pilot_index (m_reacq_pilot_index),
-      .m_reacq_data_states (m_reacq_data_states),
-      .m_reacq_pilot_states(m_reacq_pilot_states)
-  );
-
-  assign channel_generation = generation;
-
-  dgn_seq_records u_records (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_status_valid  (status_valid),
-      .s_status_ready  (status_ready),
-      .s_status_channel(status_channel),
-      .s_status_word   (status_word),
-      .s_status_carrier(status_carrier),
-      .s_status_code   (status_code),
-      .s_status_cn0    (status_cn0),
-      .s_corr_valid    (corr_valid),
-      .s_corr_ready    (corr_ready),
-      .s_corr_locked   (corr_locked),
-      .s_corr_channel  (out_channel),
-      .s_corr_epoch    (out_epoch),
-      .s_corr_indices  (out_indices & CORR_INDICES_MASK),
-      .s_corr_sums     (out_sums),
-      .s_symbol_valid  (symbol_valid),
-      .s_symbol_ready  (symbol_ready),
-      .s_symbol_locked (symbol_locked),
-      .s_symbol_channel(symbol_channel),
-      .s_symbol_word   (symbol_word),
-      .s_symbol_value  (symbol_value),
-      .m_rec_valid     (m_rec_valid),
-      .m_rec_ready     (m_rec_ready),
-      .m_rec_data      (m_rec_data),
-      .m_rec_last      (m_rec_last),
-      .job_valid       (m_job_valid),
-      .job_channel     (m_job_channel),
-      .job_generation  (m_job_generation)
-  );
-
-  // loop job port, INIT, STOP and RESUME jobs go first and hold back the channel's
-  // interval jobs
-  localparam [1:0] JOB_NONE = 2'd0;
-  localparam [1:0] JOB_EXEC = 2'd1;
-  localparam [1:0] JOB_TRACK = 2'd2;
-
-  reg [1:0] job_owner_reg;
-  reg [1:0] job_owner_next;
-  wire job_transfer = m_job_valid && m_job_ready;
-  wire job_exec = job_owner_reg == JOB_EXEC;
-  wire job_track = job_owner_reg == JOB_TRACK;
-
-  always @(*) begin
-    job_owner_next = job_owner_reg;
-    if (job_owner_reg == JOB_NONE) begin
-      if (exec_job_valid) job_owner_next = JOB_EXEC;
-      else if (track_valid && !job_pending[out_channel]) job_owner_next = JOB_TRACK;
-    end else if (job_transfer) begin
-      job_owner_next = JOB_NONE;
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_owner_reg <= JOB_NONE;
+      generation_reg <= {(CHANNELS * `DGN_GEN_W) {1'b0}};
+      taken_reg <= {(CHANNELS * 2) {1'b0}};
+      applied_reg <= {CHANNELS{1'b0}};
     end else begin
-      job_owner_reg <= job_owner_next;
+      if (generation_write) generation_reg[channel_reg*`DGN_GEN_W+:`DGN_GEN_W] <= generation_next;
+      if (command_taken) taken_reg[channel_reg*2+:2] <= taken_reg[channel_reg*2+:2] + 2'd1;
+      if (rate_taken) applied_reg[channel_reg] <= rate_writes[channel_reg];
     end
   end
 
-  assign m_job_valid = job_owner_reg != JOB_NONE;
-  assign m_job_type = job_exec ? exec_job_type : out_indices[31:29];
-  assign m_job_channel = job_exec ? exec_job_channel : out_channel;
-  assign m_job_generation = job_exec ? exec_job_generation : out_indices[11:8];
-  assign m_job_flags = job_exec ? exec_job_flags : out_flags;
-  assign m_job_period = job_track ? out_epoch[31:16] : {`DGN_PERIOD_LOW_W{1'b0}};
-  assign m_job_sums = job_track ? out_sums : {`DGN_COHERENT_SUMS_W{1'b0}};
-  assign m_job_half_sums = job_track ? out_half_sums : {`DGN_HALF_SUMS_W{1'b0}};
+  assign channel_generation = generation_reg;
 
-  // a result belongs to the interval job still on the port
-  assign job_transition = (job_track && (s_result_channel == out_channel)) ?
-      out_indices[22:21] : 2'd0;
-  assign m_job_init_carrier = job_exec ? exec_job_init_carrier : {`DGN_RATE_W{1'b0}};
-  assign m_job_init_code = job_exec ? exec_job_init_code : {`DGN_RATE_W{1'b0}};
+  // output streams
 
-  assign exec_job_ready = job_exec && job_transfer;
-  assign track_ready = job_track && job_transfer;
-  assign track_locked = job_track;
-
+  assign m_ctl_valid = (stream_valid && (stream_target == 2'd1)) ?
+      ({{(LANES - 1) {1'b0}}, 1'b1} << ctl_lane) : {LANES{1'b0}};
+  assign m_ctl_data = stream_data;
+  assign m_ctl_last = stream_last;
+  assign m_job_valid = stream_valid && (stream_target == 2'd0);
+  assign m_job_data = stream_data;
+  assign m_job_last = stream_last;
+  assign m_reacq_valid = stream_valid && (stream_target == 2'd2);
+  assign m_reacq_data = stream_data;
+  assign m_reacq_last = stream_last;
+  assign m_rec_valid = stream_valid && (stream_target == 2'd3);
+  assign m_rec_data = stream_data;
+  assign m_rec_last = stream_last;
 
 endmodule

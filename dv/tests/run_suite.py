@@ -13,6 +13,7 @@ LOGS = ROOT / "build" / "suite"
 LANE_SEEDS = (1, 2, 3)
 ENGINE_SEEDS = (1, 2, 3)
 LOOP_SEEDS = (1, 2)
+SEQ_SEEDS = (1, 2)
 TIMEOUT_S = 1500
 
 
@@ -23,6 +24,8 @@ def test_list():
         tests[f"lane_seed{seed}"] = [sys.executable, "dv/unit/lane/run.py", "--seed", str(seed)]
     for seed in LOOP_SEEDS:
         tests[f"loop_seed{seed}"] = [sys.executable, "dv/unit/loop/run.py", "--seed", str(seed)]
+    for seed in SEQ_SEEDS:
+        tests[f"seq_seed{seed}"] = [sys.executable, "dv/unit/seq/run.py", "--seed", str(seed)]
     for seed in ENGINE_SEEDS:
         tests[f"engine_seed{seed}"] = [sys.executable, "dv/unit/engine/run.py", "--seed", str(seed)]
     for path in sorted(CASES.glob("*.py")):

@@ -1,0 +1,169 @@
+`ifndef DGN_SEQ_CONTEXT_VH
+`define DGN_SEQ_CONTEXT_VH
+
+// context words of a channel, word w in row w / 2
+`define SEQ_W_COMMAND 7'd0
+`define SEQ_W_CONFIG 7'd1
+`define SEQ_W_STATUS_INTERVAL 7'd2
+`define SEQ_W_ARM_TIME 7'd3
+`define SEQ_W_INIT_CARRIER 7'd4
+`define SEQ_W_INIT_CODE 7'd5
+`define SEQ_W_INIT_PHASE 7'd6
+`define SEQ_W_INIT_DATA 7'd7
+`define SEQ_W_INIT_PILOT 7'd8
+`define SEQ_W_INIT_SECONDARY 7'd9
+`define SEQ_W_RATE_CARRIER 7'd10
+`define SEQ_W_RATE_CODE 7'd11
+`define SEQ_W_PULLIN_CONFIG 7'd13
+`define SEQ_W_SYNC_CONFIG 7'd14
+`define SEQ_W_SYNC_THRESHOLD 7'd15
+`define SEQ_W_STATUS 7'd16
+`define SEQ_W_ACTIVE 7'd17
+`define SEQ_W_POSITIONS 7'd18
+`define SEQ_W_COUNTS 7'd19
+`define SEQ_W_LATEST_CARRIER 7'd20
+`define SEQ_W_LATEST_CODE 7'd21
+`define SEQ_W_RECORDED_CARRIER 7'd22
+`define SEQ_W_RECORDED_CODE 7'd23
+`define SEQ_W_SYMBOL 7'd24
+`define SEQ_W_PROGRESS 7'd26
+`define SEQ_W_ENERGIES 7'd28
+`define SEQ_W_SUMS 7'd32
+`define SEQ_W_HALF 7'd44
+
+// rows
+`define SEQ_ROW_W 6
+`define SEQ_ROW_HOST_LAST 6'd7
+`define SEQ_ROW_STATUS 6'd8
+`define SEQ_ROW_POSITIONS 6'd9
+`define SEQ_ROW_LATEST 6'd10
+`define SEQ_ROW_RECORDED 6'd11
+`define SEQ_ROW_SYMBOL 6'd12
+`define SEQ_ROW_PROGRESS 6'd13
+`define SEQ_ROW_PILOT_ENERGY 6'd14
+`define SEQ_ROW_DATA_ENERGY 6'd15
+`define SEQ_ROW_PILOT_FIRST 6'd32
+`define SEQ_ROW_DATA_FIRST 6'd52
+
+// positions word
+`define SEQ_POS_COUNT 6:0
+`define SEQ_POS_ALIGNED 7
+`define SEQ_POS_SYMBOL_NEXT 12:8
+`define SEQ_POS_SYMBOL_OPEN 13
+`define SEQ_POS_SKIP 14
+`define SEQ_POS_REQUESTED 15
+`define SEQ_POS_HALF_SEEN 16
+`define SEQ_POS_JOB_PENDING 17
+`define SEQ_POS_JOB_TYPE 20:18
+`define SEQ_POS_MOVE 22:21
+`define SEQ_POS_HALF_PENDING 23
+`define SEQ_POS_SPACING_PENDING 24
+`define SEQ_POS_STOP_PENDING 25
+
+`define SEQ_MOVE_NONE 2'd0
+`define SEQ_MOVE_NH_SYNC 2'd1
+`define SEQ_MOVE_TRACK 2'd2
+`define SEQ_MOVE_FALLBACK 2'd3
+
+// progress word of an NH sync component
+`define SEQ_PROG_LAPS 8:0
+`define SEQ_PROG_PHASE 13:9
+`define SEQ_PROG_TRIES 17:14
+`define SEQ_PROG_BEST 22:18
+`define SEQ_PROG_ACCEPTED 23
+`define SEQ_PROG_TAKEN 24
+`define SEQ_PROG_NEGATIVE 25
+`define SEQ_PROG_INDEX 30:26
+`define SEQ_PROG_PENDING 31
+
+// status word, CHANNEL_STATUS layout in [13:0]
+`define SEQ_STATUS_STATE 2:0
+`define SEQ_STATUS_GENERATION 7:4
+`define SEQ_STATUS_LOCK 8
+`define SEQ_STATUS_MISSED 9
+`define SEQ_STATUS_LATE 10
+`define SEQ_STATUS_INVERTED 11
+`define SEQ_STATUS_PILOT_SYNC 12
+`define SEQ_STATUS_DATA_SYNC 13
+`define SEQ_STATUS_NOTE 31:16
+
+// active CONFIG copy, the mode in force in an unused field
+`define SEQ_ACTIVE_MODE 6:5
+
+// output streams, target in [4:3]
+`define SEQ_STREAM_JOB_HEADER 5'd0
+`define SEQ_STREAM_JOB_SUMS 5'd1
+`define SEQ_STREAM_JOB_FLL 5'd2
+`define SEQ_STREAM_JOB_ZERO 5'd3
+`define SEQ_STREAM_JOB_INIT 5'd4
+`define SEQ_STREAM_CTL_HEADER 5'd8
+`define SEQ_STREAM_CTL_RATE 5'd9
+`define SEQ_STREAM_CTL_ARM 5'd10
+`define SEQ_STREAM_CTL_SECONDARY 5'd11
+`define SEQ_STREAM_REACQ 5'd16
+`define SEQ_STREAM_REC_CORR 5'd24
+`define SEQ_STREAM_REC_SYMBOL 5'd25
+`define SEQ_STREAM_REC_STATUS 5'd26
+
+`define SEQ_TARGET_JOB 2'd0
+`define SEQ_TARGET_CTL 2'd1
+`define SEQ_TARGET_REACQ 2'd2
+`define SEQ_TARGET_RECORD 2'd3
+
+// processor temporaries, packed for the microsequence modules
+`define SEQ_CONTEXT_W 523
+`define SEQ_C_STEP 6:0
+`define SEQ_C_STREAM_RETURN 13:7
+`define SEQ_C_RECORD_RETURN 20:14
+`define SEQ_C_INDEX 25:21
+`define SEQ_C_STREAM_KIND 30:26
+`define SEQ_C_HEADER 62:31
+`define SEQ_C_STATUS 94:63
+`define SEQ_C_ACTIVE 126:95
+`define SEQ_C_POSITIONS 158:127
+`define SEQ_C_COUNTS 190:159
+`define SEQ_C_RATE_CARRIER 222:191
+`define SEQ_C_RATE_CODE 254:223
+`define SEQ_C_CONFIG 286:255
+`define SEQ_C_SYNC 318:287
+`define SEQ_C_PILOT_PROGRESS 350:319
+`define SEQ_C_DATA_PROGRESS 382:351
+`define SEQ_C_BEST 414:383
+`define SEQ_C_SECOND 446:415
+`define SEQ_C_CLOSE_SUM 478:447
+`define SEQ_C_CLOSE_INDEX 483:479
+`define SEQ_C_COMMAND 491:484
+`define SEQ_C_COMPONENT 492:492
+`define SEQ_C_FLAG 493:493
+`define SEQ_C_PERIOD 509:494
+`define SEQ_C_PHASE 514:510
+`define SEQ_C_SWEEP_WRITE 515:515
+`define SEQ_C_SWEEP_CLOSE 516:516
+`define SEQ_C_SWEEP_CHIP 517:517
+`define SEQ_C_SWEEP_ROW 522:518
+
+// memory, datapath and event controls of a step
+`define SEQ_CONTROL_W 268
+`define SEQ_K_READ_ENABLE 0:0
+`define SEQ_K_READ_ROW 6:1
+`define SEQ_K_READ_HALF 7:7
+`define SEQ_K_WRITE_ENABLE 8:8
+`define SEQ_K_WRITE_ROW 14:9
+`define SEQ_K_WRITE_DATA 78:15
+`define SEQ_K_WRITE_MASK 142:79
+`define SEQ_K_FINISH 143:143
+`define SEQ_K_TAKE_COMMAND 144:144
+`define SEQ_K_TAKE_RATE 145:145
+`define SEQ_K_WRITE_GENERATION 146:146
+`define SEQ_K_GENERATION_VALUE 150:147
+`define SEQ_K_ADD_A 182:151
+`define SEQ_K_ADD_B 214:183
+`define SEQ_K_ADD_SUBTRACT 215:215
+`define SEQ_K_MULTIPLY_START 216:216
+`define SEQ_K_MULTIPLY_A 248:217
+`define SEQ_K_MULTIPLY_B 264:249
+`define SEQ_K_STATE_EVENT_NEXT 265:265
+`define SEQ_K_LOCK_EVENT_NEXT 266:266
+`define SEQ_K_MISSED_EVENT_NEXT 267:267
+
+`endif

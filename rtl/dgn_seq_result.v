@@ -1,0 +1,338 @@
+`include "dgn_defs.vh"
+`include "dgn_seq_context.vh"
+
+// the three microsequence modules share one port list and one set of fields, so each
+// leaves some of them unused
+/* verilator lint_off UNUSEDSIGNAL */
+module dgn_seq_result #(
+    parameter SLOT_BITS = 3
+) (
+    input  wire [   `SEQ_CONTEXT_W-1:0] work,
+    output wire [   `SEQ_CONTEXT_W-1:0] work_next,
+    output wire [   `SEQ_CONTROL_W-1:0] control,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
+    input  wire [       `DGN_SEC_W-1:0] sec_data,
+    input  wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
+    input  wire [       `DGN_SEC_W-1:0] sec_pilot,
+    input  wire [`DGN_SEC_LENGTH_W-1:0] sec_pilot_length,
+    input  wire [                  2:0] event_kind,
+    input  wire [                  1:0] event_lane_kind,
+    input  wire [   `DGN_CHANNEL_W-1:0] event_channel,
+    input  wire                         event_take,
+    input  wire [       `DGN_GEN_W-1:0] event_generation,
+    input  wire                         dump_half,
+    input  wire [                 31:0] dump_sum,
+    input  wire                         dump_data_chip,
+    input  wire                         dump_pilot_chip,
+    input  wire [ `DGN_SEC_INDEX_W-1:0] dump_data_index,
+    input  wire [ `DGN_SEC_INDEX_W-1:0] dump_pilot_index,
+    input  wire [  `DGN_POSITION_W-1:0] dump_position,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] dump_period,
+    input  wire [      `DGN_RATE_W-1:0] result_carrier_rate,
+    input  wire [      `DGN_RATE_W-1:0] result_code_rate,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] result_period,
+    input  wire                         result_lock,
+    input  wire                         result_lock_change,
+    input  wire [       `DGN_CN0_W-1:0] result_cn0,
+    input  wire [       `DGN_GEN_W-1:0] generation,
+    input  wire                         command_parity,
+    input  wire                         ctl_room,
+    input  wire                         job_room,
+    input  wire                         reacq_room,
+    input  wire [                 63:0] row,
+    input  wire [                 31:0] word,
+    input  wire [                 32:0] add_sum,
+    input  wire [                 47:0] product,
+    input  wire                         multiply_busy,
+    input  wire                         stream_move,
+    input  wire                         stream_end,
+    input  wire                         next_from_memory,
+    input  wire [                  6:0] next_word
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
+  `include "dgn_seq_steps.vh"
+  `include "dgn_seq_fields.vh"
+
+  always @(*) begin
+    hold_all;
+
+    case (step_reg)
+      // loop result
+      S_RESULT: begin
+        rate_carrier_next = result_carrier_rate;
+        rate_code_next = result_code_rate;
+        period_next = result_period;
+        write_pair(`SEQ_ROW_LATEST, result_code_rate, result_carrier_rate);
+        flag_next = 1'b0;
+        if (state == `DGN_STATE_REACQUIRE) begin
+          step_next = S_FINISH;
+        end else begin
+          status_next[`SEQ_STATUS_NOTE] = result_cn0;
+          read_word(`SEQ_W_STATUS_INTERVAL);
+          step_next = S_RESULT_COUNT;
+        end
+      end
+
+      S_RESULT_COUNT: begin
+        add_a = {16'd0, counts_reg[15:0]};
+        add_b = {16'd0, row[15:0]};
+        add_subtract = 1'b1;
+        step_next = S_RESULT_MOVE;
+        if (row[15:0] == 16'd0) begin
+          counts_next[15:0] = 16'd0;
+        end else if (add_sum[32] || (counts_reg[15:0] + 16'd1 == row[15:0])) begin
+          counts_next[15:0] = 16'd0;
+          status_record(S_RESULT_MOVE, 1'b0);
+        end else begin
+          counts_next[15:0] = counts_reg[15:0] + 16'd1;
+        end
+      end
+
+      S_RESULT_MOVE: begin
+        positions_next[`SEQ_POS_MOVE] = `SEQ_MOVE_NONE;
+        step_next = S_WRITE_BACK;
+        case (positions_reg[`SEQ_POS_MOVE])
+          `SEQ_MOVE_NH_SYNC: begin
+            set_state(`DGN_STATE_NH_SYNC);
+            step_next = S_NH_INIT;
+            if (ctl_room) begin
+              stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                     `DGN_LANE_OP_HALF_DUMP, current_generation, 1'b0, 2'd0, 16'd0), S_NH_INIT);
+            end else begin
+              positions_next[`SEQ_POS_HALF_PENDING] = 1'b1;
+            end
+          end
+          `SEQ_MOVE_TRACK: begin
+            set_state(`DGN_STATE_TRACK);
+            active_next[`SEQ_ACTIVE_MODE] = active_reg[`DGN_CONFIG_TRACK_MODE];
+            positions_next[`SEQ_POS_ALIGNED] = 1'b0;
+            positions_next[`SEQ_POS_SYMBOL_OPEN] = 1'b0;
+            counts_next[31:16] = 16'd0;
+            status_record(S_WRITE_BACK, 1'b1);
+          end
+          `SEQ_MOVE_FALLBACK: step_next = S_FALLBACK;
+          default: begin
+            if ((state == `DGN_STATE_TRACK) && result_lock_change) begin
+              status_next[`SEQ_STATUS_LOCK] = result_lock;
+              lock_event_next = 1'b1;
+              status_record(result_lock ? S_WRITE_BACK : S_FALLBACK, 1'b0);
+            end
+          end
+        endcase
+      end
+
+      // fallback on loss of lock or failed synchronization
+      S_FALLBACK: begin
+        read_word(`SEQ_W_PULLIN_CONFIG);
+        step_next = S_FALLBACK_CONFIG;
+      end
+
+      S_FALLBACK_CONFIG: begin
+        config_next = word;
+        if ((word[17:16] == `DGN_FALLBACK_REACQUIRE) && (state == `DGN_STATE_NH_SYNC)) begin
+          config_next[17:16] = `DGN_FALLBACK_PULLIN;
+        end
+        advance_generation;
+        drop_lock;
+        positions_next = 32'd0;
+        counts_next[31:16] = 16'd0;
+        flag_next = 1'b0;
+        step_next = S_FALLBACK_OP;
+        if (config_next[17:16] == `DGN_FALLBACK_PULLIN) begin
+          component_next = 1'b1;
+          step_next = S_PULLIN_APPLY;
+        end
+      end
+
+      S_FALLBACK_OP: begin
+        step_next = S_FALLBACK_JOB;
+        if (ctl_room) begin
+          stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                 (fallback_policy == `DGN_FALLBACK_STOP) ? `DGN_LANE_OP_STOP :
+                            `DGN_LANE_OP_HALF_DUMP,
+                 current_generation,
+                 1'b0,
+                 2'd0,
+                 16'd0
+                 ), S_FALLBACK_JOB);
+        end else if (fallback_policy == `DGN_FALLBACK_STOP) begin
+          positions_next[`SEQ_POS_STOP_PENDING] = 1'b1;
+        end else begin
+          positions_next[`SEQ_POS_HALF_PENDING] = 1'b1;
+        end
+      end
+
+      S_FALLBACK_JOB: begin
+        step_next = S_FALLBACK_RECORD;
+        if (job_room) begin
+          stream(`SEQ_STREAM_JOB_HEADER, job_header(
+                 (fallback_policy == `DGN_FALLBACK_STOP) ? `DGN_JOB_STOP : `DGN_JOB_RESUME,
+                 current_generation,
+                 job_flags,
+                 16'd0
+                 ), S_FALLBACK_RECORD);
+        end else begin
+          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+          positions_next[`SEQ_POS_JOB_TYPE] = (fallback_policy == `DGN_FALLBACK_STOP) ?
+              `DGN_JOB_STOP : `DGN_JOB_RESUME;
+        end
+      end
+
+      S_FALLBACK_RECORD: begin
+        case (fallback_policy)
+          `DGN_FALLBACK_STOP: begin
+            set_state(`DGN_STATE_IDLE);
+            read_word(`SEQ_W_RECORDED_CARRIER);
+            step_next = S_FALLBACK_RATES;
+          end
+          `DGN_FALLBACK_CODE_ONLY: begin
+            set_state(`DGN_STATE_TRACK);
+            active_next[`SEQ_ACTIVE_MODE] = `DGN_TRACK_CODE_ONLY;
+            status_record(S_WRITE_BACK, 1'b1);
+          end
+          default: begin
+            set_state(`DGN_STATE_REACQUIRE);
+            status_record(S_WRITE_BACK, 1'b1);
+          end
+        endcase
+      end
+
+      S_FALLBACK_RATES: begin
+        rate_carrier_next = row[31:0];
+        rate_code_next = row[63:32];
+        status_record(S_WRITE_BACK, 1'b1);
+      end
+
+      // entry to Pull-in, with the lane operation and RESUME job when component is set
+      S_PULLIN_READ: begin
+        read_word(`SEQ_W_PULLIN_CONFIG);
+        step_next = S_PULLIN_LOAD;
+      end
+
+      S_PULLIN_LOAD: begin
+        config_next = word;
+        step_next   = S_PULLIN_APPLY;
+      end
+
+      S_PULLIN_APPLY: begin
+        drop_lock;
+        status_next[`SEQ_STATUS_INVERTED]   = 1'b0;
+        status_next[`SEQ_STATUS_PILOT_SYNC] = 1'b0;
+        status_next[`SEQ_STATUS_DATA_SYNC]  = 1'b0;
+        set_state(`DGN_STATE_PULLIN);
+        counts_next[31:16] = 16'd0;
+        step_next = component_reg ? S_PULLIN_OP : S_PULLIN_RECORD;
+      end
+
+      S_PULLIN_OP: begin
+        step_next = S_PULLIN_JOB;
+        if (ctl_room) begin
+          stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                 `DGN_LANE_OP_HALF_DUMP, current_generation, !pullin_empty, 2'd0, 16'd0),
+                 S_PULLIN_JOB);
+        end else begin
+          positions_next[`SEQ_POS_HALF_PENDING] = 1'b1;
+        end
+      end
+
+      S_PULLIN_JOB: begin
+        step_next = S_PULLIN_RECORD;
+        if (job_room) begin
+          stream(`SEQ_STREAM_JOB_HEADER, job_header(
+                 `DGN_JOB_RESUME, current_generation, job_flags, 16'd0), S_PULLIN_RECORD);
+        end else begin
+          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+          positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_RESUME;
+        end
+      end
+
+      S_PULLIN_RECORD: status_record(S_PULLIN_EMPTY, 1'b1);
+
+      S_PULLIN_EMPTY: begin
+        step_next = S_WRITE_BACK;
+        if (pullin_empty) begin
+          set_state(`DGN_STATE_NH_SYNC);
+          step_next = S_NH_INIT;
+        end
+      end
+
+      // NH sync entry, progress and best energies cleared
+      S_NH_INIT: begin
+        write_pair(`SEQ_ROW_PROGRESS, 32'd0, 32'd0);
+        step_next = S_NH_INIT_PILOT;
+      end
+
+      S_NH_INIT_PILOT: begin
+        write_pair(`SEQ_ROW_PILOT_ENERGY, 32'd0, 32'd0);
+        step_next = S_NH_INIT_DATA;
+      end
+
+      S_NH_INIT_DATA: begin
+        write_pair(`SEQ_ROW_DATA_ENERGY, 32'd0, 32'd0);
+        status_record(S_WRITE_BACK, 1'b1);
+      end
+
+      default: ;
+    endcase
+  end
+
+  // packed next temporaries and controls
+  assign work_next = {
+    sweep_row_next,
+    sweep_chip_next,
+    sweep_close_next,
+    sweep_write_next,
+    phase_next,
+    period_next,
+    flag_next,
+    component_next,
+    command_next,
+    close_index_next,
+    close_sum_next,
+    second_next,
+    best_next,
+    data_progress_next,
+    pilot_progress_next,
+    sync_next,
+    config_next,
+    rate_code_next,
+    rate_carrier_next,
+    counts_next,
+    positions_next,
+    active_next,
+    status_next,
+    header_next,
+    stream_kind_next,
+    index_next,
+    record_return_next,
+    stream_return_next,
+    step_next
+  };
+  assign control = {
+    missed_event_next,
+    lock_event_next,
+    state_event_next,
+    multiply_b,
+    multiply_a,
+    multiply_start,
+    add_subtract,
+    add_b,
+    add_a,
+    generation_value,
+    write_generation,
+    take_rate,
+    take_command,
+    finish,
+    write_mask,
+    write_data,
+    write_row,
+    write_enable,
+    read_half,
+    read_row,
+    read_enable
+  };
+
+
+endmodule
