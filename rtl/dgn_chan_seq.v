@@ -98,6 +98,7 @@ module dgn_chan_seq #(
   localparam [2:0] KIND_RATE = 3'd2;
   localparam [2:0] KIND_RESULT = 3'd3;
   localparam [2:0] KIND_DUMP = 3'd4;
+  localparam [2:0] KIND_JOB = 3'd5;
 
   localparam [`DGN_SLOT_W-1:0] SLOT_MASK = LANE_CHANNELS[`DGN_SLOT_W-1:0] - 1'b1;
 
@@ -114,9 +115,13 @@ module dgn_chan_seq #(
   // per-channel flops, the processor their one writer
   reg  [CHANNELS*`DGN_GEN_W-1:0] generation_reg;
   reg  [         CHANNELS*2-1:0] taken_reg;
-  reg  [           CHANNELS-1:0] applied_reg;
   wire [         CHANNELS*2-1:0] commands_written;
-  wire [           CHANNELS-1:0] rate_writes;
+  wire                           rate_write;
+  wire [     `DGN_CHANNEL_W-1:0] rate_channel;
+  reg  [           CHANNELS-1:0] rate_pending_reg;
+  reg  [           CHANNELS-1:0] job_pending_reg;
+  wire                           job_pending_write;
+  wire                           job_pending_value;
   wire [           CHANNELS-1:0] written_known;
 
   // receivers' ready, registered so that no valid depends on a ready in the same clock
@@ -143,8 +148,8 @@ module dgn_chan_seq #(
   always @(*) begin
     for (c = 0; c < CHANNELS; c = c + 1) begin
       host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] &&
-          (((commands_written[c*2+:2] != taken_reg[c*2+:2]) && job_room_reg) ||
-           (rate_writes[c] != applied_reg[c]));
+          ((commands_written[c*2+:2] != taken_reg[c*2+:2]) ||
+           rate_pending_reg[c]);
     end
   end
 
@@ -195,6 +200,16 @@ module dgn_chan_seq #(
       found = 1'b1;
       take_kind = KIND_RESULT;
       take_channel = s_result_channel;
+    end
+    if (!found && job_room_reg) begin
+      for (i = CHANNELS; i >= 1; i = i - 1) begin
+        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
+        if (job_pending_reg[candidate]) begin
+          found = 1'b1;
+          take_channel = candidate[`DGN_CHANNEL_W-1:0];
+          take_kind = KIND_JOB;
+        end
+      end
     end
     if (!found) begin
       for (i = LANES; i >= 1; i = i - 1) begin
@@ -319,7 +334,8 @@ module dgn_chan_seq #(
       .proc_write_row        (proc_write_row),
       .sweep_done            (sweep_done),
       .commands_written      (commands_written),
-      .rate_writes           (rate_writes),
+      .rate_write            (rate_write),
+      .rate_channel          (rate_channel),
       .host_take             (host_take),
       .host_read             (host_read),
       .host_row              (host_row),
@@ -385,6 +401,8 @@ module dgn_chan_seq #(
       .sweep_done         (sweep_done),
       .command_taken      (command_taken),
       .rate_taken         (rate_taken),
+      .job_pending_write  (job_pending_write),
+      .job_pending_value  (job_pending_value),
       .generation         (generation_reg[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]),
       .generation_write   (generation_write),
       .generation_next    (generation_next),
@@ -415,11 +433,15 @@ module dgn_chan_seq #(
     if (!rst_n) begin
       generation_reg <= {(CHANNELS * `DGN_GEN_W) {1'b0}};
       taken_reg <= {(CHANNELS * 2) {1'b0}};
-      applied_reg <= {CHANNELS{1'b0}};
+      rate_pending_reg <= {CHANNELS{1'b0}};
+      job_pending_reg <= {CHANNELS{1'b0}};
     end else begin
       if (generation_write) generation_reg[channel_reg*`DGN_GEN_W+:`DGN_GEN_W] <= generation_next;
       if (command_taken) taken_reg[channel_reg*2+:2] <= taken_reg[channel_reg*2+:2] + 2'd1;
-      if (rate_taken) applied_reg[channel_reg] <= rate_writes[channel_reg];
+      // a RATE_CODE write in the clock of the processor's read sets the bit again
+      if (rate_taken) rate_pending_reg[channel_reg] <= 1'b0;
+      if (rate_write) rate_pending_reg[rate_channel] <= 1'b1;
+      if (job_pending_write) job_pending_reg[channel_reg] <= job_pending_value;
     end
   end
 

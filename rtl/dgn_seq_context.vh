@@ -26,6 +26,7 @@
 `define SEQ_W_RECORDED_CARRIER 7'd22
 `define SEQ_W_RECORDED_CODE 7'd23
 `define SEQ_W_SYMBOL 7'd24
+`define SEQ_W_JOB_PERIOD 7'd25
 `define SEQ_W_PROGRESS 7'd26
 `define SEQ_W_ENERGIES 7'd28
 `define SEQ_W_SUMS 7'd32

@@ -88,7 +88,9 @@ module dgn_seq_dump #(
             stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
                    `DGN_LANE_OP_STOP, current_generation, 1'b0, 2'd0, 16'd0), S_DUMP);
           end
-        end else if (event_generation == generation) begin
+        end else begin
+          // work left by a fallback or mode change goes out whatever the dump's generation,
+          // because the lane keeps the old generation until it takes that work
           if (positions_reg[`SEQ_POS_HALF_PENDING] && ctl_room) begin
             positions_next[`SEQ_POS_HALF_PENDING] = 1'b0;
             stream(
@@ -99,16 +101,18 @@ module dgn_seq_dump #(
             positions_next[`SEQ_POS_SPACING_PENDING] = 1'b0;
             stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
                    `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0), S_DUMP);
-          end else if (positions_reg[`SEQ_POS_JOB_PENDING]) begin
+          end else if (positions_reg[`SEQ_POS_JOB_PENDING] &&
+                       (positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_INIT)) begin
             if (job_room) begin
               positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
               step_next = S_DUMP_RESEND;
             end else if ((positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_RESUME) &&
-                         (positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_STOP)) begin
+                         (positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_STOP) &&
+                         (positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE)) begin
               positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
               status_next[`SEQ_STATUS_LATE] = 1'b1;
             end
-          end else if ((state == `DGN_STATE_NH_SYNC) &&
+          end else if ((event_generation == generation) && (state == `DGN_STATE_NH_SYNC) &&
                        (pilot_progress_reg[`SEQ_PROG_PENDING] ||
                         data_progress_reg[`SEQ_PROG_PENDING] || !flag_reg)) begin
             // the progress row is read once, then a pending index is sent
@@ -223,9 +227,12 @@ module dgn_seq_dump #(
         end
         step_next = S_WRITE_BACK;
         if (!job_room) begin
-          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
-          positions_next[`SEQ_POS_JOB_TYPE] = (pullin_count < {8'd0, fll_periods}) ?
+          if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
+            positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+            write_word(`SEQ_W_JOB_PERIOD, {16'd0, dump_period});
+            positions_next[`SEQ_POS_JOB_TYPE] = (pullin_count < {8'd0, fll_periods}) ?
               `DGN_JOB_FLL : `DGN_JOB_COSTAS;
+          end
         end else if (pullin_count < {8'd0, fll_periods}) begin
           stream(`SEQ_STREAM_JOB_FLL, job_header(
                  `DGN_JOB_FLL, current_generation, job_flags, dump_period), S_WRITE_BACK);
@@ -250,8 +257,11 @@ module dgn_seq_dump #(
           stream(`SEQ_STREAM_JOB_SUMS, job_header(
                  `DGN_JOB_COSTAS, current_generation, job_flags, dump_period), S_NH_CONFIG);
         end else begin
-          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
-          positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_COSTAS;
+          if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
+            positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+            write_word(`SEQ_W_JOB_PERIOD, {16'd0, dump_period});
+            positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_COSTAS;
+          end
         end
       end
 
@@ -531,8 +541,11 @@ module dgn_seq_dump #(
             stream(`SEQ_STREAM_JOB_SUMS, job_header(
                    `DGN_JOB_TRACK, current_generation, job_flags, dump_period), S_WRITE_BACK);
           end else begin
-            positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
-            positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_TRACK;
+            if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
+              positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+              write_word(`SEQ_W_JOB_PERIOD, {16'd0, dump_period});
+              positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_TRACK;
+            end
           end
         end
       end
@@ -560,6 +573,41 @@ module dgn_seq_dump #(
                  dump_period
                  ), S_WRITE_BACK);
         end
+      end
+
+      // a pending loop job sent once the loop processor has room, before the next dump
+      S_RETRY: begin
+        step_next = S_FINISH;
+        if (positions_reg[`SEQ_POS_JOB_PENDING]) begin
+          // an INIT job takes its rates from the latest rates, which the handoff set
+          read_word(
+              (positions_reg[`SEQ_POS_JOB_TYPE] == `DGN_JOB_INIT) ? `SEQ_W_LATEST_CARRIER :
+                    `SEQ_W_JOB_PERIOD);
+          step_next = S_RETRY_SEND;
+        end
+      end
+
+      S_RETRY_SEND: begin
+        positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
+        case (positions_reg[`SEQ_POS_JOB_TYPE])
+          `DGN_JOB_FLL:
+          stream(`SEQ_STREAM_JOB_FLL, job_header(
+                 `DGN_JOB_FLL, current_generation, job_flags, word[15:0]), S_WRITE_BACK);
+          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
+          stream(`SEQ_STREAM_JOB_SUMS, job_header(
+                 positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, word[15:0]),
+                 S_WRITE_BACK);
+          `DGN_JOB_INIT: begin
+            rate_carrier_next = row[31:0];
+            rate_code_next = row[63:32];
+            stream(`SEQ_STREAM_JOB_INIT, job_header(
+                   `DGN_JOB_INIT, current_generation, job_flags, 16'd0), S_WRITE_BACK);
+          end
+          default:
+          stream(`SEQ_STREAM_JOB_HEADER, job_header(
+                 positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0),
+                 S_WRITE_BACK);
+        endcase
       end
 
       default: ;

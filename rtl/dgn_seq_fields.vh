@@ -228,7 +228,11 @@ task status_record;
   input changed;
   begin
     record_return_next = after;
-    step_next = S_RECORD;
+    stream_kind_next = `SEQ_STREAM_REC_STATUS;
+    header_next = record_header(`DGN_RECORD_STATUS, `DGN_LENGTH_STATUS);
+    stream_return_next = S_RECORD_SAVE;
+    index_next = 5'd0;
+    step_next = S_STREAM;
     if (changed) state_event_next = 1'b1;
   end
 endtask

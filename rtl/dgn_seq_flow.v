@@ -56,6 +56,7 @@ module dgn_seq_flow #(
   localparam [2:0] KIND_COMMAND = 3'd1;
   localparam [2:0] KIND_RATE = 3'd2;
   localparam [2:0] KIND_RESULT = 3'd3;
+  localparam [2:0] KIND_JOB = 3'd5;
 
   `include "dgn_seq_steps.vh"
   `include "dgn_seq_fields.vh"
@@ -92,6 +93,7 @@ module dgn_seq_flow #(
       S_LOAD_POSITIONS: begin
         positions_next = row[31:0];
         counts_next = row[63:32];
+        if (event_kind == KIND_COMMAND) read_word(`SEQ_W_COMMAND);
         step_next = S_DISPATCH;
       end
 
@@ -110,8 +112,9 @@ module dgn_seq_flow #(
               end
             end
           end
-          KIND_COMMAND: step_next = S_COMMAND;
+          KIND_COMMAND: step_next = S_COMMAND_SLOT;
           KIND_RATE: step_next = S_RATE;
+          KIND_JOB: step_next = S_RETRY;
           KIND_RESULT: begin
             if ((event_generation == generation) && running) step_next = S_RESULT;
           end
@@ -148,11 +151,6 @@ module dgn_seq_flow #(
       end
 
       // status record, then its rates kept for a later Idle record
-      S_RECORD: begin
-        stream(`SEQ_STREAM_REC_STATUS, record_header(`DGN_RECORD_STATUS, `DGN_LENGTH_STATUS),
-               S_RECORD_SAVE);
-      end
-
       S_RECORD_SAVE: begin
         write_pair(`SEQ_ROW_RECORDED, rate_code_reg, rate_carrier_reg);
         step_next = record_return_reg;
@@ -247,22 +245,25 @@ module dgn_seq_flow #(
         advance_generation;
         positions_next = 32'd0;
         counts_next = 32'd0;
-        step_next = S_ARM_LANE;
-      end
-
-      S_ARM_LANE: begin
         stream(`SEQ_STREAM_CTL_ARM, ctl_header(
                `DGN_LANE_OP_ARM,
-               current_generation,
+               next_generation,
                active_reg[`DGN_CONFIG_START_PULLIN] && !pullin_empty,
                2'd0,
                16'd0
                ), S_ARM_JOB);
       end
 
+      // a command does not wait for the loop processor, whose INIT or STOP job can go later
       S_ARM_JOB: begin
-        stream(`SEQ_STREAM_JOB_INIT, job_header(`DGN_JOB_INIT, current_generation, job_flags, 16'd0
-               ), S_ARM_LATEST);
+        step_next = S_ARM_LATEST;
+        if (job_room) begin
+          stream(`SEQ_STREAM_JOB_INIT, job_header(
+                 `DGN_JOB_INIT, current_generation, job_flags, 16'd0), S_ARM_LATEST);
+        end else begin
+          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+          positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_INIT;
+        end
       end
 
       S_ARM_LATEST: begin
@@ -278,8 +279,14 @@ module dgn_seq_flow #(
       end
 
       S_STOP_JOB: begin
-        stream(`SEQ_STREAM_JOB_HEADER, job_header(
-               `DGN_JOB_STOP, current_generation, job_flags, 16'd0), S_STOP_IDLE);
+        step_next = S_STOP_IDLE;
+        if (job_room) begin
+          stream(`SEQ_STREAM_JOB_HEADER, job_header(
+                 `DGN_JOB_STOP, current_generation, job_flags, 16'd0), S_STOP_IDLE);
+        end else begin
+          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+          positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_STOP;
+        end
       end
 
       S_STOP_IDLE: begin
@@ -392,6 +399,9 @@ module dgn_seq_flow #(
       end
 
       S_RATE_OP: begin
+        // an Idle record after a RATE_CODE write carries its rates
+        if (state != `DGN_STATE_REACQUIRE)
+          write_pair(`SEQ_ROW_RECORDED, rate_code_reg, rate_carrier_reg);
         stream(`SEQ_STREAM_CTL_RATE, ctl_header(
                `DGN_LANE_OP_RATE, current_generation, 1'b0, 2'd0, 16'd0), S_FINISH);
       end

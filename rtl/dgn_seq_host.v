@@ -37,8 +37,9 @@ module dgn_seq_host #(
     input wire [                    9:0] proc_write_row,
     input wire                           sweep_done,
 
-    output wire [CHANNELS*2-1:0] commands_written,
-    output wire [  CHANNELS-1:0] rate_writes,
+    output wire [    CHANNELS*2-1:0] commands_written,
+    output wire                      rate_write,
+    output wire [`DGN_CHANNEL_W-1:0] rate_channel,
 
     // context memory, ahead of the processor
     output wire        host_take,
@@ -56,6 +57,9 @@ module dgn_seq_host #(
 );
 
   localparam CHANNEL_LSB = 7;
+
+  // clocks a COMMAND write waits for a free slot before it is refused
+  localparam [5:0] COMMAND_WAIT = 6'd36;
 
   // SPACING 16, TP 1
   localparam [31:0] CONFIG_RESET = 32'h0000_0110;
@@ -124,7 +128,7 @@ module dgn_seq_host #(
       !(is_command || is_rate_code || is_status || is_staged) ||
       (s_cfg_write && is_status) ||
       (!s_cfg_write && (is_command || is_rate_code)) ||
-      (s_cfg_write && is_command && (!command_ok || command_full)) ||
+      (s_cfg_write && is_command && !command_ok) ||
       (s_cfg_write && (cfg_offset == `DGN_CH_CONFIG) && !config_ok) ||
       (s_cfg_write && (cfg_offset == `DGN_CH_SYNC_CONFIG) && !sync_ok);
 
@@ -161,6 +165,7 @@ module dgn_seq_host #(
   wire read_free = !proc_read && !proc_read_pending && !stream_lock;
   wire cfg_access;
   wire hand_access;
+  wire command_wait = s_cfg_write && is_command && command_full;
   reg [2:0] step_reg;
   reg [2:0] step_next;
   reg error_reg;
@@ -169,6 +174,8 @@ module dgn_seq_host #(
   reg [31:0] rdata_next;
   reg handoff_ready_reg;
   reg handoff_ready_next;
+  reg [5:0] wait_reg;
+  reg [5:0] wait_next;
 
   always @(*) begin
     state_next = state_reg;
@@ -176,6 +183,7 @@ module dgn_seq_host #(
     error_next = error_reg;
     rdata_next = rdata_reg;
     handoff_ready_next = 1'b0;
+    wait_next = (state_reg == H_ACCESS) ? wait_reg : 6'd0;
 
     case (state_reg)
       H_IDLE: begin
@@ -203,8 +211,17 @@ module dgn_seq_host #(
 
       H_STATUS: if (sweep_done) state_next = H_ACCESS;
 
+      // a slot must free within the wait limit, or the write is refused within the 48 clocks
       H_ACCESS: begin
-        if (cfg_access) state_next = s_cfg_write ? H_ACK : H_DATA;
+        if (cfg_access) begin
+          state_next = s_cfg_write ? H_ACK : H_DATA;
+        end else if (command_wait) begin
+          wait_next = wait_reg + 6'd1;
+          if (wait_reg == COMMAND_WAIT) begin
+            error_next = 1'b1;
+            state_next = H_ACK;
+          end
+        end
       end
 
       H_DATA: begin
@@ -233,12 +250,14 @@ module dgn_seq_host #(
       error_reg <= 1'b0;
       rdata_reg <= 32'd0;
       handoff_ready_reg <= 1'b0;
+      wait_reg <= 6'd0;
     end else begin
       state_reg <= state_next;
       step_reg <= step_next;
       error_reg <= error_next;
       rdata_reg <= rdata_next;
       handoff_ready_reg <= handoff_ready_next;
+      wait_reg <= wait_next;
     end
   end
 
@@ -315,7 +334,8 @@ module dgn_seq_host #(
   // and never a row that the processor reads or writes in the same clock
   wire read_meets = proc_read && (proc_read_row == host_row);
   wire write_meets = proc_write && (proc_write_row == host_row);
-  assign cfg_access = (state_reg == H_ACCESS) &&
+  // a COMMAND write to a channel with two commands pending waits for a free slot
+  assign cfg_access = (state_reg == H_ACCESS) && !command_wait &&
       (s_cfg_write ? (!proc_write && !read_meets) : (read_free && !write_meets));
   assign hand_access = (state_reg == H_HANDOFF) && !proc_write && !read_meets;
 
@@ -326,22 +346,19 @@ module dgn_seq_host #(
   assign host_wmask = wmask_next;
 
   // command counts and rate toggles
-  reg [CHANNELS-1:0] rate_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= {(CHANNELS * 2) {1'b0}};
-      rate_reg <= {CHANNELS{1'b0}};
     end else begin
       if (cmd_write) written_reg[cfg_channel*2+:2] <= cfg_written + 2'd1;
       if (hand_command) written_reg[hand_channel*2+:2] <= hand_written + 2'd1;
-      if (cfg_access && s_cfg_write && is_rate_code)
-        rate_reg[cfg_channel] <= !rate_reg[cfg_channel];
     end
   end
 
   assign commands_written = written_reg;
-  assign rate_writes = rate_reg;
+  assign rate_write = cfg_access && s_cfg_write && is_rate_code;
+  assign rate_channel = cfg_channel;
 
   // written flags, a channel's first write replaces its row
   wire flag_write = host_take && !host_read && (flag_bits != 16'd0);

@@ -49,6 +49,8 @@ module dgn_seq_proc #(
     output wire        sweep_done,
     output wire        command_taken,
     output wire        rate_taken,
+    output wire        job_pending_write,
+    output wire        job_pending_value,
 
     // generation of the held channel
     input  wire [`DGN_GEN_W-1:0] generation,
@@ -111,6 +113,7 @@ module dgn_seq_proc #(
   wire [31:0] status_reg = work_reg[`SEQ_C_STATUS];
   wire [31:0] active_reg = work_reg[`SEQ_C_ACTIVE];
   wire [31:0] counts_reg = work_reg[`SEQ_C_COUNTS];
+  wire [31:0] positions_reg = work_reg[`SEQ_C_POSITIONS];
   wire [31:0] pilot_progress_reg = work_reg[`SEQ_C_PILOT_PROGRESS];
   wire [31:0] data_progress_reg = work_reg[`SEQ_C_DATA_PROGRESS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -486,6 +489,10 @@ module dgn_seq_proc #(
   assign command_taken = control[`SEQ_K_TAKE_COMMAND];
   assign rate_taken = control[`SEQ_K_TAKE_RATE];
   assign generation_write = control[`SEQ_K_WRITE_GENERATION];
+
+  // the arbiter sees a channel's pending loop job in flops, copied from its positions word
+  assign job_pending_write = step_reg == S_WRITE_POSITIONS;
+  assign job_pending_value = positions_reg[`SEQ_POS_JOB_PENDING];
   assign generation_next = control[`SEQ_K_GENERATION_VALUE];
 
   assign state_change_event = state_event_reg;

@@ -70,6 +70,11 @@ module dgn_seq_result #(
           step_next = S_FINISH;
         end else begin
           status_next[`SEQ_STATUS_NOTE] = result_cn0;
+          // the periodic record of the job already shows the lock it changed
+          if ((state == `DGN_STATE_TRACK) && result_lock_change &&
+              (positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE)) begin
+            status_next[`SEQ_STATUS_LOCK] = result_lock;
+          end
           read_word(`SEQ_W_STATUS_INTERVAL);
           step_next = S_RESULT_COUNT;
         end
@@ -115,7 +120,6 @@ module dgn_seq_result #(
           `SEQ_MOVE_FALLBACK: step_next = S_FALLBACK;
           default: begin
             if ((state == `DGN_STATE_TRACK) && result_lock_change) begin
-              status_next[`SEQ_STATUS_LOCK] = result_lock;
               lock_event_next = 1'b1;
               status_record(result_lock ? S_WRITE_BACK : S_FALLBACK, 1'b0);
             end

@@ -94,4 +94,6 @@ localparam [6:0] S_REACQ = 7'd90;
 localparam [6:0] S_REACQ_JOB = 7'd91;
 localparam [6:0] S_NH_SKIP = 7'd92;
 localparam [6:0] S_DUMP_SAVE = 7'd93;
+localparam [6:0] S_RETRY = 7'd94;
+localparam [6:0] S_RETRY_SEND = 7'd95;
 // verilator lint_on UNUSEDPARAM
