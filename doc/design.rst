@@ -503,8 +503,9 @@ fakeram7_2048x39    3,353.86
 ==================  ============  ==================  ============
 
 A 1,024 by 32 array (the output FIFO) therefore takes eight 128x64 register
-files instead of 32 of 32x46, and the sequencer's 1,024 by 64 context
-memory eight instead of 64. An array of a single tile row has no output
+files instead of 32 of 32x46. The sequencer's 1,024 by 64 context memory
+takes sixteen 64x64 register files, because the 128x64 tile is not used.
+An array of a single tile row has no output
 multiplexer. The choice is made by functions shared by both wrappers in
 rtl/dgn_ram_tiles.vh. Simulation models of the macros are in
 rtl/macros/.
@@ -521,15 +522,21 @@ the memory ports ahead of the processor.
 ==================  =========================================================
 Module              Contents
 ==================  =========================================================
-dgn_chan_seq        context memory, written flags, per-channel flops, the
+dgn_chan_seq        event arbiter, context memory, per-channel flops, the
                     memory port select and the output streams
 dgn_seq_host        configuration bus side: decode, checks, staged writes,
-                    command and rate requests, CHANNEL_STATUS, the
-                    engine's automatic handoff
-dgn_seq_events      event arbiter and the held event
-dgn_seq_proc        microsequencer and datapath (adder, shifter,
-                    temporaries)
-dgn_seq_multiplier  shift-and-add multiplier with its compare
+                    written flags, command and rate requests,
+                    CHANNEL_STATUS, the engine's automatic handoff
+dgn_seq_proc        temporaries, datapath (adder, shifter, dump sum
+                    select), memory read path and stream words
+dgn_seq_flow        microsequences of the prologue, write-back, streams,
+                    lane events, commands and rate writes
+dgn_seq_result      microsequences of loop results, fallbacks, entry to
+                    Pull-in and to NH sync
+dgn_seq_dump        microsequences of dumps (Pull-in, NH sync, Track,
+                    Reacquire) and of pending loop jobs
+dgn_seq_words       word source and length of each output stream
+dgn_seq_multiplier  shift-and-add multiplier
 ==================  =========================================================
 
 Events
@@ -546,6 +553,8 @@ command     a channel with a COMMAND not yet carried out, in rotation after
             the channel served last
 rate        a channel with a RATE_CODE write not yet applied, in rotation
 result      a loop result (parallel port)
+job         a channel with a loop job left pending, once the loop processor
+            has room, in rotation
 dump        a half or full dump of either lane (parallel port), the lanes
             in rotation
 ==========  =================================================================
@@ -579,41 +588,45 @@ Words    Fields                      Writer
          offset / 4                  engine's automatic handoff through
                                      the host side
 16       status: CHANNEL_STATUS      processor
-         [13:0] layout
-17       active CONFIG, TRACK_MODE   processor
-         as in force (code only
-         after fallback 1)
+         [13:0] layout, [31:16] arm
+         period while Armed and the
+         latest C/N0 after
+17       active CONFIG, the          processor
+         TRACK_MODE in force in
+         [6:5]
 18       positions: period in        processor
-         interval, next symbol
-         index, pull-in job count,
-         first half seen, skip
-         period, pending work
-         (loop job, SECONDARY,
-         request), transition due
+         interval, alignment, next
+         symbol index, skip period,
+         request sent, first half
+         seen, pending loop job and
+         its type, move due,
+         pending HALF_DUMP, SPACING
+         or STOP
 19       [15:0] jobs since the       processor
          periodic record, [31:16]
-         soft symbol records
+         soft symbol records in
+         Track, pull-in jobs in
+         Pull-in
 20, 21   latest carrier and code     processor
          rates (results, RATE
          writes, handoff)
 22, 23   rates of the latest         processor
          status record
-24       [15:0] latest C/N0,         processor
-         [31:16] arm period
-25, 26   epoch and index words of    processor
-         the interval
-27       soft symbol sum             processor
-28, 29   pilot and data NH           processor
-         progress: k, k mod L,
-         tries, best j, accepted,
-         taken, best negative,
-         index to send
-30-33    pilot best and second,      processor
+24       soft symbol sum             processor
+25       period of a pending loop    processor
+         job
+26, 27   pilot and data NH           processor
+         progress: windows, k mod
+         L, tries, best j,
+         accepted, taken, best
+         negative, index to send
+         and its pending bit
+28-31    pilot best and second,      processor
          data best and second
          energy
-36-47    coherent sums,              processor
+32-43    coherent sums,              processor
          DGN_SUM_* order
-48-51    first-half prompts PI, PQ,  processor
+44-47    first-half prompts PI, PQ,  processor
          DI, DQ
 64-103   pilot hypotheses j = 0 to   processor
          19, row 32 + j = {energy,
@@ -651,8 +664,8 @@ Field                 Bits  Writer
 generation            4     processor (read by the engine every clock)
 commands written      2     host side
 commands taken        2     processor
-rate writes           1     host side (toggles)
-rates applied         1     processor (copies the toggle it applied)
+rate pending          1     host side sets, processor clears
+loop job pending      1     processor
 written since reset   1     host side
 ====================  ====  ================================================
 
@@ -661,7 +674,10 @@ CHANNEL_STATUS[14]. A channel holds two commands. The host side writes a
 COMMAND into slot (written count mod 2) and then advances the count, and
 the processor reads the slot of its taken count and advances that count
 at the end of the command. A COMMAND write to a channel with two commands
-pending returns an error and is not written.
+pending waits up to 36 clocks for one of them to be carried out, and
+returns an error without writing if none is, so the answer stays within
+48 clocks. A command is taken only when its lane has room for an
+operation.
 
 The engine's automatic handoff is taken by the host side, not the
 processor, because it writes staged words. When the handoff's generation
@@ -673,20 +689,25 @@ with the automatic bit and the handoff's generation, or a command 2 for an
 undetected job. Another generation is accepted and dropped. The processor
 compares the slot's generation again when it takes the command and drops
 a command whose generation has moved on meanwhile. A RATE_CODE write writes
-word 11 and toggles the channel's rate bit, and the processor copies the
-toggle value it read before it reads words 10 and 11, so a write that
-lands during the RATE microsequence is applied by the next one. The same
-rule of one writer per word, a request by count and a copy by the
-processor covers every staged word that an event copies.
+word 11 and sets the channel's rate pending bit, which the processor
+clears in the clock it reads words 10 and 11, a set in the same clock
+winning, so a write that lands during the RATE microsequence is applied
+by the next one. The loop job pending bit of each channel is copied from
+its positions word at every write-back, so that the arbiter can raise the
+retry event.
 
 Memory ports
 ~~~~~~~~~~~~
 
-A host access takes the memory for one clock (a read, or a write with its
-flag), and the processor holds its step in that clock. The memory output
-of a processor read that arrives in a held clock is kept in a holding
-register, so a host read never replaces it. An access is answered within
-four clocks of its valid whatever the processor does.
+A host access takes a memory port in a clock that the processor leaves
+it free: a write when the processor does not write, a read when the
+processor neither reads in that clock nor read in the clock before, and
+no read while a stream is under way, because the memory output then holds
+the stream's next word. The processor never waits for the host side. Its
+longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
+and the longest stream is 17 words, so a host access finds its port within
+about 25 clocks. The unit testbench measured at most 16 clocks from valid
+to answer.
 
 Datapath
 ~~~~~~~~
@@ -702,8 +723,7 @@ shifter           arithmetic right shift by SYNC_CONFIG[19:16] with the
                   clamp to [-32768, 32767]
 temporaries       status, active CONFIG, positions, progress, best and
                   second, the closing sum and a stream word
-multiplier        32 by 16 bits, one bit a clock, 48-bit product, with a
-                  40-bit compare against 16 times the best energy
+multiplier        32 by 16 bits, one bit a clock, 48-bit product
 ================  ==========================================================
 
 A memory read is issued in one clock and its data pass through the adder
@@ -753,7 +773,9 @@ the loop result of the dump's job carries it out, so the status record
 carries that job's rates as the specification requires. A move on loss of
 lock is decided by the result itself. A dump that arrives while a move is
 noted is dropped. That happens only when the result is later than the
-next epoch, which the lane reports as LATE. Entering Pull-in with both
+next epoch, which the lane reports as LATE. An accepted component is
+marked taken at the next dump, and the move to Track is noted at the dump
+where both components are taken, after its Costas job. Entering Pull-in with both
 pull-in counts at 0 writes the Pull-in and the NH sync records at once and
 leaves the half dumps off.
 
@@ -761,12 +783,20 @@ Streams
 ~~~~~~~
 
 The loop job, the lane control operation and the reacquisition request
-are sent only when the receiver's ready is high in the header's clock, one
-word a clock from the memory output or from the held dump. When ready is
-low the work is marked pending in the positions word and tried again first
-thing at the channel's next dump. A job that still finds ready low there
-is dropped and the channel's loop late bit is set, because the next
-interval's sums are about to replace it. A pending SECONDARY keeps its
+are sent only when the receiver's ready was high in the clock before the
+header's and no header was sent in it, one word a clock from the memory
+output or from the temporaries. A receiver keeps ready high until it takes
+a header, so ready is then still high, and no valid depends on a ready of
+the same clock. When ready is
+low the work is marked pending in the positions word. A pending loop job
+goes out through its retry event as soon as the loop processor has room,
+and otherwise first thing at the channel's next dump. An interval job that
+still finds no room there is dropped and the channel's loop late bit is
+set, because the next interval's sums are about to replace it, unless it
+carries a noted move, which keeps it pending. A pending HALF_DUMP, SPACING
+or STOP goes out at the channel's next dump whatever the dump's
+generation, because the lane keeps its old generation until it takes the
+operation. A pending SECONDARY keeps its
 header period, so the lane takes the index one period further on and
 emits LATE. A pending reacquisition request is formed from the dump at
 which it is sent.
@@ -803,19 +833,32 @@ L >= 113 and L >= 96, so the specification states that sixteen channels
 are served without a lost dump from a code length of 128 chips.
 
 Loop results are in time when the sixteenth job of an epoch ends before
-the next epoch. With the loop job budget of 1,000 clocks and the first
-job sent about 100 clocks after the epoch, 16 x 1,000 + 100 <= 40 L needs
-L >= 403. The sequencer sends each job once and takes each result
+the next epoch. With the loop job budget of 1,000 clocks, the first job
+sent about 100 clocks after the epoch and each of the fifteen results
+before the last held by the sequencer for up to 73 clocks (two records
+behind a full output FIFO), 15 x 1,073 + 1,000 + 100 <= 40 L needs
+L >= 430. The sequencer sends each job once and takes each result
 whenever it comes, so a longer job makes a result late (LOOP_LATE) but
 never a second job or a lost interval.
 
 Area
 ~~~~
 
-The unit figures will be those of a synthesis of dgn_chan_seq alone with
-syn/unit.sdc. The context memory takes eight fakeregfile_128x64 (2,202
-um2) and the written flags one fakeregfile_32x46 (82 um2), against 4,017
-um2 before.
+A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,666 standard cells, 891 of
+them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
+for the context memory and one fakeregfile_32x46 for the written flags),
+against 15,520 cells and 4,017 um2 before. The layout estimate meets the
+clock with 28 ps. The budget of 4,500 cells is not met. The
+microsequences' next-state logic and the temporaries are most of the cells
+(about 3,250 in dgn_seq_proc and most of the 3,900 that synthesis leaves
+without a name), the host side about 580 and the depth multiplexer of the
+context memory about 700.
+
+The sequencer testbench (dv/unit/seq) measured at most 156 clocks from a
+dump's valid to its ready with sixteen channels dumping at one epoch, and
+at most 17 clocks for a configuration access, with loop jobs of 1,000
+clocks.
 
 Loop processor
 --------------

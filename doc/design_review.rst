@@ -508,3 +508,143 @@ built.
        states that channel jobs and automatic handoffs are not corrected for
        a sample gap and that the host stops its channels after SAMPLE_GAP.
      - none
+
+Review of the serial sequencer
+------------------------------
+
+The design of the sequencer as one serial event processor over one context
+memory was written into the design document and reviewed against its
+budgets and against concrete cases before and while the RTL was written.
+The reviewer found the stated budgets correct (135 clocks for the longest
+NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
+403-chip figures).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A one-bit rate toggle loses two RATE_CODE writes that both land
+       before the processor serves the first, because the toggle returns
+       to its applied value.
+     - high
+     - A per-channel pending bit, set by the host side and cleared by the
+       processor in the clock it reads words 10 and 11; a set in the clock
+       of a clear wins.
+     - none yet (the write pairs of random_channels and rate_epoch_tic
+       are one at a time)
+   * - R2
+     - A move noted at a dump (to NH sync, to Track, or a fallback) is
+       carried out only by the result of that dump's job. If the job is
+       dropped for lack of room, or a mode change makes its result stale,
+       no result comes and every later dump is dropped.
+     - high
+     - A job that carries a noted move is never dropped: it stays pending
+       and goes out through the retry event as soon as the loop processor
+       has room. Every microsequence that renews the generation clears the
+       positions word, and with it the noted move.
+     - busy_sequencer_access, sixteen_channels (one-job loop receiver)
+   * - R3
+     - Lane operations and control jobs (HALF_DUMP, SPACING, STOP, INIT,
+       RESUME) could be refused by a receiver without room and lost, so
+       the lane or the loop processor keeps an old generation and every
+       later dump or job is dropped.
+     - high
+     - A command is taken only when its lane has room, and its INIT or
+       STOP job goes pending when the loop processor has none. A pending
+       job is sent by its own retry event as soon as there is room. A
+       pending HALF_DUMP, SPACING or STOP is sent at the channel's next
+       dump whatever that dump's generation, because the lane keeps the
+       old one until it takes the operation.
+     - registers, interrupts_fifo (commands back to back); sequencer
+       unit testbench
+   * - R4
+     - The move to Track would be carried out one period early, by the
+       result of the dump that accepts the second component.
+     - high
+     - No fault in the sequencer as built: an accepted component is marked
+       taken at the next dump, and the move to Track is noted at the dump
+       where both are taken, after its Costas job. A SECONDARY that reaches
+       the lane late is still marked taken one dump after its acceptance,
+       so in that case the channel enters Track a period early.
+     - nh10_symbols, nh20_threshold; sequencer unit testbench (indices
+       checked against the signal's after sync)
+   * - R5
+     - A RATE_CODE write that completes just before an epoch frame reaches
+       the lane only when the processor serves the rate event, up to the
+       length of the microsequence under way later, so the rates apply an
+       epoch late.
+     - medium
+     - None in this version. The host side would have to send the lane
+       RATE itself.
+     - none
+   * - R6
+     - The 403-chip figure leaves out the time the sequencer holds each loop
+       result (25 clocks, up to 73 with two record waits).
+     - medium
+     - The specification states 430 chips for loop results of sixteen
+       channels in time.
+     - none (documentation)
+   * - R7
+     - A loop job queued before a mode change or fallback still runs,
+       because the loop processor checks a job against the generation set
+       by its own INIT and RESUME jobs.
+     - medium
+     - None in the sequencer; the loop processor could compare each job
+       with the generation flops, which the engine already reads.
+     - none
+   * - R8
+     - A host access in the middle of a stream would leave the stream
+       without its next word.
+     - medium
+     - No host access takes the memory while a stream runs, and the
+       processor never waits for the host side.
+     - the sequencer checker's stream assertions in every simulation
+   * - R9
+     - The reacquisition request would carry the latest carrier rate,
+       which RATE_CODE writes and coast results change.
+     - medium
+     - The request carries the rates of the latest status record (words 22
+       and 23), which only the Reacquire record sets while in Reacquire.
+     - reacquire_found, reacquire_not_found
+   * - R10
+     - A coast job is an ordinary TRACK job, so the loop processor runs its
+       lock test and C/N0 estimate on zero sums.
+     - medium
+     - The sequencer writes only the latest rates from a result in
+       Reacquire, so no record, lock change or fallback follows. The loop
+       processor's own lock runs and C/N0 estimate still change.
+     - sequencer unit testbench (Reacquire with coast jobs)
+   * - R11
+     - With every channel given a stop and a handoff at once and the output
+       FIFO full, the last command's outcome shows after more than 1,000
+       clocks.
+     - medium
+     - None. The bound of 1,000 clocks holds for commands that do not queue
+       behind those of every other channel.
+     - none
+   * - R12
+     - A host write to an INIT register between the reads of one handoff
+       tears the handoff.
+     - low
+     - None. The host must not stage a handoff while one of the same
+       channel is pending, as for automatic handoffs.
+     - none
+   * - R13
+     - A host that writes RATE_CODE every 12 clocks keeps the processor
+       busy with rate events, which outrank dumps, so dumps are lost.
+     - low
+     - None in this version.
+     - none
+   * - R14
+     - Sixteen stops of a channel while its loop job waits in the loop
+       processor bring the generation back to the job's, and the job's
+       result is taken.
+     - low
+     - None in this version.
+     - none

@@ -447,7 +447,7 @@ period in normal operation. Sixteen channels are served without a lost
 dump at code lengths of 128 chips and more, in every state and with the
 output FIFO full. A loop job takes at most 1,000 core clocks, so the
 loop results of sixteen channels reach their lanes before the next epoch
-at code lengths of 403 chips and more. If delivery is held off past the channel's
+at code lengths of 430 chips and more. If delivery is held off past the channel's
 next epoch, a dump can be lost. Each lost dump sets DUMP_OVERRUN and
 counts in DUMP_LOSSES, the dumps that are delivered keep their order,
 and which of the held dumps is lost depends on the lane's buffering.
@@ -521,9 +521,10 @@ Commands to one channel back to back           They are carried out in order. An
                                                sets CHANNEL_STATUS[14]. The bit clears
                                                when every command written has been
                                                carried out. A channel holds two commands
-                                               not yet carried out, and a COMMAND write
-                                               while two are pending returns an error and
-                                               is not written.
+                                               not yet carried out. A COMMAND write while
+                                               two are pending waits for one of them to be
+                                               carried out, and returns an error without
+                                               being written if none is within 36 clocks.
                                                Its outcome (state, generation, missed
                                                arm) shows in CHANNEL_STATUS within
                                                1,000 core clocks.
