@@ -12,7 +12,8 @@ module dgn_chan_seq_tb;
   localparam int JobClocks = 1000;
   localparam int CfgLimit = 48;
   localparam int Periods = 6;
-  localparam int JobQueue = 16;
+  // one job held at a time, as the loop processor's receiver does
+  localparam int JobQueue = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -498,7 +499,7 @@ module dgn_chan_seq_tb;
   int fll_jobs = 0;
   int costas_jobs = 0;
 
-  assign job_ready = jobs.size() < JobQueue;
+  assign job_ready = (jobs.size() + ((busy > 0) || result_valid ? 1 : 0)) < JobQueue;
 
   always @(posedge clk) begin
     if (job_valid && job_ready) begin
@@ -512,8 +513,11 @@ module dgn_chan_seq_tb;
       end
     end
     if (result_valid && result_ready) result_valid <= 1'b0;
-    if (busy > 0) begin
+    if (busy > 1) begin
       busy <= busy - 1;
+    end else if (busy == 1) begin
+      busy <= 0;
+      result_valid <= 1'b1;
     end else if (!result_valid && jobs.size() != 0) begin
       logic [31:0] job[17];
       logic [31:0] header;
@@ -537,7 +541,6 @@ module dgn_chan_seq_tb;
           (header[`DGN_JOB_HDR_TYPE] == `DGN_JOB_COSTAS)) begin
         expected[channel].delete();
         busy <= JobClocks;
-        result_valid <= 1'b1;
         result_channel <= 4'(channel);
         result_generation <= header[`DGN_JOB_HDR_GENERATION];
         result_carrier <= 32'd1000 + channel;
@@ -580,7 +583,6 @@ module dgn_chan_seq_tb;
           end
         end
         busy <= JobClocks;
-        result_valid <= 1'b1;
         result_channel <= 4'(channel);
         result_generation <= header[`DGN_JOB_HDR_GENERATION];
         result_carrier <= 32'd1000 + channel;
@@ -758,6 +760,8 @@ module dgn_chan_seq_tb;
         wait (epoch_time == period_clocks / 2);
         wait (epoch_time == 10);
       end
+      cfg_write_word(c, `DGN_CH_RATE_CARRIER, 32'h0000_6666);
+      cfg_write_word(c, `DGN_CH_RATE_CODE, 32'h4000_0666);
       cfg_write_word(c, `DGN_CH_RATE_CARRIER, 32'h0000_7777);
       cfg_write_word(c, `DGN_CH_RATE_CODE, 32'h4000_0777);
       repeat (200) @(posedge clk);
