@@ -532,9 +532,9 @@ dgn_seq_proc        temporaries, datapath (adder, shifter, dump sum
 dgn_seq_flow        microsequences of the prologue, write-back, streams,
                     lane events, commands and rate writes
 dgn_seq_result      microsequences of loop results, fallbacks, entry to
-                    Pull-in and to NH sync
+                    Pull-in and to NH sync, pending loop jobs
 dgn_seq_dump        microsequences of dumps (Pull-in, NH sync, Track,
-                    Reacquire) and of pending loop jobs
+                    Reacquire)
 dgn_seq_words       word source and length of each output stream
 dgn_seq_multiplier  shift-and-add multiplier
 ==================  =========================================================
@@ -845,11 +845,11 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,666 standard cells, 891 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,655 standard cells, 891 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
 for the context memory and one fakeregfile_32x46 for the written flags),
 against 15,520 cells and 4,017 um2 before. The layout estimate meets the
-clock with 28 ps. The budget of 4,500 cells is not met. The
+clock with 18 ps. The budget of 4,500 cells is not met. The
 microsequences' next-state logic and the temporaries are most of the cells
 (about 3,250 in dgn_seq_proc and most of the 3,900 that synthesis leaves
 without a name), the host side about 580 and the depth multiplexer of the

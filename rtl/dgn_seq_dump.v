@@ -76,7 +76,7 @@ module dgn_seq_dump #(
   end
 
   always @(*) begin
-    hold_all;
+    `include "dgn_seq_hold.vh"
 
     case (step_reg)
       // dumps, pending work of the channel first
@@ -86,21 +86,28 @@ module dgn_seq_dump #(
           if (ctl_room) begin
             positions_next[`SEQ_POS_STOP_PENDING] = 1'b0;
             stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-                   `DGN_LANE_OP_STOP, current_generation, 1'b0, 2'd0, 16'd0), S_DUMP);
+                   slot, spacing, `DGN_LANE_OP_STOP, current_generation, 1'b0, 2'd0, 16'd0),
+                   S_DUMP);
           end
         end else begin
           // work left by a fallback or mode change goes out whatever the dump's generation,
           // because the lane keeps the old generation until it takes that work
           if (positions_reg[`SEQ_POS_HALF_PENDING] && ctl_room) begin
             positions_next[`SEQ_POS_HALF_PENDING] = 1'b0;
-            stream(
-                `SEQ_STREAM_CTL_HEADER, ctl_header(
-                `DGN_LANE_OP_HALF_DUMP, current_generation, state == `DGN_STATE_PULLIN, 2'd0, 16'd0
-                ), S_DUMP);
+            stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                   slot,
+                   spacing,
+                   `DGN_LANE_OP_HALF_DUMP,
+                   current_generation,
+                   state == `DGN_STATE_PULLIN,
+                   2'd0,
+                   16'd0
+                   ), S_DUMP);
           end else if (positions_reg[`SEQ_POS_SPACING_PENDING] && ctl_room) begin
             positions_next[`SEQ_POS_SPACING_PENDING] = 1'b0;
             stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-                   `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0), S_DUMP);
+                   slot, spacing, `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0),
+                   S_DUMP);
           end else if (positions_reg[`SEQ_POS_JOB_PENDING] &&
                        (positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_INIT)) begin
             if (job_room) begin
@@ -127,6 +134,8 @@ module dgn_seq_dump #(
                 data_progress_next[`SEQ_PROG_PENDING] = 1'b0;
               end
               stream(`SEQ_STREAM_CTL_SECONDARY, ctl_header(
+                     slot,
+                     spacing,
                      `DGN_LANE_OP_SECONDARY,
                      current_generation,
                      1'b0,
@@ -150,21 +159,7 @@ module dgn_seq_dump #(
         step_next = S_DUMP;
       end
 
-      S_DUMP_RESEND: begin
-        case (positions_reg[`SEQ_POS_JOB_TYPE])
-          `DGN_JOB_FLL:
-          stream(`SEQ_STREAM_JOB_FLL, job_header(
-                 `DGN_JOB_FLL, current_generation, job_flags, dump_period - 16'd1), S_DUMP);
-          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
-          stream(
-              `SEQ_STREAM_JOB_SUMS, job_header(
-              positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, dump_period - 16'd1),
-              S_DUMP);
-          default:
-          stream(`SEQ_STREAM_JOB_HEADER, job_header(
-                 positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0), S_DUMP);
-        endcase
-      end
+
 
       S_DUMP_CHECK: begin
         step_next  = S_WRITE_BACK;
@@ -235,10 +230,12 @@ module dgn_seq_dump #(
           end
         end else if (pullin_count < {8'd0, fll_periods}) begin
           stream(`SEQ_STREAM_JOB_FLL, job_header(
-                 `DGN_JOB_FLL, current_generation, job_flags, dump_period), S_WRITE_BACK);
+                 event_channel, `DGN_JOB_FLL, current_generation, job_flags, dump_period),
+                 S_WRITE_BACK);
         end else begin
           stream(`SEQ_STREAM_JOB_SUMS, job_header(
-                 `DGN_JOB_COSTAS, current_generation, job_flags, dump_period), S_WRITE_BACK);
+                 event_channel, `DGN_JOB_COSTAS, current_generation, job_flags, dump_period),
+                 S_WRITE_BACK);
         end
       end
 
@@ -255,7 +252,8 @@ module dgn_seq_dump #(
         step_next = S_NH_CONFIG;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_SUMS, job_header(
-                 `DGN_JOB_COSTAS, current_generation, job_flags, dump_period), S_NH_CONFIG);
+                 event_channel, `DGN_JOB_COSTAS, current_generation, job_flags, dump_period),
+                 S_NH_CONFIG);
         end else begin
           if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
             positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
@@ -366,23 +364,23 @@ module dgn_seq_dump #(
         step_next = S_NH_ADVANCE;
         if (close_index_reg == progress[`SEQ_PROG_BEST]) begin
           best_next = energy;
-          set_negative(close_sum_reg[31]);
+          set_negative(component_reg, close_sum_reg[31]);
         end else if ((energy > best_reg) ||
                      ((energy == best_reg) && (close_index_reg < progress[`SEQ_PROG_BEST]))) begin
           second_next = best_reg;
           best_next   = energy;
-          set_best(close_index_reg);
-          set_negative(close_sum_reg[31]);
+          set_best(component_reg, close_index_reg);
+          set_negative(component_reg, close_sum_reg[31]);
         end else if (energy > second_reg) begin
           second_next = energy;
         end
       end
 
       S_NH_ADVANCE: begin
-        set_phase(phase_wrapped);
+        set_phase(component_reg, phase_wrapped);
         step_next = S_NH_NEXT;
         if (phase_wrapped == 5'd0) begin
-          set_laps(progress[`SEQ_PROG_LAPS] + 9'd1);
+          set_laps(component_reg, progress[`SEQ_PROG_LAPS] + 9'd1);
           if (progress[`SEQ_PROG_LAPS] + 9'd1 == {1'b0, windows} + 9'd1) begin
             read_word(`SEQ_W_SYNC_THRESHOLD);
             step_next = S_NH_DECIDE;
@@ -407,7 +405,7 @@ module dgn_seq_dump #(
         step_next = S_NH_NEXT;
         flag_next = 1'b0;
         if (flag_reg && ({12'd0, best_reg, 4'd0} >= product)) begin
-          set_accepted(best_index_next_epoch);
+          set_accepted(component_reg, best_index_next_epoch);
           if (component_reg) begin
             status_next[`SEQ_STATUS_DATA_SYNC] = 1'b1;
           end else begin
@@ -416,6 +414,8 @@ module dgn_seq_dump #(
           end
           if (ctl_room) begin
             stream(`SEQ_STREAM_CTL_SECONDARY, ctl_header(
+                   slot,
+                   spacing,
                    `DGN_LANE_OP_SECONDARY,
                    current_generation,
                    1'b0,
@@ -423,10 +423,10 @@ module dgn_seq_dump #(
                    dump_period
                    ), S_NH_NEXT);
           end else begin
-            set_pending;
+            set_pending(component_reg);
           end
         end else begin
-          restart_component;
+          restart_component(component_reg, progress[`SEQ_PROG_TRIES]);
           best_next   = 32'd0;
           second_next = 32'd0;
           if ((tries_limit != 4'd0) && (progress[`SEQ_PROG_TRIES] + 4'd1 >= tries_limit)) begin
@@ -479,8 +479,8 @@ module dgn_seq_dump #(
             positions_next[`SEQ_POS_SYMBOL_OPEN] = 1'b0;
             if (active_reg[`DGN_CONFIG_SYMBOLS]) begin
               counts_next[31:16] = counts_reg[31:16] + 16'd1;
-              stream(`SEQ_STREAM_REC_SYMBOL, record_header(`DGN_RECORD_SYMBOL, `DGN_LENGTH_SYMBOL),
-                     S_TRACK_ALIGN);
+              stream(`SEQ_STREAM_REC_SYMBOL, record_header(
+                     event_channel, `DGN_RECORD_SYMBOL, `DGN_LENGTH_SYMBOL), S_TRACK_ALIGN);
             end
           end
         end else begin
@@ -529,7 +529,7 @@ module dgn_seq_dump #(
           step_next = S_TRACK_JOB;
           if (active_reg[`DGN_CONFIG_RECORDS]) begin
             stream(`SEQ_STREAM_REC_CORR, record_header(
-                   `DGN_RECORD_CORRELATION, `DGN_LENGTH_CORRELATION), S_TRACK_JOB);
+                   event_channel, `DGN_RECORD_CORRELATION, `DGN_LENGTH_CORRELATION), S_TRACK_JOB);
           end
         end
       end
@@ -539,7 +539,8 @@ module dgn_seq_dump #(
         if (active_reg[`DGN_CONFIG_LOOP]) begin
           if (job_room) begin
             stream(`SEQ_STREAM_JOB_SUMS, job_header(
-                   `DGN_JOB_TRACK, current_generation, job_flags, dump_period), S_WRITE_BACK);
+                   event_channel, `DGN_JOB_TRACK, current_generation, job_flags, dump_period),
+                   S_WRITE_BACK);
           end else begin
             if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
               positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
@@ -565,6 +566,7 @@ module dgn_seq_dump #(
         step_next = S_WRITE_BACK;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_ZERO, job_header(
+                 event_channel,
                  `DGN_JOB_TRACK,
                  current_generation,
                  {
@@ -573,41 +575,6 @@ module dgn_seq_dump #(
                  dump_period
                  ), S_WRITE_BACK);
         end
-      end
-
-      // a pending loop job sent once the loop processor has room, before the next dump
-      S_RETRY: begin
-        step_next = S_FINISH;
-        if (positions_reg[`SEQ_POS_JOB_PENDING]) begin
-          // an INIT job takes its rates from the latest rates, which the handoff set
-          read_word(
-              (positions_reg[`SEQ_POS_JOB_TYPE] == `DGN_JOB_INIT) ? `SEQ_W_LATEST_CARRIER :
-                    `SEQ_W_JOB_PERIOD);
-          step_next = S_RETRY_SEND;
-        end
-      end
-
-      S_RETRY_SEND: begin
-        positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
-        case (positions_reg[`SEQ_POS_JOB_TYPE])
-          `DGN_JOB_FLL:
-          stream(`SEQ_STREAM_JOB_FLL, job_header(
-                 `DGN_JOB_FLL, current_generation, job_flags, word[15:0]), S_WRITE_BACK);
-          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
-          stream(`SEQ_STREAM_JOB_SUMS, job_header(
-                 positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, word[15:0]),
-                 S_WRITE_BACK);
-          `DGN_JOB_INIT: begin
-            rate_carrier_next = row[31:0];
-            rate_code_next = row[63:32];
-            stream(`SEQ_STREAM_JOB_INIT, job_header(
-                   `DGN_JOB_INIT, current_generation, job_flags, 16'd0), S_WRITE_BACK);
-          end
-          default:
-          stream(`SEQ_STREAM_JOB_HEADER, job_header(
-                 positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0),
-                 S_WRITE_BACK);
-        endcase
       end
 
       default: ;

@@ -97,16 +97,19 @@ wire [`DGN_SPACING_W-1:0] spacing = active_reg[`DGN_CONFIG_SPACING];
 
 // headers
 function [31:0] job_header;
+  input [`DGN_CHANNEL_W-1:0] channel;
   input [2:0] kind;
   input [`DGN_GEN_W-1:0] gen;
   input [`DGN_JOB_FLAGS_W-1:0] flags;
   input [15:0] period;
   begin
-    job_header = {period, flags, gen, event_channel, kind};
+    job_header = {period, flags, gen, channel, kind};
   end
 endfunction
 
 function [31:0] ctl_header;
+  input [`DGN_SLOT_W-1:0] slot_of;
+  input [`DGN_SPACING_W-1:0] spacing_of;
   input [2:0] op;
   input [`DGN_GEN_W-1:0] gen;
   input half;
@@ -115,21 +118,22 @@ function [31:0] ctl_header;
   begin
     ctl_header = 32'd0;
     ctl_header[`DGN_CTL_OP] = op;
-    ctl_header[`DGN_CTL_SLOT] = slot;
+    ctl_header[`DGN_CTL_SLOT] = slot_of;
     ctl_header[`DGN_CTL_GENERATION] = gen;
     ctl_header[`DGN_CTL_HALF_DUMP] = half;
     ctl_header[`DGN_CTL_SECONDARY_MASK] = mask;
     // the period and SPACING share bits, and only SECONDARY carries a period
     if (op == `DGN_LANE_OP_SECONDARY) ctl_header[`DGN_CTL_PERIOD] = period;
-    else ctl_header[`DGN_CTL_SPACING] = spacing;
+    else ctl_header[`DGN_CTL_SPACING] = spacing_of;
   end
 endfunction
 
 function [31:0] record_header;
+  input [`DGN_CHANNEL_W-1:0] channel;
   input [3:0] kind;
   input [6:0] length;
   begin
-    record_header = {kind, 1'b0, event_channel, length, 16'd0};
+    record_header = {kind, 1'b0, channel, length, 16'd0};
   end
 endfunction
 
@@ -224,12 +228,13 @@ endtask
 
 // status record of the current state with the rate temporaries
 task status_record;
+  input [`DGN_CHANNEL_W-1:0] channel;
   input [6:0] after;
   input changed;
   begin
     record_return_next = after;
     stream_kind_next = `SEQ_STREAM_REC_STATUS;
-    header_next = record_header(`DGN_RECORD_STATUS, `DGN_LENGTH_STATUS);
+    header_next = record_header(channel, `DGN_RECORD_STATUS, `DGN_LENGTH_STATUS);
     stream_return_next = S_RECORD_SAVE;
     index_next = 5'd0;
     step_next = S_STREAM;
@@ -245,16 +250,18 @@ task set_state;
 endtask
 
 task advance_generation;
+  input [`DGN_GEN_W-1:0] value;
   begin
     write_generation = 1'b1;
-    generation_value = next_generation;
-    status_next[`SEQ_STATUS_GENERATION] = next_generation;
+    generation_value = value;
+    status_next[`SEQ_STATUS_GENERATION] = value;
   end
 endtask
 
 task drop_lock;
+  input locked;
   begin
-    if (status_reg[`SEQ_STATUS_LOCK]) lock_event_next = 1'b1;
+    if (locked) lock_event_next = 1'b1;
     status_next[`SEQ_STATUS_LOCK] = 1'b0;
   end
 endtask
@@ -262,80 +269,89 @@ endtask
 
 // progress fields of the component in work
 task set_progress;
+  input which;
   input [31:0] value;
   begin
-    if (component_reg) data_progress_next = value;
+    if (which) data_progress_next = value;
     else pilot_progress_next = value;
   end
 endtask
 
 task set_phase;
+  input which;
   input [4:0] value;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_PHASE] = value;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 task set_laps;
+  input which;
   input [8:0] value;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_LAPS] = value;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 task set_best;
+  input which;
   input [4:0] value;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_BEST] = value;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 task set_negative;
+  input which;
   input value;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_NEGATIVE] = value;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 task set_accepted;
+  input which;
   input [4:0] index;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_ACCEPTED] = 1'b1;
     p[`SEQ_PROG_INDEX] = index;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 task set_pending;
+  input which;
   reg [31:0] p;
   begin
-    p = component_reg ? data_progress_next : pilot_progress_next;
+    p = which ? data_progress_next : pilot_progress_next;
     p[`SEQ_PROG_PENDING] = 1'b1;
-    set_progress(p);
+    set_progress(which, p);
   end
 endtask
 
 // a failed window count restarts the search and counts a try
 task restart_component;
+  input which;
+  input [3:0] tries;
   reg [31:0] p;
   begin
     p = 32'd0;
-    p[`SEQ_PROG_TRIES] = progress[`SEQ_PROG_TRIES] + 4'd1;
-    set_progress(p);
+    p[`SEQ_PROG_TRIES] = tries + 4'd1;
+    set_progress(which, p);
   end
 endtask
 
@@ -353,61 +369,5 @@ wire [8:0] pullin_total = {1'b0, fll_periods} + {1'b0, costas_periods};
 wire [15:0] pullin_count = counts_reg[31:16];
 
 
-// every temporary holds and no control is active unless a step says otherwise
-task hold_all;
-  begin
-    step_next = step_reg;
-    stream_return_next = stream_return_reg;
-    record_return_next = record_return_reg;
-    index_next = index_reg;
-    stream_kind_next = stream_kind_reg;
-    header_next = header_reg;
-    status_next = status_reg;
-    active_next = active_reg;
-    positions_next = positions_reg;
-    counts_next = counts_reg;
-    rate_carrier_next = rate_carrier_reg;
-    rate_code_next = rate_code_reg;
-    config_next = config_reg;
-    sync_next = sync_reg;
-    pilot_progress_next = pilot_progress_reg;
-    data_progress_next = data_progress_reg;
-    best_next = best_reg;
-    second_next = second_reg;
-    close_sum_next = close_sum_reg;
-    close_index_next = close_index_reg;
-    command_next = command_reg;
-    component_next = component_reg;
-    flag_next = flag_reg;
-    period_next = period_reg;
-    phase_next = phase_reg;
-    sweep_write_next = sweep_write_reg;
-    sweep_close_next = sweep_close_reg;
-    sweep_chip_next = sweep_chip_reg;
-    sweep_row_next = sweep_row_reg;
-    sweep_write_next = 1'b0;
-    read_enable = 1'd0;
-    read_row = 6'd0;
-    read_half = 1'd0;
-    write_enable = 1'd0;
-    write_row = 6'd0;
-    write_data = 64'd0;
-    write_mask = 64'd0;
-    finish = 1'd0;
-    take_command = 1'd0;
-    take_rate = 1'd0;
-    write_generation = 1'd0;
-    generation_value = generation;
-    add_a = 32'd0;
-    add_b = 32'd0;
-    add_subtract = 1'd0;
-    multiply_start = 1'd0;
-    multiply_a = 32'd0;
-    multiply_b = 16'd0;
-    state_event_next = 1'b0;
-    lock_event_next = 1'b0;
-    missed_event_next = 1'b0;
-  end
-endtask
 
 /* verilator lint_on UNUSEDSIGNAL */

@@ -62,7 +62,7 @@ module dgn_seq_flow #(
   `include "dgn_seq_fields.vh"
 
   always @(*) begin
-    hold_all;
+    `include "dgn_seq_hold.vh"
 
     case (step_reg)
       // status words cleared after reset
@@ -174,7 +174,7 @@ module dgn_seq_flow #(
         end else begin
           set_state(`DGN_STATE_TRACK);
           counts_next[31:16] = 16'd0;
-          status_record(S_WRITE_BACK, 1'b1);
+          status_record(event_channel, S_WRITE_BACK, 1'b1);
         end
       end
 
@@ -191,15 +191,10 @@ module dgn_seq_flow #(
         status_next[`SEQ_STATUS_NOTE] = 16'd0;
         flag_next = 1'b0;
         missed_event_next = 1'b1;
-        status_record(S_WRITE_BACK, 1'b1);
+        status_record(event_channel, S_WRITE_BACK, 1'b1);
       end
 
       // commands
-      S_COMMAND: begin
-        read_word(`SEQ_W_COMMAND);
-        step_next = S_COMMAND_SLOT;
-      end
-
       S_COMMAND_SLOT: begin
         command_next = command_parity ? row[15:8] : row[7:0];
         step_next = S_FINISH;
@@ -242,10 +237,12 @@ module dgn_seq_flow #(
         rate_code_next = row[63:32];
         if (state != `DGN_STATE_ARMED) state_event_next = 1'b1;
         status_next = {status_reg[`SEQ_STATUS_NOTE], 8'd0, next_generation, 1'b0, `DGN_STATE_ARMED};
-        advance_generation;
+        advance_generation(next_generation);
         positions_next = 32'd0;
         counts_next = 32'd0;
         stream(`SEQ_STREAM_CTL_ARM, ctl_header(
+               slot,
+               spacing,
                `DGN_LANE_OP_ARM,
                next_generation,
                active_reg[`DGN_CONFIG_START_PULLIN] && !pullin_empty,
@@ -259,7 +256,7 @@ module dgn_seq_flow #(
         step_next = S_ARM_LATEST;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_INIT, job_header(
-                 `DGN_JOB_INIT, current_generation, job_flags, 16'd0), S_ARM_LATEST);
+                 event_channel, `DGN_JOB_INIT, current_generation, job_flags, 16'd0), S_ARM_LATEST);
         end else begin
           positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
           positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_INIT;
@@ -269,20 +266,20 @@ module dgn_seq_flow #(
       S_ARM_LATEST: begin
         write_pair(`SEQ_ROW_LATEST, rate_code_reg, rate_carrier_reg);
         flag_next = 1'b0;
-        status_record(S_WRITE_BACK, 1'b0);
+        status_record(event_channel, S_WRITE_BACK, 1'b0);
       end
 
       S_STOP: begin
-        advance_generation;
+        advance_generation(next_generation);
         stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-               `DGN_LANE_OP_STOP, next_generation, 1'b0, 2'd0, 16'd0), S_STOP_JOB);
+               slot, spacing, `DGN_LANE_OP_STOP, next_generation, 1'b0, 2'd0, 16'd0), S_STOP_JOB);
       end
 
       S_STOP_JOB: begin
         step_next = S_STOP_IDLE;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_HEADER, job_header(
-                 `DGN_JOB_STOP, current_generation, job_flags, 16'd0), S_STOP_IDLE);
+                 event_channel, `DGN_JOB_STOP, current_generation, job_flags, 16'd0), S_STOP_IDLE);
         end else begin
           positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
           positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_STOP;
@@ -306,7 +303,7 @@ module dgn_seq_flow #(
         set_state(`DGN_STATE_IDLE);
         positions_next = 32'd0;
         flag_next = 1'b0;
-        status_record(S_WRITE_BACK, 1'b1);
+        status_record(event_channel, S_WRITE_BACK, 1'b1);
       end
 
       S_MODE: begin
@@ -317,8 +314,8 @@ module dgn_seq_flow #(
       S_MODE_CONFIG: begin
         active_next = row[63:32];
         active_next[`SEQ_ACTIVE_MODE] = row[49:48];
-        advance_generation;
-        drop_lock;
+        advance_generation(next_generation);
+        drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         positions_next = 32'd0;
         positions_next[`SEQ_POS_SKIP] = 1'b1;
         counts_next[31:16] = 16'd0;
@@ -339,6 +336,8 @@ module dgn_seq_flow #(
         step_next   = S_MODE_SPACING;
         if (ctl_room) begin
           stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                 slot,
+                 spacing,
                  `DGN_LANE_OP_HALF_DUMP,
                  current_generation,
                  active_reg[`DGN_CONFIG_START_PULLIN] && !(word[7:0] == 8'd0 && word[15:8] == 8'd0),
@@ -354,7 +353,8 @@ module dgn_seq_flow #(
         step_next = S_MODE_JOB;
         if (ctl_room) begin
           stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-                 `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0), S_MODE_JOB);
+                 slot, spacing, `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0),
+                 S_MODE_JOB);
         end else begin
           positions_next[`SEQ_POS_SPACING_PENDING] = 1'b1;
         end
@@ -364,7 +364,8 @@ module dgn_seq_flow #(
         step_next = S_MODE_ENTER;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_HEADER, job_header(
-                 `DGN_JOB_RESUME, current_generation, job_flags, 16'd0), S_MODE_ENTER);
+                 event_channel, `DGN_JOB_RESUME, current_generation, job_flags, 16'd0),
+                 S_MODE_ENTER);
         end else begin
           positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
           positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_RESUME;
@@ -377,7 +378,7 @@ module dgn_seq_flow #(
           step_next = S_PULLIN_APPLY;
         end else begin
           set_state(`DGN_STATE_TRACK);
-          status_record(S_WRITE_BACK, 1'b1);
+          status_record(event_channel, S_WRITE_BACK, 1'b1);
         end
       end
 
@@ -403,7 +404,7 @@ module dgn_seq_flow #(
         if (state != `DGN_STATE_REACQUIRE)
           write_pair(`SEQ_ROW_RECORDED, rate_code_reg, rate_carrier_reg);
         stream(`SEQ_STREAM_CTL_RATE, ctl_header(
-               `DGN_LANE_OP_RATE, current_generation, 1'b0, 2'd0, 16'd0), S_FINISH);
+               slot, spacing, `DGN_LANE_OP_RATE, current_generation, 1'b0, 2'd0, 16'd0), S_FINISH);
       end
 
       default: ;

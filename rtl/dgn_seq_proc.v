@@ -124,7 +124,7 @@ module dgn_seq_proc #(
     if (step_reg < S_RESULT) begin
       work_next = flow_work;
       control   = flow_control;
-    end else if (step_reg < S_DUMP) begin
+    end else if ((step_reg < S_DUMP) || (step_reg >= S_RETRY)) begin
       work_next = result_work;
       control   = result_control;
     end else begin

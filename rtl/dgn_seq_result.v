@@ -56,7 +56,7 @@ module dgn_seq_result #(
   `include "dgn_seq_fields.vh"
 
   always @(*) begin
-    hold_all;
+    `include "dgn_seq_hold.vh"
 
     case (step_reg)
       // loop result
@@ -89,7 +89,7 @@ module dgn_seq_result #(
           counts_next[15:0] = 16'd0;
         end else if (add_sum[32] || (counts_reg[15:0] + 16'd1 == row[15:0])) begin
           counts_next[15:0] = 16'd0;
-          status_record(S_RESULT_MOVE, 1'b0);
+          status_record(event_channel, S_RESULT_MOVE, 1'b0);
         end else begin
           counts_next[15:0] = counts_reg[15:0] + 16'd1;
         end
@@ -104,7 +104,8 @@ module dgn_seq_result #(
             step_next = S_NH_INIT;
             if (ctl_room) begin
               stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-                     `DGN_LANE_OP_HALF_DUMP, current_generation, 1'b0, 2'd0, 16'd0), S_NH_INIT);
+                     slot, spacing, `DGN_LANE_OP_HALF_DUMP, current_generation, 1'b0, 2'd0, 16'd0),
+                     S_NH_INIT);
             end else begin
               positions_next[`SEQ_POS_HALF_PENDING] = 1'b1;
             end
@@ -115,13 +116,13 @@ module dgn_seq_result #(
             positions_next[`SEQ_POS_ALIGNED] = 1'b0;
             positions_next[`SEQ_POS_SYMBOL_OPEN] = 1'b0;
             counts_next[31:16] = 16'd0;
-            status_record(S_WRITE_BACK, 1'b1);
+            status_record(event_channel, S_WRITE_BACK, 1'b1);
           end
           `SEQ_MOVE_FALLBACK: step_next = S_FALLBACK;
           default: begin
             if ((state == `DGN_STATE_TRACK) && result_lock_change) begin
               lock_event_next = 1'b1;
-              status_record(result_lock ? S_WRITE_BACK : S_FALLBACK, 1'b0);
+              status_record(event_channel, result_lock ? S_WRITE_BACK : S_FALLBACK, 1'b0);
             end
           end
         endcase
@@ -138,8 +139,8 @@ module dgn_seq_result #(
         if ((word[17:16] == `DGN_FALLBACK_REACQUIRE) && (state == `DGN_STATE_NH_SYNC)) begin
           config_next[17:16] = `DGN_FALLBACK_PULLIN;
         end
-        advance_generation;
-        drop_lock;
+        advance_generation(next_generation);
+        drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         positions_next = 32'd0;
         counts_next[31:16] = 16'd0;
         flag_next = 1'b0;
@@ -154,6 +155,8 @@ module dgn_seq_result #(
         step_next = S_FALLBACK_JOB;
         if (ctl_room) begin
           stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
+                 slot,
+                 spacing,
                  (fallback_policy == `DGN_FALLBACK_STOP) ? `DGN_LANE_OP_STOP :
                             `DGN_LANE_OP_HALF_DUMP,
                  current_generation,
@@ -172,6 +175,7 @@ module dgn_seq_result #(
         step_next = S_FALLBACK_RECORD;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_HEADER, job_header(
+                 event_channel,
                  (fallback_policy == `DGN_FALLBACK_STOP) ? `DGN_JOB_STOP : `DGN_JOB_RESUME,
                  current_generation,
                  job_flags,
@@ -194,11 +198,11 @@ module dgn_seq_result #(
           `DGN_FALLBACK_CODE_ONLY: begin
             set_state(`DGN_STATE_TRACK);
             active_next[`SEQ_ACTIVE_MODE] = `DGN_TRACK_CODE_ONLY;
-            status_record(S_WRITE_BACK, 1'b1);
+            status_record(event_channel, S_WRITE_BACK, 1'b1);
           end
           default: begin
             set_state(`DGN_STATE_REACQUIRE);
-            status_record(S_WRITE_BACK, 1'b1);
+            status_record(event_channel, S_WRITE_BACK, 1'b1);
           end
         endcase
       end
@@ -206,7 +210,7 @@ module dgn_seq_result #(
       S_FALLBACK_RATES: begin
         rate_carrier_next = row[31:0];
         rate_code_next = row[63:32];
-        status_record(S_WRITE_BACK, 1'b1);
+        status_record(event_channel, S_WRITE_BACK, 1'b1);
       end
 
       // entry to Pull-in, with the lane operation and RESUME job when component is set
@@ -221,7 +225,7 @@ module dgn_seq_result #(
       end
 
       S_PULLIN_APPLY: begin
-        drop_lock;
+        drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         status_next[`SEQ_STATUS_INVERTED]   = 1'b0;
         status_next[`SEQ_STATUS_PILOT_SYNC] = 1'b0;
         status_next[`SEQ_STATUS_DATA_SYNC]  = 1'b0;
@@ -233,9 +237,10 @@ module dgn_seq_result #(
       S_PULLIN_OP: begin
         step_next = S_PULLIN_JOB;
         if (ctl_room) begin
-          stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
-                 `DGN_LANE_OP_HALF_DUMP, current_generation, !pullin_empty, 2'd0, 16'd0),
-                 S_PULLIN_JOB);
+          stream(
+              `SEQ_STREAM_CTL_HEADER, ctl_header(
+              slot, spacing, `DGN_LANE_OP_HALF_DUMP, current_generation, !pullin_empty, 2'd0, 16'd0
+              ), S_PULLIN_JOB);
         end else begin
           positions_next[`SEQ_POS_HALF_PENDING] = 1'b1;
         end
@@ -245,14 +250,15 @@ module dgn_seq_result #(
         step_next = S_PULLIN_RECORD;
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_HEADER, job_header(
-                 `DGN_JOB_RESUME, current_generation, job_flags, 16'd0), S_PULLIN_RECORD);
+                 event_channel, `DGN_JOB_RESUME, current_generation, job_flags, 16'd0),
+                 S_PULLIN_RECORD);
         end else begin
           positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
           positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_RESUME;
         end
       end
 
-      S_PULLIN_RECORD: status_record(S_PULLIN_EMPTY, 1'b1);
+      S_PULLIN_RECORD: status_record(event_channel, S_PULLIN_EMPTY, 1'b1);
 
       S_PULLIN_EMPTY: begin
         step_next = S_WRITE_BACK;
@@ -275,7 +281,71 @@ module dgn_seq_result #(
 
       S_NH_INIT_DATA: begin
         write_pair(`SEQ_ROW_DATA_ENERGY, 32'd0, 32'd0);
-        status_record(S_WRITE_BACK, 1'b1);
+        status_record(event_channel, S_WRITE_BACK, 1'b1);
+      end
+
+      S_DUMP_RESEND: begin
+        case (positions_reg[`SEQ_POS_JOB_TYPE])
+          `DGN_JOB_FLL:
+          stream(`SEQ_STREAM_JOB_FLL, job_header(
+                 event_channel, `DGN_JOB_FLL, current_generation, job_flags, dump_period - 16'd1),
+                 S_DUMP);
+          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
+          stream(`SEQ_STREAM_JOB_SUMS, job_header(
+                 event_channel,
+                 positions_reg[`SEQ_POS_JOB_TYPE],
+                 current_generation,
+                 job_flags,
+                 dump_period - 16'd1
+                 ), S_DUMP);
+          default:
+          stream(
+              `SEQ_STREAM_JOB_HEADER, job_header(
+              event_channel, positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0
+              ), S_DUMP);
+        endcase
+      end
+
+      // a pending loop job sent once the loop processor has room, before the next dump
+      S_RETRY: begin
+        step_next = S_FINISH;
+        if (positions_reg[`SEQ_POS_JOB_PENDING]) begin
+          // an INIT job takes its rates from the latest rates, which the handoff set
+          read_word(
+              (positions_reg[`SEQ_POS_JOB_TYPE] == `DGN_JOB_INIT) ? `SEQ_W_LATEST_CARRIER :
+                    `SEQ_W_JOB_PERIOD);
+          step_next = S_RETRY_SEND;
+        end
+      end
+
+      S_RETRY_SEND: begin
+        positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
+        case (positions_reg[`SEQ_POS_JOB_TYPE])
+          `DGN_JOB_FLL:
+          stream(`SEQ_STREAM_JOB_FLL, job_header(
+                 event_channel, `DGN_JOB_FLL, current_generation, job_flags, word[15:0]),
+                 S_WRITE_BACK);
+          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
+          stream(`SEQ_STREAM_JOB_SUMS, job_header(
+                 event_channel,
+                 positions_reg[`SEQ_POS_JOB_TYPE],
+                 current_generation,
+                 job_flags,
+                 word[15:0]
+                 ), S_WRITE_BACK);
+          `DGN_JOB_INIT: begin
+            rate_carrier_next = row[31:0];
+            rate_code_next = row[63:32];
+            stream(`SEQ_STREAM_JOB_INIT, job_header(
+                   event_channel, `DGN_JOB_INIT, current_generation, job_flags, 16'd0),
+                   S_WRITE_BACK);
+          end
+          default:
+          stream(
+              `SEQ_STREAM_JOB_HEADER, job_header(
+              event_channel, positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0
+              ), S_WRITE_BACK);
+        endcase
       end
 
       default: ;
