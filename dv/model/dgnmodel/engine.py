@@ -89,9 +89,9 @@ def requantize(pair_sum, threshold):
     return np.where(pair_sum >= 0, magnitude, -magnitude)
 
 
-# clocks to drain one replay's 64 cells, with data and pilot or the pilot alone
+# clocks to drain one replay's 64 cells, four clocks a cell in either mode
 DRAIN_CLOCKS_DUAL = 264
-DRAIN_CLOCKS_PILOT = 136
+DRAIN_CLOCKS_PILOT = 264
 
 
 def budget_fits(replays, length, pilot_only=False):

@@ -149,7 +149,7 @@ def signed32(value):
 
 # clocks to drain one replay's 64 cells, and the replay set-up
 DRAIN_CLOCKS_DUAL = 264
-DRAIN_CLOCKS_PILOT = 136
+DRAIN_CLOCKS_PILOT = 264
 REPLAY_SETUP = 64
 
 

@@ -1,5 +1,6 @@
 -Irtl
 rtl/dgn_acq_core.v
+rtl/dgn_acq_job_check.v
 rtl/dgn_acq_jobs.v
 rtl/dgn_acq_sched.v
 rtl/dgn_acq_peaks.v
@@ -13,6 +14,7 @@ rtl/dgn_ram_1p.v
 rtl/dgn_ram_1r1w.v
 -f rtl/macros.f
 dv/checkers/dgn_acq_engine_checker.sv
+dv/checkers/dgn_acq_peaks_checker.sv
 dv/checkers/dgn_acq_sched_checker.sv
 dv/checkers/dgn_acq_jobs_checker.sv
 dv/checkers/dgn_acq_terms_checker.sv

@@ -37,9 +37,9 @@ CASES = {
     # and R replays in every period of the job
     "drain": dict(length=64, short=50, pairs=6, terms=3, bins=2, blocks=6, mode=0, scale=2,
                   extra="budget-next", elapsed=5),
-    "drain-pilot": dict(length=64, short=47, pairs=9, terms=2, bins=2, blocks=9,
+    "drain-pilot": dict(length=64, short=47, pairs=6, terms=2, bins=2, blocks=6,
                         first_block=1, mode=1, scale=1, extra="budget-next", elapsed=9),
-    "refused": dict(length=66, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
+    "refused": dict(length=98, short=60, pairs=2, terms=2, bins=2, blocks=2, mode=0, scale=2,
                     extra="rules", elapsed=11),
     "full": dict(length=64, short=33, pairs=3, terms=2, bins=2, blocks=1, mode=0, scale=2,
                  extra="full", elapsed=2),
