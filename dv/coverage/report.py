@@ -6,7 +6,6 @@ import collections
 import fnmatch
 import pathlib
 import re
-import shlex
 import subprocess
 import sys
 
@@ -17,6 +16,7 @@ import run_case  # noqa: E402
 import run_suite  # noqa: E402
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+WAIVER = re.compile(r'^(\S+)\s+(file|function:\w+|text:"[^"]+"|text:\S+)\s+(\S.*)$')
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 KINDS = ("line", "branch")
 SHOWN_PER_FILE = 16
@@ -49,12 +49,17 @@ def read_waivers(path):
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
-        words = shlex.split(text)
-        if len(words) < 3:
+        # the reason is plain text, so an apostrophe in it is no quote
+        match = WAIVER.match(text.strip())
+        if not match:
+            words = text.split()
+            if len(words) > 1 and words[1] != "file" and not words[1].startswith(
+                    ("text:", "function:")):
+                raise ReportError("%s:%d: unknown scope %s" % (path.name, number, words[1]))
             raise ReportError("%s:%d: needs a path, a scope and a reason" % (path.name, number))
-        pattern, scope, reason = words[0], words[1], " ".join(words[2:])
-        if scope != "file" and not scope.startswith(("text:", "function:")):
-            raise ReportError("%s:%d: unknown scope %s" % (path.name, number, scope))
+        pattern, scope, reason = match.group(1), match.group(2), match.group(3)
+        if scope.startswith('text:"'):
+            scope = "text:" + scope[6:-1]
         waivers.append({"pattern": pattern, "scope": scope, "reason": reason,
                         "where": "%s:%d" % (path.name, number), "used": 0})
     return waivers
@@ -199,21 +204,29 @@ def report(arguments):
         (", failed: " + " ".join(failed_cases)) if failed_cases else ""))
     lines.append("")
 
-    for path in rtl:
-        if path not in block:
-            if not file_waiver(path):
-                failures.append("%s is neither in %s nor waived" % (path, arguments.block))
-
     by_file = collections.defaultdict(list)
     for point in points:
         if point.kind in KINDS:
             by_file[point.file].append(point)
 
+    # a header of rtl/ is counted where its points fall, once for each module that includes it
+    headers = sorted(path for path in by_file
+                     if path.startswith("rtl/") and path.endswith(".vh") and path not in block)
+    design = block + headers
+    others = sorted(set(rtl) | {path for path in by_file if path.startswith("rtl/")})
+    for path in others:
+        if path not in design and not file_waiver(path):
+            if path in by_file:
+                failures.append("%s has %d points but is neither in %s nor waived"
+                                % (path, len(by_file[path]), arguments.block))
+            else:
+                failures.append("%s is neither in %s nor waived" % (path, arguments.block))
+
     source = {}
     rows = []
     uncovered = {}
     totals = {kind: [0, 0] for kind in KINDS}
-    for path in block:
+    for path in design:
         file_points = by_file.get(path, [])
         if file_waiver(path):
             # a whole-file exclusion may only stand for a file of the block without points
@@ -307,7 +320,7 @@ def report(arguments):
     lines.append("uncovered (line or range, kind; the full list is in uncovered.txt):")
     full.append("")
     full.append("uncovered (line or range, kind):")
-    for path in block:
+    for path in design:
         items = uncovered.get(path)
         if not items:
             continue
