@@ -16,7 +16,7 @@ import run_case  # noqa: E402
 import run_suite  # noqa: E402
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-WAIVER = re.compile(r'^(\S+)\s+(file|function:\w+|text:"[^"]+"|text:\S+)\s+(\S.*)$')
+WAIVER = re.compile(r'^(\S+)\s+(file|uncalled|function:\w+|text:"[^"]+"|text:\S+)\s+(\S.*)$')
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 KINDS = ("line", "branch")
 SHOWN_PER_FILE = 16
@@ -53,7 +53,7 @@ def read_waivers(path):
         match = WAIVER.match(text.strip())
         if not match:
             words = text.split()
-            if len(words) > 1 and words[1] != "file" and not words[1].startswith(
+            if len(words) > 1 and words[1] not in ("file", "uncalled") and not words[1].startswith(
                     ("text:", "function:")):
                 raise ReportError("%s:%d: unknown scope %s" % (path.name, number, words[1]))
             raise ReportError("%s:%d: needs a path, a scope and a reason" % (path.name, number))
@@ -80,15 +80,66 @@ def function_lines(lines, name):
 
 
 FUNCTION_LINES = {}
+ROUTINE = re.compile(r"^\s*(?:task|function)\b(?:\s+(?:automatic|integer|signed|\[[^\]]*\]))*"
+                     r"\s+(\w+)\s*[;(]")
 
 
-def point_waived(scope, lines, line):
+def uncommented(text):
+    return re.sub(r"/\*.*?\*/", " ", re.sub(r"//[^\n]*", "", text), flags=re.S)
+
+
+def routines(lines):
+    """Body lines of every task and function of a file, and the others each one calls."""
+    bodies, name = {}, None
+    for number, text in enumerate(lines, 1):
+        match = ROUTINE.match(text)
+        if match:
+            name = match.group(1)
+            bodies[name] = set()
+        if name:
+            bodies[name].add(number)
+            if re.match(r"^\s*end(task|function)\b", text):
+                name = None
+    calls = {}
+    for name, numbers in bodies.items():
+        text = uncommented("\n".join(lines[number - 1] for number in sorted(numbers)[1:]))
+        calls[name] = {other for other in bodies
+                       if other != name and re.search(r"\b%s\b" % other, text)}
+    return bodies, calls
+
+
+def uncalled_lines(lines, module_text):
+    """Body lines of the routines of an included file that the module never reaches."""
+    bodies, calls = routines(lines)
+    text = uncommented(module_text)
+    # any mention counts as a call, so a doubtful routine stays counted
+    reached = {name for name in bodies if re.search(r"\b%s\b" % name, text)}
+    while True:
+        more = set().union(*(calls[name] for name in reached)) - reached
+        if not more:
+            break
+        reached |= more
+    return set().union(*(bodies[name] for name in bodies if name not in reached))
+
+
+def point_waived(scope, lines, point, module):
+    line = point.line
     if scope.startswith("text:"):
         return 0 < line <= len(lines) and scope[5:] in lines[line - 1]
     if scope.startswith("function:"):
         key = (id(lines), scope)
         if key not in FUNCTION_LINES:
             FUNCTION_LINES[key] = function_lines(lines, scope[9:])
+        return line in FUNCTION_LINES[key]
+    if scope == "uncalled":
+        # the module is known from the instance only where exactly one block file has points there
+        files = module.get(point.instance, set())
+        if len(files) != 1:
+            return False
+        (path,) = files
+        key = (id(lines), scope, path)
+        if key not in FUNCTION_LINES:
+            FUNCTION_LINES[key] = uncalled_lines(lines, (ROOT / path).read_text(errors="replace"))
         return line in FUNCTION_LINES[key]
     return False
 
@@ -213,6 +264,10 @@ def report(arguments):
     headers = sorted(path for path in by_file
                      if path.startswith("rtl/") and path.endswith(".vh") and path not in block)
     design = block + headers
+    module = collections.defaultdict(set)
+    for path in block:
+        for point in by_file.get(path, []):
+            module[point.instance].add(path)
     others = sorted(set(rtl) | {path for path in by_file if path.startswith("rtl/")})
     for path in others:
         if path not in design and not file_waiver(path):
@@ -245,12 +300,16 @@ def report(arguments):
             match = None
             for candidate in waivers:
                 if (fnmatch.fnmatch(path, candidate["pattern"])
-                        and point_waived(candidate["scope"], source[path], point.line)):
+                        and point_waived(candidate["scope"], source[path], point, module)):
                     match = candidate
                     break
             if match:
                 match["used"] += 1
                 waived += 1
+                # a routine without a call site cannot run, so a count means the scope is wrong
+                if point.count and match["scope"] == "uncalled":
+                    failures.append("%s:%d is excluded by %s as never run but was hit %d times"
+                                    % (path, point.line, match["where"], point.count))
             else:
                 kept.append(point)
 
