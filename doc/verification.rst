@@ -775,10 +775,49 @@ line and branch coverage per RTL file of rtl/dgn.f against the 90% goal.
 dv/coverage/README.rst describes the run and dv/coverage/waivers.txt
 lists every exclusion with its reason. The build unrolls the loops over a
 lane row and compiles the model at -O2, which runs the cases two to three
-times faster than the default -Os. pullin_250hz and pullin_260hz now take
-about 890 s of CPU time each and are back in the run. search_target stays
-out, because it still runs past the 1,800 s limit for a case. ``make ci``
-runs it.
+times faster than the default -Os. search_target stays out, because it
+still runs past the 1,800 s limit for a case. ``make ci`` runs it.
+
+The points of an included header are reported in a row of the header, so
+the field tasks of the sequencer (rtl/dgn_seq_fields.vh) are counted once
+for each of the three sequencer blocks that include them. A task that a
+block never calls is excluded in that block only. The simulation models of
+the RAM macros are excluded, because synthesis keeps the macros as black
+boxes.
+
+The run on the serial sequencer, with ``COVERAGE_JOBS=4``, gave the
+figures below. Nine cases failed that the suite does not list as known
+failures, so ``make coverage`` failed, and the data of the 12 failed cases
+is not in the figures:
+
+==========  ===================  =========
+Kind        Hit of counted       Coverage
+==========  ===================  =========
+line        1,330 of 1,370       97.1%
+branch      1,409 of 1,484       94.9%
+cases       55 of 67 passed
+==========  ===================  =========
+
+Most of the missed points are the sequencer's. No passing case reaches its
+branches for a full job or command queue and the pending job sent again
+later (dgn_seq_dump, dgn_seq_flow and dgn_seq_result), the fallback to
+code-only tracking, the missed arm, the mode change into Pull-in, a stale
+handoff, a refused access or the time-out of the command wait
+(dgn_seq_host). Of the failed cases, reacquire_queue_full,
+worst_event_load and interrupts_overrun stop on the loop processor
+checker's pending_room assertion (a loop job with outputs arrives while
+eight jobs already wait for their results), and missed_arm,
+registers, interrupts, interrupts_fifo, busy_sequencer_access and
+command_answer_time fail on register reads or writes. The register file
+(dgn_apb_regs) misses the CAPABILITY, CODE_NOMINAL, SAMPLE_DROPS and
+DUMP_LOSSES accesses and a write with part of its strobes, which the
+registers case makes. The search job check (dgn_acq_job_check) misses its
+least lengths for 5, 13 and 15 pairs, which no search job of a case uses.
+
+The report lists the cover points of the checkers with their counts but
+does not score them. Four of the 13 were never hit in that run: c_skip
+(dgn_acq_terms_checker), c_hist_restart_at_swap, c_hist_restart_drop and
+c_drop (dgn_sample_front_checker).
 
 CI run
 ------
