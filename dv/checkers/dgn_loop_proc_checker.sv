@@ -222,8 +222,11 @@ module dgn_loop_proc_checker #(
     end
   end
 
+  // the count is taken at the pointers' width, so a wrapped tail still counts right
+  wire [PTR_W:0] pending_count = tail - head;
+
   pending_room :
-  assert property (header_fire && header_outputs |-> tail - head < PENDING);
+  assert property (header_fire && header_outputs |-> pending_count < PENDING);
 
   rate_of_job :
   assert property (rate_fire |-> waiting && !rate_seen && rate_channel == head_channel &&
