@@ -108,6 +108,10 @@ module dgn_seq_dump #(
             stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
                    slot, spacing, `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0),
                    S_DUMP);
+          end else if (positions_reg[`SEQ_POS_JOB_PENDING] && (state == `DGN_STATE_REACQUIRE) &&
+                       (positions_reg[`SEQ_POS_JOB_TYPE] == `DGN_JOB_TRACK)) begin
+            // a coast job still waiting gives way to the coast job of this dump
+            positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
           end else if (positions_reg[`SEQ_POS_JOB_PENDING] &&
                        (positions_reg[`SEQ_POS_JOB_TYPE] != `DGN_JOB_INIT)) begin
             if (job_room) begin
@@ -574,6 +578,10 @@ module dgn_seq_dump #(
                  },
                  dump_period
                  ), S_WRITE_BACK);
+        end else if (!positions_reg[`SEQ_POS_JOB_PENDING]) begin
+          positions_next[`SEQ_POS_JOB_PENDING] = 1'b1;
+          positions_next[`SEQ_POS_JOB_TYPE] = `DGN_JOB_TRACK;
+          write_word(`SEQ_W_JOB_PERIOD, {16'd0, dump_period});
         end
       end
 

@@ -321,18 +321,30 @@ module dgn_seq_result #(
       S_RETRY_SEND: begin
         positions_next[`SEQ_POS_JOB_PENDING] = 1'b0;
         case (positions_reg[`SEQ_POS_JOB_TYPE])
+          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
+          if (state == `DGN_STATE_REACQUIRE) begin
+            stream(`SEQ_STREAM_JOB_ZERO, job_header(
+                   event_channel,
+                   `DGN_JOB_TRACK,
+                   current_generation,
+                   {
+                     `DGN_TRACK_CODE_ONLY, job_flags[2:0]
+                   },
+                   word[15:0]
+                   ), S_WRITE_BACK);
+          end else begin
+            stream(`SEQ_STREAM_JOB_SUMS, job_header(
+                   event_channel,
+                   positions_reg[`SEQ_POS_JOB_TYPE],
+                   current_generation,
+                   job_flags,
+                   word[15:0]
+                   ), S_WRITE_BACK);
+          end
           `DGN_JOB_FLL:
           stream(`SEQ_STREAM_JOB_FLL, job_header(
                  event_channel, `DGN_JOB_FLL, current_generation, job_flags, word[15:0]),
                  S_WRITE_BACK);
-          `DGN_JOB_TRACK, `DGN_JOB_COSTAS:
-          stream(`SEQ_STREAM_JOB_SUMS, job_header(
-                 event_channel,
-                 positions_reg[`SEQ_POS_JOB_TYPE],
-                 current_generation,
-                 job_flags,
-                 word[15:0]
-                 ), S_WRITE_BACK);
           `DGN_JOB_INIT: begin
             rate_carrier_next = row[31:0];
             rate_code_next = row[63:32];
