@@ -57,6 +57,7 @@ module dgn_seq_flow #(
   localparam [2:0] KIND_RATE = 3'd2;
   localparam [2:0] KIND_RESULT = 3'd3;
   localparam [2:0] KIND_JOB = 3'd5;
+  localparam [4:0] SPACING_WAIT = 5'd31;
 
   `include "dgn_seq_steps.vh"
   `include "dgn_seq_fields.vh"
@@ -334,6 +335,7 @@ module dgn_seq_flow #(
       S_MODE_OP: begin
         config_next = word;
         step_next   = S_MODE_SPACING;
+        index_next  = 5'd0;
         if (ctl_room) begin
           stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
                  slot,
@@ -349,12 +351,17 @@ module dgn_seq_flow #(
         end
       end
 
+      // the lane is busy for a few clocks after the half dump operation, and a spacing left
+      // to the next dump would reach the lane after the first period at the new spacing began
       S_MODE_SPACING: begin
         step_next = S_MODE_JOB;
         if (ctl_room) begin
           stream(`SEQ_STREAM_CTL_HEADER, ctl_header(
                  slot, spacing, `DGN_LANE_OP_SPACING, current_generation, 1'b0, 2'd0, 16'd0),
                  S_MODE_JOB);
+        end else if (index_reg != SPACING_WAIT) begin
+          index_next = index_reg + 5'd1;
+          step_next  = S_MODE_SPACING;
         end else begin
           positions_next[`SEQ_POS_SPACING_PENDING] = 1'b1;
         end
