@@ -334,10 +334,12 @@ module dgn_seq_host #(
   // and never a row that the processor reads or writes in the same clock
   wire read_meets = proc_read && (proc_read_row == host_row);
   wire write_meets = proc_write && (proc_write_row == host_row);
+  // the written flags of a channel are one row, so a write also waits for their read
+  wire flag_meets = proc_flag_read && (proc_flag_channel == access_channel) && (flag_bits != 16'd0);
   // a COMMAND write to a channel with two commands pending waits for a free slot
   assign cfg_access = (state_reg == H_ACCESS) && !command_wait &&
-      (s_cfg_write ? (!proc_write && !read_meets) : (read_free && !write_meets));
-  assign hand_access = (state_reg == H_HANDOFF) && !proc_write && !read_meets;
+      (s_cfg_write ? (!proc_write && !read_meets && !flag_meets) : (read_free && !write_meets));
+  assign hand_access = (state_reg == H_HANDOFF) && !proc_write && !read_meets && !flag_meets;
 
   assign host_take = cfg_access || hand_access;
   assign host_read = cfg_access && !s_cfg_write;
