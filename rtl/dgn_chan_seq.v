@@ -153,6 +153,19 @@ module dgn_chan_seq #(
     end
   end
 
+  // A half dump of a channel whose loop job still waits for the loop processor is left at
+  // the lane until that job has gone, because the half dump overwrites the job's sums.
+  reg     [`DGN_CHANNEL_W-1:0] dump_channel[0:LANES-1];
+  reg     [         LANES-1:0] half_waits;
+  integer                      l;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      dump_channel[l] = lane_channel(l[0], s_dump_channel[l*`DGN_SLOT_W+:`DGN_SLOT_W]);
+      half_waits[l] = s_dump_valid[l] && s_dump_half[l] && job_pending_reg[dump_channel[l]];
+    end
+  end
+
   // event arbiter: lane events, host work, results, then dumps
   wire                         proc_idle;
   wire                         event_done;
@@ -210,11 +223,18 @@ module dgn_chan_seq #(
           take_kind = KIND_JOB;
         end
       end
+      for (i = LANES - 1; i >= 0; i = i - 1) begin
+        if (half_waits[i]) begin
+          found = 1'b1;
+          take_channel = dump_channel[i];
+          take_kind = KIND_JOB;
+        end
+      end
     end
     if (!found) begin
       for (i = LANES; i >= 1; i = i - 1) begin
         candidate = ({31'd0, dump_last_reg} + i) % LANES;
-        if (s_dump_valid[candidate]) begin
+        if (s_dump_valid[candidate] && !half_waits[candidate]) begin
           found = 1'b1;
           take_kind = KIND_DUMP;
           take_lane = candidate[0];
