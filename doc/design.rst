@@ -562,7 +562,8 @@ command     a channel with a COMMAND not yet carried out, in rotation after
 rate        a channel with a RATE_CODE write not yet applied, in rotation
 result      a loop result (parallel port)
 job         a channel with a loop job left pending, once the loop processor
-            has room, in rotation
+            has room, in rotation, except that a channel whose half dump
+            waits at a lane goes first
 dump        a half or full dump of either lane (parallel port), the lanes
             in rotation
 ==========  =================================================================
@@ -711,7 +712,9 @@ A host access takes a memory port in a clock that the processor leaves
 it free: a write when the processor does not write, a read when the
 processor neither reads in that clock nor read in the clock before, and
 no read while a stream is under way, because the memory output then holds
-the stream's next word. The processor never waits for the host side. Its
+the stream's next word. The written flags of a channel are one row of
+their own memory, so a host write that sets a flag also waits while the
+processor reads a host row of the same channel. The processor never waits for the host side. Its
 longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
 and the longest stream is 17 words, so a host access finds its port within
 about 25 clocks. The unit testbench measured at most 16 clocks from valid
@@ -798,13 +801,23 @@ a header, so ready is then still high, and no valid depends on a ready of
 the same clock. When ready is
 low the work is marked pending in the positions word. A pending loop job
 goes out through its retry event as soon as the loop processor has room,
-and otherwise first thing at the channel's next dump. An interval job that
+and otherwise first thing at the channel's next dump. A half dump of a
+channel with a pending job is left at its lane until the job has gone,
+because the half dump overwrites the sums the job streams, and that
+channel's retry comes first, so the half dump waits for at most one loop
+job. A coast job that finds no room is kept pending in the same way. One
+still pending at the next dump is dropped without LOOP_LATE, because that
+dump sends a coast job of its own. An interval job that
 still finds no room there is dropped and the channel's loop late bit is
 set, because the next interval's sums are about to replace it, unless it
 carries a noted move, which keeps it pending. A pending HALF_DUMP, SPACING
 or STOP goes out at the channel's next dump whatever the dump's
 generation, because the lane keeps its old generation until it takes the
-operation. A pending SECONDARY keeps its
+operation. The mode change waits up to 31 clocks for the lane to take
+its SPACING after the HALF_DUMP, because the lane's ready is low for a
+few clocks after a header, and a SPACING left to the next dump would
+reach the lane after the first period at the new spacing had begun. A
+pending SECONDARY keeps its
 header period, so the lane takes the index one period further on and
 emits LATE. A pending reacquisition request is formed from the dump at
 which it is sent.
