@@ -866,13 +866,13 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,655 standard cells, 891 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,870 standard cells, 891 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
 for the context memory and one fakeregfile_32x46 for the written flags),
 against 15,520 cells and 4,017 um2 before. The layout estimate meets the
-clock with 18 ps. The budget of 4,500 cells is not met. The
+clock with 26 ps. The budget of 4,500 cells is not met. The
 microsequences' next-state logic and the temporaries are most of the cells
-(about 3,250 in dgn_seq_proc and most of the 3,900 that synthesis leaves
+(about 3,250 in dgn_seq_proc and most of the 4,200 that synthesis leaves
 without a name), the host side about 580 and the depth multiplexer of the
 context memory about 700.
 
