@@ -64,6 +64,7 @@ module dgn_chan_seq_checker #(
     input logic [2:0] take_kind,
     input logic [`DGN_CHANNEL_W-1:0] take_channel,
     input logic take_half,
+    input logic [LANES*LANE_CHANNELS-1:0] job_pending,
     input logic done
 );
 
@@ -129,6 +130,12 @@ module dgn_chan_seq_checker #(
   a_result_before_dump :
   assert property (take && (take_kind == KIND_DUMP) && s_result_valid |->
                    s_result_channel != take_channel);
+
+  // a half dump overwrites the sums, so it waits until the channel's pending job has gone
+  a_half_behind_job :
+  assert property (take && (take_kind == KIND_DUMP) && take_half |-> !job_pending[take_channel])
+  else
+    $error("dgn_chan_seq: half dump of channel %0d taken with its loop job pending", take_channel);
 
   // output streams: valid held until taken, one lane at a time, the header only on ready
   a_ctl_one_lane :
@@ -454,5 +461,6 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .take_kind            (take_kind),
     .take_channel         (take_channel),
     .take_half            (s_dump_half[take_lane]),
+    .job_pending          (job_pending_reg),
     .done                 (event_done)
 );
