@@ -1,6 +1,6 @@
 from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, Case, FIFO_THRESHOLD, HANDOFF, IRQ_ENABLE,
                     IRQ_FIFO_LEVEL, IRQ_MISSED_ARM, IRQ_SAMPLE_GAP, IRQ_STATE_CHANGE, IRQ_STATUS,
-                    IRQ_TIC_LATCHED, IRQ_TIC_OVERRUN, OBSERVABLES, STOP, config_value,
+                    IRQ_TIC_LATCHED, IRQ_TIC_OVERRUN, OBSERVABLES, STOP, command, config_value,
                     exercise_interrupt, hand_off, irq_bits, random_signal, read_irq_status)
 
 LENGTH = 1023
@@ -54,7 +54,7 @@ exercise(IRQ_STATE_CHANGE)
 
 # handoff whose arm time lies a period behind sample 0
 case.write_channel(15, ARM_TIME, 0xFFFF_0000, expect_error=False)
-case.write_channel(15, COMMAND, HANDOFF, expect_error=False)
+command(case, 15, HANDOFF, outcome=True)
 case.read_channel(15, CHANNEL_STATUS)
 case.idle(20)
 exercise(IRQ_MISSED_ARM)
@@ -80,7 +80,10 @@ case.write(FIFO_THRESHOLD, 21, expect_error=False)
 status()
 case.write(IRQ_STATUS, IRQ_FIFO_LEVEL, expect_error=False)
 status()
+# the level bit follows a new threshold a clock or two after the write, which the
+# specification leaves open, so the read waits a few clocks
 case.write(FIFO_THRESHOLD, 20, expect_error=False)
+case.wait(4)
 status()
 case.write(IRQ_STATUS, IRQ_FIFO_LEVEL | IRQ_STATE_CHANGE | IRQ_MISSED_ARM, expect_error=False)
 status()
@@ -101,6 +104,7 @@ status()
 
 # a threshold of zero is always reached, even by an empty fifo
 case.write(FIFO_THRESHOLD, 0, expect_error=False)
+case.wait(4)
 status()
 case.write(IRQ_STATUS, ALL, expect_error=False)
 status()

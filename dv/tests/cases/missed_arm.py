@@ -1,5 +1,5 @@
-from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, CONFIG, HANDOFF, IRQ_MISSED_ARM,
-                    IRQ_STATUS, STATUS, STOP, Case, config_value)
+from common import (ARM_TIME, CHANNEL_STATUS, CONFIG, HANDOFF, IRQ_MISSED_ARM, IRQ_STATUS,
+                    STATUS, STOP, Case, command, config_value)
 
 LENGTH = 1023
 SAMPLES = 4 * LENGTH
@@ -17,7 +17,7 @@ case.noise(3 * SAMPLES + 2000)
 for channel, period, position in ((0, 2, 3000), (1, (3 - 32767) & 0xFFFF, 0),
                                   (2, 3, 1000)):
     case.write_channel(channel, ARM_TIME, period << 16 | position)
-    case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
+    command(case, channel, HANDOFF, outcome=True)
     case.read_channel(channel, CHANNEL_STATUS)
 case.read(IRQ_STATUS, mask=IRQ_MISSED_ARM)
 case.write(IRQ_STATUS, IRQ_MISSED_ARM)
@@ -27,13 +27,13 @@ case.read(IRQ_STATUS, mask=IRQ_MISSED_ARM)
 for channel, period, position in ((3, (3 - 32768) & 0xFFFF, 0), (4, 3, 3500),
                                   (5, 4, 100)):
     case.write_channel(channel, ARM_TIME, period << 16 | position)
-    case.write_channel(channel, COMMAND, HANDOFF, expect_error=False)
+    command(case, channel, HANDOFF, outcome=True)
     case.read_channel(channel, CHANNEL_STATUS)
 case.read(IRQ_STATUS, mask=IRQ_MISSED_ARM)
 case.noise(SAMPLES)
 for channel in (3, 4, 5):
     case.read_channel(channel, CHANNEL_STATUS)
-case.write_channel(3, COMMAND, STOP, expect_error=False)
+command(case, 3, STOP, outcome=True)
 case.read_channel(3, CHANNEL_STATUS)
 case.noise(2000)
 
