@@ -78,8 +78,9 @@ out, within the specification's 1,000 clocks, before the next operation.
 With its outcome option the same POLL also waits for the state, generation
 and missed arm bits of the model. Any read that follows COMMAND writes is
 preceded by the same POLL for every channel written, because the model
-carries a command out at once. Commands written back to back keep their
-spacing. A cycle past the end of the stream is
+carries a command out at once. Commands written back to back to one
+channel are polled the same way after every second write, because a
+channel holds two commands not yet carried out. A cycle past the end of the stream is
 allowed, because the testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
 under the reader, so they belong only in cases that hold the reader off.
 

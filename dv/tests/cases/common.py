@@ -510,6 +510,16 @@ def command(case, channel, code, outcome=False):
     case.poll(channel_register(channel, CHANNEL_STATUS), mask, COMMAND_CLOCKS)
 
 
+def commands(case, channel, code, count):
+    """COMMAND writes back to back, waiting for the pending bit to clear after every second
+    one, because a channel holds only two commands not yet carried out."""
+    for index in range(count):
+        case.write_channel(channel, COMMAND, code, expect_error=False)
+        if index % 2:
+            case.poll(channel_register(channel, CHANNEL_STATUS), COMMAND_PENDING,
+                      COMMAND_CLOCKS)
+
+
 def prepare_handoff(case, channel, satellite, earliest, config, status_interval=0,
                     coefficients=(), block_offset=0, doppler_error=0.0):
     """Writes a channel's start registers for a signal, leaving the command to the caller."""

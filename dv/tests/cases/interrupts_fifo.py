@@ -1,6 +1,6 @@
-from common import (ARM_TIME, COMMAND, Case, FIFO_LEVEL, FIFO_THRESHOLD, HANDOFF, IRQ_ENABLE,
+from common import (ARM_TIME, Case, FIFO_LEVEL, FIFO_THRESHOLD, HANDOFF, IRQ_ENABLE,
                     IRQ_FIFO_LEVEL, IRQ_FIFO_OVERFLOW, IRQ_MISSED_ARM, IRQ_STATE_CHANGE,
-                    IRQ_STATUS, RECORD_DROPS, STATUS, exercise_interrupt, irq_bits,
+                    IRQ_STATUS, RECORD_DROPS, STATUS, commands, exercise_interrupt, irq_bits,
                     read_irq_status)
 
 ALL = 0x3FFF
@@ -24,8 +24,7 @@ def exercise(bit):
 
 def missed_arms(count):
     """Each missed arm writes an Armed and an Idle status record, ten words."""
-    for _ in range(count):
-        case.write_channel(CHANNEL, COMMAND, HANDOFF, expect_error=False)
+    commands(case, CHANNEL, HANDOFF, count)
     case.idle(count * 8 + 40)
 
 

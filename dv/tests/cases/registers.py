@@ -5,7 +5,7 @@ from common import (ARM_TIME, BLANK_CONFIG, CAPABILITY, CARRIER_COEF0, CARRIER_C
                     PERIOD_COUNT, RATE_CODE, RECORD_DROPS, SAMPLE_DROPS, SAMPLE_POS, SEC_DATA,
                     SEC_PILOT, STATUS_INTERVAL, STOP, AIDING_COMMIT, INIT_SECONDARY, Case,
                     FALLBACK_REACQUIRE, PULLIN_CONFIG, REACQ_CONFIG, REACQ_THRESHOLD,
-                    channel_register, config_value, pullin_value, reacq_value)
+                    channel_register, commands, config_value, pullin_value, reacq_value)
 
 case = Case(reader="always", allow_drops=1)
 
@@ -137,8 +137,7 @@ for offset, value in ((CONFIG, config_value(spacing=6, tp=10, records=1)),
 # missed arms fill the output fifo with status records until records are dropped, so
 # RECORD_DROPS and several status bits are set
 case.write_channel(6, ARM_TIME, 0xFFFF_0000, expect_error=False)
-for _ in range(110):
-    case.write_channel(6, COMMAND, HANDOFF, expect_error=False)
+commands(case, 6, HANDOFF, 110)
 case.wait(500)
 case.sync()
 if not case.model.host.record_drops:
