@@ -327,8 +327,9 @@ interrupts                      set, keep, mask and clear of every interrupt sou
                                 event of this build can raise staying 0
 interrupts_fifo                 FIFO_OVERFLOW and a clear of FIFO_LEVEL written
                                 while the FIFO stays full, with allow_drops
-interrupts_overrun              DUMP_OVERRUN and LOOP_LATE under sixteen channels on
-                                a 16-chip code, then two channels that lose nothing
+interrupts_overrun              DUMP_OVERRUN and LOOP_LATE under sixteen channels in
+                                pull-in on a 16-chip code, then two channels that
+                                lose nothing
 interrupts_lock                 LOCK_CHANGE when lock is gained and when it is lost
 pullin_250hz                    a handoff 250 Hz off with START_PULLIN through FLL,
                                 Costas, NH sync and Track to the true frequency

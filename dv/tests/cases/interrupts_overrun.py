@@ -1,7 +1,7 @@
 from common import (ARM_TIME, CHANNEL_STATUS, COMMAND, CONFIG, CORRELATION, Case, DUMP_LOSSES,
                     HANDOFF, INIT_CODE_RATE, IRQ_DUMP_OVERRUN, IRQ_ENABLE, IRQ_LOOP_LATE,
-                    IRQ_STATE_CHANGE, IRQ_STATUS, STATUS, STOP, config_value, exercise_interrupt,
-                    irq_bits, read_irq_status)
+                    IRQ_STATE_CHANGE, IRQ_STATUS, PULLIN_CONFIG, STATUS, STOP, config_value,
+                    exercise_interrupt, irq_bits, pullin_value, read_irq_status)
 
 LENGTH = 16
 SAMPLES = 4 * LENGTH
@@ -26,11 +26,12 @@ def exercise(bit, open_bits):
     exercise_interrupt(case, bit, open_bits=open_bits)
 
 
-def start(channel, records):
+def start(channel, records, pullin=0):
     """Loops closed with every gain zero, so the rates stay at their start values whether a
-    result is late or lost."""
-    case.write_channel(channel, CONFIG, config_value(tp=1, records=records, loop=1),
-                       expect_error=False)
+    result is late or lost. A pull-in of 510 periods outlasts the load."""
+    config = config_value(tp=1, records=records, loop=1, pullin=pullin)
+    case.write_channel(channel, CONFIG, config, expect_error=False)
+    case.write_channel(channel, PULLIN_CONFIG, pullin_value(255, 255), expect_error=False)
     case.write_channel(channel, INIT_CODE_RATE, QUARTER_CHIP, expect_error=False)
     case.sync()
     arm_period = (model.last_period + 2) & 0xFFFF if model.processed else 2
@@ -45,9 +46,10 @@ def periods(count):
 
 
 def overload(count):
-    """Sixteen channels with a loop job every 64 samples are more than the block delivers in
-    time, so dumps are lost and results arrive late. The model has no delivery timing, so both
-    bits are set in it by hand after the load."""
+    """Sixteen channels in pull-in, each with a half dump every 32 samples and a loop job
+    every 64, are more than the block delivers in time, so dumps are lost and results arrive
+    late. The model has no delivery timing, so both bits are set in it by hand after the
+    load."""
     periods(count)
     case.idle(500)
     model.host.irq_status |= IRQ_DUMP_OVERRUN | IRQ_LOOP_LATE
@@ -59,9 +61,10 @@ def overload(count):
 case.idle(30)
 case.setup_codes(length=LENGTH, short_cycle=LENGTH)
 
-# sixteen channels on a 16-chip code, without records
+# sixteen channels in pull-in on a 16-chip code, without records. The half dumps double the
+# load, because sixteen channels in Track are served in time even on this code.
 for channel in range(16):
-    start(channel, records=0)
+    start(channel, records=0, pullin=1)
 case.idle(300)
 case.write(IRQ_STATUS, IRQ_STATE_CHANGE, expect_error=False)
 overload(40)
