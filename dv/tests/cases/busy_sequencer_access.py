@@ -12,7 +12,9 @@ SAMPLES = 4 * LENGTH
 CN0 = 50.0
 ROUNDS = 64
 LEAD_LINES = 20
-MODEL_LINES = 4
+# the model holds four samples ahead of its blanker, so the epoch sample is
+# processed one line after the four of look-ahead
+MODEL_LINES = 5
 STATUS_MASK = 0x3FF7
 
 case = Case(seed=13)
