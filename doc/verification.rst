@@ -787,10 +787,14 @@ block never calls is excluded in that block only. The simulation models of
 the RAM macros are excluded, because synthesis keeps the macros as black
 boxes.
 
-The run on the serial sequencer, with ``COVERAGE_JOBS=4``, gave the
-figures below. Nine cases failed that the suite does not list as known
-failures, so ``make coverage`` failed, and the data of the 12 failed cases
-is not in the figures:
+The last complete run, with ``COVERAGE_JOBS=4``, was made on the serial
+sequencer as first merged, before the sequencer's changes for pending
+coast jobs, half dumps behind a pending job and the SPACING wait, the fix
+of the loop processor checker's count of waiting jobs, and the fixes of
+seven cases. Nine cases that the suite did not list as known failures
+failed in it, so ``make coverage`` failed, and the data of the 12 failed
+cases is not in its figures. No run has been completed since those
+changes.
 
 ==========  ===================  =========
 Kind        Hit of counted       Coverage
@@ -800,21 +804,21 @@ branch      1,409 of 1,484       94.9%
 cases       55 of 67 passed
 ==========  ===================  =========
 
-Most of the missed points are the sequencer's. No passing case reaches its
-branches for a full job or command queue and the pending job sent again
-later (dgn_seq_dump, dgn_seq_flow and dgn_seq_result), the fallback to
-code-only tracking, the missed arm, the mode change into Pull-in, a stale
-handoff, a refused access or the time-out of the command wait
+Most of the missed points are the sequencer's. No passing case reached
+its branches for a full job or command queue and the pending job sent
+again later (dgn_seq_dump, dgn_seq_flow and dgn_seq_result), the fallback
+to code-only tracking, the missed arm, the mode change into Pull-in, a
+stale handoff, a refused access or the time-out of the command wait
 (dgn_seq_host). Of the failed cases, reacquire_queue_full,
-worst_event_load and interrupts_overrun stop on the loop processor
-checker's pending_room assertion (a loop job with outputs arrives while
-eight jobs already wait for their results), and missed_arm,
-registers, interrupts, interrupts_fifo, busy_sequencer_access and
-command_answer_time fail on register reads or writes. The register file
-(dgn_apb_regs) misses the CAPABILITY, CODE_NOMINAL, SAMPLE_DROPS and
-DUMP_LOSSES accesses and a write with part of its strobes, which the
-registers case makes. The search job check (dgn_acq_job_check) misses its
-least lengths for 5, 13 and 15 pairs, which no search job of a case uses.
+worst_event_load and interrupts_overrun stopped on the checker's
+pending_room assertion, whose count did not allow for a wrapped pointer,
+and missed_arm, registers, interrupts, interrupts_fifo,
+busy_sequencer_access and command_answer_time failed on register reads or
+writes. The register file (dgn_apb_regs) missed the CAPABILITY,
+CODE_NOMINAL, SAMPLE_DROPS and DUMP_LOSSES accesses and a write with part
+of its strobes, which the registers case makes. The search job check
+(dgn_acq_job_check) missed its least lengths for 5, 13 and 15 pairs,
+which no search job of a case uses.
 
 The report lists the cover points of the checkers with their counts but
 does not score them. Four of the 13 were never hit in that run: c_skip
