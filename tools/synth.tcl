@@ -73,7 +73,13 @@ set_keep_hierarchy -all -across
 read_sdc $sdc
 set_thread_count $threads
 
-synthesize -goal $goal
+# the layout units keep the stages for the equivalence check
+set stage_words {}
+if {[info exists ::env(SYNTH_STAGES)] && [string trim $::env(SYNTH_STAGES)] ne ""} {
+  set stage_words [list -stages [string trim $::env(SYNTH_STAGES)]]
+}
+
+synthesize -goal $goal {*}$stage_words
 
 # reports
 report_results > $out/results.txt
