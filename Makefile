@@ -10,7 +10,7 @@ BUILD       := build
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci ci-coverage ci-checks formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
+.PHONY: all ci ci-coverage ci-checks formal-all lint lint-verilator lint-slang test elab mutants synth pnr gate loop-accuracy search-full clean
 
 all: ci
 
@@ -65,6 +65,14 @@ search-full:
 
 synth:
 	$(MAKE) -f tools/synth.mk synth
+
+# every unit is laid out and checked, then the gate-level runs, whatever
+# the layout gave
+pnr:
+	$(MAKE) -f tools/pnr.mk pnr; layout=$$?; $(MAKE) gate && exit $$layout
+
+gate:
+	$(MAKE) -f tools/gate.mk gate
 
 clean:
 	rm -rf $(BUILD)
