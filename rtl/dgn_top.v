@@ -100,25 +100,11 @@ module dgn_top #(
   // lane control from the sequencer, payload shared by the lanes
   wire [                  LANES-1:0] ctl_valid;
   wire [                  LANES-1:0] ctl_ready;
-  wire [         `DGN_LANE_OP_W-1:0] ctl_op;
-  wire [            `DGN_SLOT_W-1:0] ctl_channel;
-  wire [             `DGN_GEN_W-1:0] ctl_generation;
-  wire [            `DGN_RATE_W-1:0] ctl_carrier_rate;
-  wire [            `DGN_RATE_W-1:0] ctl_code_rate;
-  wire [           `DGN_PHASE_W-1:0] ctl_code_phase;
-  wire [          2*`DGN_LFSR_W-1:0] ctl_data_states;
-  wire [          2*`DGN_LFSR_W-1:0] ctl_pilot_states;
-  wire [     2*`DGN_SEC_INDEX_W-1:0] ctl_secondary;
-  wire [                       31:0] ctl_arm_time;
-  wire [         `DGN_SPACING_W-1:0] ctl_spacing;
-  wire                               ctl_half_dump;
-  wire [                        1:0] ctl_secondary_mask;
-  wire [      `DGN_PERIOD_LOW_W-1:0] ctl_period;
+  wire [            `DGN_WORD_W-1:0] ctl_data;
+  wire                               ctl_last;
 
   // rate writes from the loop processor
-  wire                               rate_valid;
-  wire                               rate_ready;
-  wire [         `DGN_CHANNEL_W-1:0] rate_channel;
+  wire [            `DGN_SLOT_W-1:0] rate_slot;
   wire [             `DGN_GEN_W-1:0] rate_generation;
   wire [            `DGN_RATE_W-1:0] rate_carrier;
   wire [            `DGN_RATE_W-1:0] rate_code;
@@ -163,15 +149,8 @@ module dgn_top #(
   // loop jobs and results
   wire                               job_valid;
   wire                               job_ready;
-  wire [        `DGN_JOB_TYPE_W-1:0] job_type;
-  wire [         `DGN_CHANNEL_W-1:0] job_channel;
-  wire [             `DGN_GEN_W-1:0] job_generation;
-  wire [       `DGN_JOB_FLAGS_W-1:0] job_flags;
-  wire [      `DGN_PERIOD_LOW_W-1:0] job_period;
-  wire [   `DGN_COHERENT_SUMS_W-1:0] job_sums;
-  wire [       `DGN_HALF_SUMS_W-1:0] job_half_sums;
-  wire [            `DGN_RATE_W-1:0] job_init_carrier;
-  wire [            `DGN_RATE_W-1:0] job_init_code;
+  wire [            `DGN_WORD_W-1:0] job_data;
+  wire                               job_last;
 
   wire                               result_valid;
   wire                               result_ready;
@@ -194,14 +173,8 @@ module dgn_top #(
   wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation;
   wire                               reacq_valid;
   wire                               reacq_ready;
-  wire [         `DGN_CHANNEL_W-1:0] reacq_channel;
-  wire [             `DGN_GEN_W-1:0] reacq_generation;
-  wire [            `DGN_RATE_W-1:0] reacq_carrier_rate;
-  wire [        `DGN_POSITION_W-1:0] reacq_position;
-  wire [      `DGN_PERIOD_LOW_W-1:0] reacq_period;
-  wire [       `DGN_SEC_INDEX_W-1:0] reacq_pilot_index;
-  wire [          2*`DGN_LFSR_W-1:0] reacq_data_states;
-  wire [          2*`DGN_LFSR_W-1:0] reacq_pilot_states;
+  wire [            `DGN_WORD_W-1:0] reacq_data;
+  wire                               reacq_last;
   wire                               handoff_valid;
   wire                               handoff_ready;
   wire [         `DGN_CHANNEL_W-1:0] handoff_channel;
@@ -256,9 +229,6 @@ module dgn_top #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign lane_rate_valid[lane] = rate_valid &&
-          (rate_channel[`DGN_CHANNEL_W-1:`DGN_SLOT_W] == lane);
-
       dgn_lane #(
           .LANE    (lane),
           .CHANNELS(LANE_CHANNELS)
@@ -283,23 +253,11 @@ module dgn_top #(
           .sec_pilot_length    (sec_pilot_length),
           .s_ctl_valid         (ctl_valid[lane]),
           .s_ctl_ready         (ctl_ready[lane]),
-          .s_ctl_op            (ctl_op),
-          .s_ctl_channel       (ctl_channel),
-          .s_ctl_generation    (ctl_generation),
-          .s_ctl_carrier_rate  (ctl_carrier_rate),
-          .s_ctl_code_rate     (ctl_code_rate),
-          .s_ctl_code_phase    (ctl_code_phase),
-          .s_ctl_data_states   (ctl_data_states),
-          .s_ctl_pilot_states  (ctl_pilot_states),
-          .s_ctl_secondary     (ctl_secondary),
-          .s_ctl_arm_time      (ctl_arm_time),
-          .s_ctl_spacing       (ctl_spacing),
-          .s_ctl_half_dump     (ctl_half_dump),
-          .s_ctl_secondary_mask(ctl_secondary_mask),
-          .s_ctl_period        (ctl_period),
+          .s_ctl_data          (ctl_data),
+          .s_ctl_last          (ctl_last),
           .s_rate_valid        (lane_rate_valid[lane]),
           .s_rate_ready        (lane_rate_ready[lane]),
-          .s_rate_channel      (rate_channel[`DGN_SLOT_W-1:0]),
+          .s_rate_channel      (rate_slot),
           .s_rate_generation   (rate_generation),
           .s_rate_carrier      (rate_carrier),
           .s_rate_code         (rate_code),
@@ -340,8 +298,6 @@ module dgn_top #(
     end
   endgenerate
 
-  assign rate_ready = |(lane_rate_ready & lane_rate_valid);
-
   dgn_chan_seq #(
       .LANES        (LANES),
       .LANE_CHANNELS(LANE_CHANNELS)
@@ -379,31 +335,12 @@ module dgn_top #(
       .s_event_generation   (lane_event_generation),
       .m_ctl_valid          (ctl_valid),
       .m_ctl_ready          (ctl_ready),
-      .m_ctl_op             (ctl_op),
-      .m_ctl_channel        (ctl_channel),
-      .m_ctl_generation     (ctl_generation),
-      .m_ctl_carrier_rate   (ctl_carrier_rate),
-      .m_ctl_code_rate      (ctl_code_rate),
-      .m_ctl_code_phase     (ctl_code_phase),
-      .m_ctl_data_states    (ctl_data_states),
-      .m_ctl_pilot_states   (ctl_pilot_states),
-      .m_ctl_secondary      (ctl_secondary),
-      .m_ctl_arm_time       (ctl_arm_time),
-      .m_ctl_spacing        (ctl_spacing),
-      .m_ctl_half_dump      (ctl_half_dump),
-      .m_ctl_secondary_mask (ctl_secondary_mask),
-      .m_ctl_period         (ctl_period),
+      .m_ctl_data           (ctl_data),
+      .m_ctl_last           (ctl_last),
       .m_job_valid          (job_valid),
       .m_job_ready          (job_ready),
-      .m_job_type           (job_type),
-      .m_job_channel        (job_channel),
-      .m_job_generation     (job_generation),
-      .m_job_flags          (job_flags),
-      .m_job_period         (job_period),
-      .m_job_sums           (job_sums),
-      .m_job_half_sums      (job_half_sums),
-      .m_job_init_carrier   (job_init_carrier),
-      .m_job_init_code      (job_init_code),
+      .m_job_data           (job_data),
+      .m_job_last           (job_last),
       .s_result_valid       (result_valid),
       .s_result_ready       (result_ready),
       .s_result_channel     (result_channel),
@@ -417,14 +354,8 @@ module dgn_top #(
       .channel_generation   (channel_generation),
       .m_reacq_valid        (reacq_valid),
       .m_reacq_ready        (reacq_ready),
-      .m_reacq_channel      (reacq_channel),
-      .m_reacq_generation   (reacq_generation),
-      .m_reacq_carrier_rate (reacq_carrier_rate),
-      .m_reacq_position     (reacq_position),
-      .m_reacq_period       (reacq_period),
-      .m_reacq_pilot_index  (reacq_pilot_index),
-      .m_reacq_data_states  (reacq_data_states),
-      .m_reacq_pilot_states (reacq_pilot_states),
+      .m_reacq_data         (reacq_data),
+      .m_reacq_last         (reacq_last),
       .s_handoff_valid       (handoff_valid),
       .s_handoff_ready       (handoff_ready),
       .s_handoff_channel     (handoff_channel),
@@ -444,7 +375,10 @@ module dgn_top #(
       .missed_arm_event     (missed_arm_event)
   );
 
-  dgn_loop_proc u_loop_proc (
+  dgn_loop_proc #(
+      .CHANNELS(LANES * LANE_CHANNELS),
+      .LANES   (LANES)
+  ) u_loop_proc (
       .clk                  (core_clk),
       .rst_n                (core_rst_sync_n),
       .code_nominal         (code_nominal),
@@ -457,18 +391,11 @@ module dgn_top #(
       .s_cfg_rdata          (cfg_loop_rdata),
       .s_job_valid          (job_valid),
       .s_job_ready          (job_ready),
-      .s_job_type           (job_type),
-      .s_job_channel        (job_channel),
-      .s_job_generation     (job_generation),
-      .s_job_flags          (job_flags),
-      .s_job_period         (job_period),
-      .s_job_sums           (job_sums),
-      .s_job_half_sums      (job_half_sums),
-      .s_job_init_carrier   (job_init_carrier),
-      .s_job_init_code      (job_init_code),
-      .m_rate_valid         (rate_valid),
-      .m_rate_ready         (rate_ready),
-      .m_rate_channel       (rate_channel),
+      .s_job_data           (job_data),
+      .s_job_last           (job_last),
+      .m_rate_valid         (lane_rate_valid),
+      .m_rate_ready         (lane_rate_ready),
+      .m_rate_slot          (rate_slot),
       .m_rate_generation    (rate_generation),
       .m_rate_carrier       (rate_carrier),
       .m_rate_code          (rate_code),
@@ -508,14 +435,8 @@ module dgn_top #(
       .channel_generation(channel_generation),
       .s_reacq_valid        (reacq_valid),
       .s_reacq_ready        (reacq_ready),
-      .s_reacq_channel      (reacq_channel),
-      .s_reacq_generation   (reacq_generation),
-      .s_reacq_carrier_rate (reacq_carrier_rate),
-      .s_reacq_position     (reacq_position),
-      .s_reacq_period       (reacq_period),
-      .s_reacq_pilot_index  (reacq_pilot_index),
-      .s_reacq_data_states  (reacq_data_states),
-      .s_reacq_pilot_states (reacq_pilot_states),
+      .s_reacq_data         (reacq_data),
+      .s_reacq_last         (reacq_last),
       .m_handoff_valid       (handoff_valid),
       .m_handoff_ready       (handoff_ready),
       .m_handoff_channel     (handoff_channel),
