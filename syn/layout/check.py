@@ -16,7 +16,7 @@ SLACK = re.compile(r"slack (\S+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$
 NETS = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"cells standard (\d+) macros (\d+) area ([\d.]+)$")
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)")
-SUMMARY = re.compile(r"(\w+) (\S+)$")
+SUMMARY = re.compile(r"(\w+) (.+)$")
 
 
 class ReportError(Exception):
@@ -83,19 +83,32 @@ def read_equivalence(path):
 
 
 def unit_summary(args):
-    figures = read_signoff(os.path.join(args.reports, "signoff.txt"))
-    figures["drc"] = read_route(args.logs, args.reports)
-    figures["equivalence"] = read_equivalence(args.equivalence)
+    figures = {}
     misses = []
+    readers = (
+        (lambda: read_signoff(os.path.join(args.reports, "signoff.txt")), None),
+        (lambda: read_route(args.logs, args.reports), "drc"),
+        (lambda: read_equivalence(args.equivalence), "equivalence"),
+    )
+    for reader, name in readers:
+        try:
+            value = reader()
+        except ReportError as error:
+            misses.append(str(error))
+            continue
+        if name is None:
+            figures.update(value)
+        else:
+            figures[name] = value
     for kind in KINDS:
         for corner in CORNERS:
-            if figures[f"{kind}_worst_{corner}"] < 0:
+            if figures.get(f"{kind}_worst_{corner}", 0) < 0:
                 misses.append(f"{kind} at {corner}")
-    if figures["unrouted"]:
+    if figures.get("unrouted"):
         misses.append(f"{figures['unrouted']} nets unrouted")
-    if figures["drc"]:
+    if figures.get("drc"):
         misses.append(f"{figures['drc']} route DRC violations")
-    if figures["equivalence"] != 0:
+    if figures.get("equivalence", 0) != 0:
         misses.append(f"equivalence check exit {figures['equivalence']}")
     figures["result"] = "pass" if not misses else "fail"
     return figures, misses
@@ -107,7 +120,7 @@ def write_summary(path, unit, figures, misses):
         for name, value in figures.items():
             handle.write(f"{name} {value}\n")
         for miss in misses:
-            handle.write(f"miss {miss.replace(' ', '_')}\n")
+            handle.write(f"miss {miss}\n")
 
 
 def read_summary(path):
@@ -118,10 +131,10 @@ def read_summary(path):
             raise ReportError(f"{path}: cannot parse: {line}")
         name, value = match.groups()
         if name == "miss":
-            figures["miss"].append(value.replace("_", " "))
+            figures["miss"].append(value)
         else:
             figures[name] = value
-    for name in ("unit", "result", "cells", "area", "drc", "unrouted", "equivalence"):
+    for name in ("unit", "result"):
         if name not in figures:
             raise ReportError(f"{path}: no figure for {name}")
     return figures
@@ -142,15 +155,21 @@ def print_table(paths):
         slacks = []
         for kind in KINDS:
             for corner in CORNERS:
-                slacks.append(f"{float(figures[f'{kind}_worst_{corner}']):.1f}/"
-                              f"{float(figures[f'{kind}_total_{corner}']):.1f}")
-        equivalence = "equal" if figures["equivalence"] == "0" else f"exit {figures['equivalence']}"
-        rows.append((figures["unit"], figures["cells"], figures["area"], *slacks,
-                     figures["drc"], figures["unrouted"], equivalence, figures["result"]))
+                worst = figures.get(f"{kind}_worst_{corner}")
+                total = figures.get(f"{kind}_total_{corner}")
+                slacks.append("-" if worst is None else f"{float(worst):.1f}/{float(total):.1f}")
+        equivalence = figures.get("equivalence", "-")
+        if equivalence == "0":
+            equivalence = "equal"
+        elif equivalence != "-":
+            equivalence = f"exit {equivalence}"
+        rows.append((figures["unit"], figures.get("cells", "-"), figures.get("area", "-"),
+                     *slacks, figures.get("drc", "-"), figures.get("unrouted", "-"),
+                     equivalence, figures["result"]))
         if figures["result"] != "pass":
             failed = True
     widths = [max(len(str(row[column])) for row in rows) for column in range(len(header))]
-    print("slacks are worst/total in ps")
+    print("slacks are worst/total in ps, - where not measured")
     for row in rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
     return failed
@@ -174,11 +193,7 @@ def main():
             parser.error(f"--{name} is needed for one unit")
     if os.path.exists(args.summary):
         os.remove(args.summary)
-    try:
-        figures, misses = unit_summary(args)
-    except ReportError as error:
-        print(f"pnr {args.unit}: {error}")
-        return 1
+    figures, misses = unit_summary(args)
     write_summary(args.summary, args.unit, figures, misses)
     for miss in misses:
         print(f"pnr {args.unit}: {miss}")
