@@ -1,7 +1,3 @@
-# Gate-level runs of the make synth netlist on the simulator, with the
-# kit's cell models and no timing: the reset from unknown state and one
-# top-level case.
-
 include tools/tools.mk
 
 GATE_DIR      := build/gate

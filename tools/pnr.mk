@@ -1,8 +1,3 @@
-# Layout of each unit: synthesis of the unit, the stock OpenROAD flow with
-# the router as its OpenROAD, the equivalence check of the routed netlist
-# against the RTL, and the report check. Settings of the layout itself are
-# in syn/layout/.
-
 include tools/tools.mk
 
 PNR_UNITS     ?= dgn_lane dgn_sample_front dgn_host_port dgn_loop_proc dgn_chan_seq dgn_acq_engine
