@@ -1,5 +1,4 @@
-# One unit of dgn from its synthesized netlist. The make include sets
-# DESIGN_NAME, the netlist and the work folder for each unit.
+# DESIGN_NAME, the netlist and the work folder come from the make include
 
 LAYOUT_DIR             := $(dir $(realpath $(lastword $(MAKEFILE_LIST))))
 

@@ -1,5 +1,5 @@
-# Figures for the sign-off check, written after the final report of the flow
-# with the routed parasitics loaded. Times are in the Liberty unit (ps).
+# runs after the final report, with the routed parasitics loaded; times are
+# in ps
 
 set out [open $::env(REPORTS_DIR)/signoff.txt w]
 
