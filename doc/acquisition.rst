@@ -177,7 +177,8 @@ ten clocks a frame, from frames_left of the capture. A replay needs 2L + 84
 clocks of it (set-up, reads and pipeline). One replay, with its drain
 overlapped, occupies the replay unit for 2L + 80 clocks when the previous
 drain has finished, so R replays fit a period when
-R (2L + 63 + 64) <= 40 L, which is the rule the job start applies.
+R (2L + 63 + 64) <= 40 L. The job checks apply the stricter rule that
+also counts the drain.
 
 Scheduler
 ---------
@@ -221,14 +222,18 @@ A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. Only the low eight bits of
 the two periods are compared, which is enough because a request never
 runs more than a few periods from the frames. The next request is formed
-while the core works on the one before. Its arithmetic is serial (one
-shift-and-add multiplier with a 33-bit adder, and a restoring division)
-and takes about 158 clocks a request, bin values included. The bin values
-start from F, which the multiplier forms as b step with its sum preset to
-the first bin. The period budget gives each replay 2L + 127 clocks, so
-the scheduler keeps up for L of 16 or more, with four clocks to spare at
-L = 16 and R = 4 (the short case below). Shorter codes can lose replays to
-skips.
+while the core works on the one before. Its arithmetic is serial. Every
+product (the bin frequency, the rate, C, L times 37,347,542, D, t D and
+t C) is formed by repeated addition in the one 33-bit adder of a
+shift-and-add multiplier, one multiplier bit a clock, and the division by
+2L is a restoring division, one quotient bit a clock. C waits in the
+phase register while the adder forms D and t D, and t C follows once the
+division is done. The bin values start from F, which the multiplier forms
+as b step with its sum preset to the first bin. A request is ready 205
+clocks after the one before it was taken, as measured in the engine
+cases. The period budget of the job checks gives every replay at least
+D + 127 clocks, 263 or more, so the scheduler keeps up with every job
+that passes the checks.
 
 Job checks
 ~~~~~~~~~~
@@ -250,6 +255,8 @@ CODE_LENGTH at the push:
 The left side of the budget rule less 40 L falls as L grows, so the rule
 holds exactly when L reaches a least length for R and the mode. The check
 compares L with a table of these lengths instead of forming the product.
+The checks sit in dgn_acq_job_check, which the job file uses for a push
+and for the take of a channel's job.
 Where 2L reaches D the least length is ceil(127 R / (40 - 2R)), the same
 in both modes:
 
@@ -311,9 +318,10 @@ so the fraction only decides the rounding. The start is kept unwrapped and
 signed. It goes below zero or past 2L when D drifts it there, and w
 follows it in both directions.
 
-The start is formed as 64 k - h - c in 35 bits, where h is the integer
-part of t D / 2^32 and c is 1 when its fraction is above one half. A
-restoring division by 2L runs over its bits, one a clock, and leaves the
+The start is 64 k - h - c, where h is the integer part of t D / 2^32 and
+c is 1 when its fraction is above one half. The multiplier's adder forms
+it in one step as the complement of h plus 64 k + 1 - c, and it is
+sign-extended to 35 bits. A restoring division by 2L runs over its bits, one a clock, and leaves the
 address as the remainder. Each quotient bit enters a second register that
 doubles and reduces modulo Lp, so it ends with w modulo Lp, which is all
 that the NH index needs. The sign bit weighs -2^34 and enters as a
@@ -414,17 +422,18 @@ the channel named in JOB_CONTROL[11:8], read from channel_generation
 while the push copies the row. Reserved bits are not stored and read as
 zero.
 
-Every control of the register file comes from a flop. A write places
-its 32-bit word, registered with the decision to write, in every field
-of the row, and the mask picks the fields it belongs to. The mask is a
-one-hot field select held in one copy per 46-bit macro column, so each
-mask pin is driven by a flop of its own column and the bus decode never
-reaches the macro pins. A push reads row 16 once and copies it one
-register a clock through the same path, with the job number and the
-generation written beside the last register. Row 17 takes its reset
-values through the write port, REACQ_CONFIG while reset is asserted and
-REACQ_THRESHOLD in the first clock after it, so the first access after
-a reset is answered one clock later than others.
+Every control of the register file comes from a flop. A write places its
+32-bit word, registered with the decision to write, in every field of the
+row, and the mask picks the fields it belongs to. The mask is a one-hot
+field select registered with the write, written once per 46-bit macro
+column, so every mask pin is driven from a flop and the bus decode never
+reaches the macro pins. Synthesis may merge the copies, which leaves the
+pins driven from flops all the same. A push reads row 16 once and copies
+it one register a clock through the same path, with the job number and the
+generation written beside the last register. Row 17 takes its reset values
+through the write port, REACQ_CONFIG while reset is asserted and
+REACQ_THRESHOLD in the first clock after it, so the first access after a
+reset is answered one clock later than others.
 
 ==================  ===================================================================
 Access              Outcome
@@ -552,7 +561,7 @@ division:
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 195 clocks. The handoff then waits on m_handoff until it
+This takes about 210 clocks. The handoff then waits on m_handoff until it
 is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected
@@ -729,17 +738,24 @@ excluded:
 ==============================  ======  ======
 Part                            Cells   Budget
 ==============================  ======  ======
-dgn_acq_core                    15,442
-dgn_acq_sched                    3,366
-dgn_acq_jobs                       811
-dgn_acq_peaks                    1,608
-dgn_acq_engine (all)            22,518  17,000
+dgn_acq_core                    15,402
+dgn_acq_sched                    3,119
+dgn_acq_jobs                     1,594
+dgn_acq_peaks                    1,685
+dgn_acq_engine (all)            23,054  17,000
 ==============================  ======  ======
 
-The engine meets the clock with 12 ps to spare by the layout estimate, and
-exceeds its cell budget by 5,518 cells. Channel jobs and handoffs added 924
-cells, most of them in the scheduler (the channel and generation, the
-signed block numbers, the first cell's offset and the handoff steps through
-the shared multiplier) and in the peak list's offset modulo 2L. The same
+The engine meets the clock with 10 ps to spare by the layout estimate, and
+exceeds its cell budget by 6,054 cells. The job file holds five 32 x 46
+macros (412 um2), as before the request slot moved into row 18. The
+scheduler lost about 350 cells when the phase product and the code scale
+moved into the multiplier's adder, and most of its remaining area is its
+648 flops, each with its inverter and hold multiplexer. The job file
+gained about 190 cells for the registered copy of channel_generation
+that the handoff flags compare against, the request header flops, and the
+registered write word and field selects that keep the bus decode off the
+macro pins. In the whole-block synthesis (make synth) the scheduler takes
+3,170 cells and the job file 1,582, where they took 3,400 and 1,321
+before the request stream, the drain rule and the adder changes. The same
 synthesis run twice on unchanged core RTL has given core counts 490 cells
 apart, so differences of that size are not significant.

@@ -100,7 +100,7 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_CHIPS = 5'd1;
   localparam [4:0] STATE_FIRST = 5'd2;
   localparam [4:0] STATE_FREQUENCY = 5'd4;
-  localparam [4:0] STATE_PRODUCT = 5'd3;
+  localparam [4:0] STATE_SCALE = 5'd3;
   localparam [4:0] STATE_PHASE_NH = 5'd5;
   localparam [4:0] STATE_PAIR = 5'd6;
   localparam [4:0] STATE_RATE = 5'd7;
@@ -123,6 +123,8 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_HANDOFF = 5'd24;
   localparam [4:0] STATE_BASE = 5'd25;
   localparam [4:0] STATE_BASE_DONE = 5'd26;
+  localparam [4:0] STATE_PHASE = 5'd27;
+  localparam [4:0] STATE_PREPARE = 5'd28;
   localparam [5:0] ARM_LEAD_STEPS = `DGN_ARM_LEAD_PERIODS - 1;
 
   reg [4:0] state_reg;
@@ -174,8 +176,7 @@ module dgn_acq_sched #(
   reg [LO_W-1:0] lo_reg;
   reg [31:0] multiplicand_reg;
   reg [5:0] count_reg;
-  reg [31:0] phase_sum_reg;
-  reg [31:0] phase_addend_reg;
+  reg [31:0] phase_reg;
 
   wire signed [HI_W:0] step_sum = $signed(
       {hi_reg[HI_W-1], hi_reg}
@@ -187,7 +188,6 @@ module dgn_acq_sched #(
   wire count_done = (count_reg == 6'd1);
 
   // results
-  reg [LO_W-1:0] scaled_code_reg;
   reg [31:0] rate_reg;
 
   // walker: pair (bin, block), group start, slot and term
@@ -240,14 +240,13 @@ module dgn_acq_sched #(
   wire [1:0] unused_index_top = index_wrapped[`DGN_SEC_LENGTH_W+1:`DGN_SEC_LENGTH_W];
   wire [`DGN_SEC_LENGTH_W-1:0] index_before = (elapsed_index_reg == {`DGN_SEC_LENGTH_W{1'b0}}) ?
       pilot_length - 1'b1 : elapsed_index_reg - 1'b1;
-  wire [`DGN_SEC_LENGTH_W-1:0] index_second = (index_before == {`DGN_SEC_LENGTH_W{1'b0}}) ?
-      pilot_length - 1'b1 : index_before - 1'b1;
 
   // the start of block k, or the best peak's offset for a handoff
   wire [17:0] start_offset = handing_reg ? {2'b00, best_offset} : {block_number, 6'd0};
 
   // the low word of t D, rounding up past one half
   wire fraction_above_half = lo_reg[LO_W-1] && (lo_reg[LO_W-2:8] != 31'd0);
+  wire [31:0] start_plus = {{14{start_offset[17]}}, start_offset} + {31'd0, !fraction_above_half};
 
   // pad the code with zeros to the full index range to keep the read defined,
   // because the register refuses lengths past 20 and the pad is never selected
@@ -282,13 +281,9 @@ module dgn_acq_sched #(
     if (count_reg != 6'd0) count_reg <= count_reg - 1'b1;
 
     // multiplier step
-    if (count_reg != 6'd0 && state_reg != STATE_WRAP) begin
+    if (count_reg != 6'd0 && state_reg != STATE_WRAP && state_reg != STATE_CHIPS) begin
       hi_reg <= step_sum[HI_W:1];
       lo_reg <= {step_sum[0], lo_reg[LO_W-1:1]};
-      if (state_reg == STATE_ELAPSED) begin
-        if (lo_reg[0]) phase_sum_reg <= phase_sum_reg + phase_addend_reg;
-        phase_addend_reg <= {phase_addend_reg[30:0], 1'b0};
-      end
     end
 
     case (state_reg)
@@ -316,24 +311,11 @@ module dgn_acq_sched #(
         end
         if (reacq_refused) state_reg <= STATE_HANDOFF;
         if (job_start) begin
-          terms_reg        <= job_terms;
-          coherent_reg     <= job_coherent;
-          pilot_only_reg   <= job_mode[0];
-          m_replay_scale   <= job_scale;
-          hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
-          multiplicand_reg <= CODE_PER_CARRIER;
-          count_reg        <= 6'd14;
-          state_reg        <= STATE_PRODUCT;
-        end
-      end
-
-      // L x 2^32 / 115, then 2L Lp
-      STATE_PRODUCT: begin
-        if (count_reg == 6'd0) begin
-          scaled_code_reg <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
-          hi_reg          <= {HI_W{1'b0}};
-          state_reg       <= STATE_PHASE_NH;
+          terms_reg      <= job_terms;
+          coherent_reg   <= job_coherent;
+          pilot_only_reg <= job_mode[0];
+          m_replay_scale <= job_scale;
+          state_reg      <= STATE_PHASE_NH;
         end
       end
 
@@ -378,7 +360,7 @@ module dgn_acq_sched #(
         hi_reg     <= {HI_W{1'b0}};
         lo_reg     <= {LO_W{1'b0}};
         basing_reg <= 1'b1;
-        state_reg  <= STATE_WRAP;
+        state_reg  <= STATE_PREPARE;
       end
 
       STATE_BASE_DONE: begin
@@ -426,11 +408,24 @@ module dgn_acq_sched #(
         end
       end
 
+      // C waits in the phase register for the phase product
       STATE_CYCLES: begin
         if (count_reg == 6'd0) begin
-          phase_addend_reg <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+          phase_reg        <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
           hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= scaled_code_reg;
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
+          multiplicand_reg <= CODE_PER_CARRIER;
+          count_reg        <= 6'd14;
+          state_reg        <= STATE_SCALE;
+        end
+      end
+
+      // L x 2^32 / 115, then the rate times it
+      STATE_SCALE: begin
+        if (count_reg == 6'd0) begin
+          hi_reg           <= {HI_W{1'b0}};
+          lo_reg           <= {hi_reg[25:0], lo_reg[LO_W-1-:14]};
+          multiplicand_reg <= rate_reg;
           count_reg        <= 6'd40;
           state_reg        <= STATE_DOPPLER;
         end
@@ -441,15 +436,22 @@ module dgn_acq_sched #(
           hi_reg           <= {HI_W{1'b0}};
           lo_reg           <= {{(LO_W - 32) {1'b0}}, elapsed};
           multiplicand_reg <= {hi_reg[21:0], lo_reg[LO_W-1-:10]};
-          phase_sum_reg    <= 32'd0;
           count_reg        <= PERIOD_STEPS;
           state_reg        <= STATE_ELAPSED;
         end
       end
 
-      // t D and t C together, t = period - reference
+      // t D, t = period - reference
       STATE_ELAPSED: begin
-        if (count_reg == 6'd0) state_reg <= STATE_WRAP;
+        if (count_reg == 6'd0) state_reg <= STATE_PREPARE;
+      end
+
+      // the start 64 k - h - c is formed in the adder as ~h + (64 k + 1 - c)
+      STATE_PREPARE: begin
+        hi_reg           <= ~hi_reg;
+        lo_reg[0]        <= 1'b1;
+        multiplicand_reg <= start_plus;
+        state_reg        <= STATE_WRAP;
       end
 
       // 64 k - t D / 2^32 rounded to the nearest half chip, divided by 2L,
@@ -457,9 +459,7 @@ module dgn_acq_sched #(
       STATE_WRAP: begin
         if (count_reg == 6'd0) begin
           hi_reg <= {1'b0, elapsed};
-          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - 18) {start_offset[17]}}, start_offset} -
-                {{(VALUE_W - HI_W) {hi_reg[HI_W-1]}}, hi_reg} -
-                {{(VALUE_W - 1) {1'b0}}, fraction_above_half};
+          lo_reg[VALUE_W-1:0] <= {{(VALUE_W - HI_W - 1) {step_sum[HI_W]}}, step_sum};
           elapsed_index_reg <= {`DGN_SEC_LENGTH_W{1'b0}};
           count_reg <= VALUE_STEPS + 1'b1;
         end else if (count_reg == VALUE_STEPS + 1'b1) begin
@@ -483,17 +483,29 @@ module dgn_acq_sched #(
         end
       end
 
-      // chips n, n - 1 and n - 2 from the registered index
+      // t C through the same adder once the division has freed it
       STATE_INDEX: begin
         elapsed_index_reg <= index_now;
-        state_reg         <= STATE_CHIPS;
+        hi_reg            <= {HI_W{1'b0}};
+        lo_reg            <= {{(LO_W - 32) {1'b0}}, elapsed};
+        multiplicand_reg  <= phase_reg;
+        count_reg         <= PERIOD_STEPS;
+        state_reg         <= STATE_PHASE;
       end
 
+      STATE_PHASE: begin
+        if (count_reg == 6'd0) begin
+          phase_reg <= lo_reg[LO_W-1-:32];
+          count_reg <= 6'd2;
+          state_reg <= STATE_CHIPS;
+        end
+      end
+
+      // chips n, n - 1 and n - 2, one a clock from the registered index
       STATE_CHIPS: begin
-        m_replay_sec <= {
-          sec_chips[index_second], sec_chips[index_before], sec_chips[elapsed_index_reg]
-        };
-        state_reg <= STATE_WAIT;
+        m_replay_sec      <= {sec_chips[elapsed_index_reg], m_replay_sec[2:1]};
+        elapsed_index_reg <= index_before;
+        if (count_reg == 6'd0) state_reg <= STATE_WAIT;
       end
 
       STATE_WAIT: begin
@@ -699,6 +711,6 @@ module dgn_acq_sched #(
   // the remainder stays put until the next request's reduction
   assign m_replay_address = remainder_reg[ADDRESS_W-1:0];
   assign m_replay_rate = rate_reg;
-  assign m_replay_phase = phase_sum_reg;
+  assign m_replay_phase = phase_reg;
 
 endmodule
