@@ -49,13 +49,14 @@ for fields in refusals:
     case.write(IRQ_STATUS, JOB_REFUSED)
     noise(SAMPLES // 4)
 
-# a pilot search over two periods and one over 100 at nine replays are legal jobs; a
-# refused push while they run and wait is not queued
+# a pilot search over two periods and one over 100 at six replays, the most that the
+# drain rule admits at this code, are legal jobs; a refused push while they run and wait
+# is not queued
 stage(first_bin=0, bin_count=1, block_count=1, replays=1, terms=4, coherent=2, mode=1)
 pushes += push()
 case.read(engine.JOB_STATUS)
 case.read(IRQ_STATUS, mask=SEARCH_BITS)
-stage(first_bin=0, bin_count=1, block_count=9, replays=9, terms=1, coherent=100, mode=1)
+stage(first_bin=0, bin_count=1, block_count=6, replays=6, terms=1, coherent=100, mode=1)
 pushes += push()
 case.read(engine.JOB_STATUS)
 noise(SAMPLES // 4)
