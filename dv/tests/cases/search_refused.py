@@ -49,6 +49,13 @@ for fields in refusals:
     case.write(IRQ_STATUS, JOB_REFUSED)
     noise(SAMPLES // 4)
 
+# the pilot alone drains as long, so seven replays are refused in that mode too
+stage(replays=7, mode=1, first_bin=0, bin_count=1)
+pushes += push()
+case.read(engine.JOB_STATUS)
+case.read(IRQ_STATUS, mask=SEARCH_BITS)
+case.write(IRQ_STATUS, JOB_REFUSED)
+
 # a pilot search over two periods and one over 100 at six replays, the most that the
 # drain rule admits at this code, are legal jobs; a refused push while they run and wait
 # is not queued
@@ -80,6 +87,6 @@ case.read(IRQ_STATUS, mask=SEARCH_BITS)
 
 (record,) = case.expected_records(5, 31)
 # the job number counts every push, refused ones included
-assert pushes == 17 and record[2][0] & 0xF == (pushes - 1) & 0xF and record[2][3] == 2
+assert pushes == 18 and record[2][0] & 0xF == (pushes - 1) & 0xF and record[2][3] == 2
 assert case.model.engine.ties == 0
 case.finish()
