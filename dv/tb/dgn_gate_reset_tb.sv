@@ -118,8 +118,8 @@ module dgn_gate_reset_tb;
       else if (s_apb_prdata !== check.value)
         fail($sformatf("%s reads %h, reset value %h", check.name, s_apb_prdata, check.value));
       if (s_apb_pslverr !== check.error)
-        fail($sformatf("%s gives s_apb_pslverr %b, expected %b", check.name, s_apb_pslverr,
-                       check.error));
+        fail($sformatf(
+             "%s gives s_apb_pslverr %b, expected %b", check.name, s_apb_pslverr, check.error));
     end
     s_apb_psel    = 0;
     s_apb_penable = 0;
@@ -150,9 +150,9 @@ module dgn_gate_reset_tb;
     checks.push_back('{"REACQ_CONFIG", 12'h240, 32'h000A_0102, 1'b0});
     for (int channel = 0; channel < `DGN_CHANNELS; channel += `DGN_CHANNELS - 1) begin
       checks.push_back('{$sformatf("channel %0d CONFIG", channel),
-                         12'(CHANNEL_BASE + CHANNEL_STRIDE * channel + 'h04), 32'h0000_0110, 1'b0});
+                       12'(CHANNEL_BASE + CHANNEL_STRIDE * channel + 'h04), 32'h0000_0110, 1'b0});
       checks.push_back('{$sformatf("channel %0d CHANNEL_STATUS", channel),
-                         12'(CHANNEL_BASE + CHANNEL_STRIDE * channel + 'h30), 32'h0000_0000, 1'b0});
+                       12'(CHANNEL_BASE + CHANNEL_STRIDE * channel + 'h30), 32'h0000_0000, 1'b0});
     end
 
     // both resets together from power-up, then released
