@@ -384,6 +384,27 @@ side pops one entry per frame of ten clocks into the blanker's look-ahead
 line, and the sample leaving the line is zeroed or passed, counted into
 the histogram and put on the frame bus with its position and period.
 
+Resets of the crossing
+~~~~~~~~~~~~~~~~~~~~~~
+
+A front-end reset is answered by a flush. The core sees the raw front-end
+reset within three core clocks and stops reading, raises its request, and
+clears its read pointer once the front end has acknowledged with its write
+pointer cleared. Reads resume after the front end drops its acknowledge
+and the reset is no longer seen.
+
+A core reset alone starts no flush, because a handshake costs about five
+fe_clk edges after the reset ends and the interface allows three. The
+front end sees the raw core reset through a reset synchronizer, which
+stops writes at once and releases them on the second fe_clk edge after
+the pin rises, so no sample that arrives during the reset is written. The
+core's synchronizers and flush state run on through its reset. At the end
+of the reset the core takes the write pointer it sees and steps its read
+pointer up to it, one entry a clock, before reads open, so what was
+written before the reset is skipped and the front end only ever sees the
+read pointer count. The flush starts again in a core reset only when the
+front-end reset is seen too, as at power-up.
+
 Histogram memory
 ~~~~~~~~~~~~~~~~
 

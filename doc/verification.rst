@@ -376,8 +376,7 @@ search_long_code_refused        CODE_LENGTH writes above 10,230 chips refused, a
                                 at 10,230 chips a job of R = 19 queued and one of
                                 R = 20 refused
 core_reset_at_fe_release_seed1  the same core resets in another clock phase (seed
-                                1), with resets of 2 and 12 clocks added; a known
-                                failure, see the README
+                                1), with resets of 2 and 12 clocks added
 search_auto_handoff             a cold search with stop on detection and automatic
                                 handoff, the signal found in a later group; the
                                 channel's INIT registers and ARM_TIME against the

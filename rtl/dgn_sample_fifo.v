@@ -41,17 +41,16 @@ module dgn_sample_fifo #(
   wire                 core_request_seen;
   wire [POINTER_W-1:0] read_gray_seen;
 
+  // A core reset of any length stops writes at once, so no sample that
+  // arrives during it is written.
+  dgn_reset_sync u_core_raw_sync (
+      .clk      (fe_clk),
+      .rst_in_n (core_rst_raw_n),
+      .rst_out_n(core_raw_sync_n)
+  );
+
   // these synchronizers run through the front-end reset, so a flush can
   // finish while the front end is still held in reset
-  dgn_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_core_raw_sync (
-      .clk  (fe_clk),
-      .rst_n(1'b1),
-      .d    (core_rst_raw_n),
-      .q    (core_raw_sync_n)
-  );
 
   dgn_sync #(
       .WIDTH      (1),
@@ -97,12 +96,12 @@ module dgn_sample_fifo #(
   always @* begin
     fe_state_next = fe_state_reg;
     case (fe_state_reg)
-      FE_RUN: if (core_raw_seen || core_request_seen) fe_state_next = FE_HOLD;
+      FE_RUN: if (core_request_seen) fe_state_next = FE_HOLD;
       FE_HOLD: if (core_request_seen) fe_state_next = FE_ACKED;
       FE_ACKED: if (!core_request_seen) fe_state_next = FE_DONE;
       FE_DONE:
       if (core_request_seen) fe_state_next = FE_ACKED;
-      else if (!core_raw_seen && read_gray_seen == {POINTER_W{1'b0}}) fe_state_next = FE_RUN;
+      else if (read_gray_seen == {POINTER_W{1'b0}}) fe_state_next = FE_RUN;
       default: fe_state_next = FE_HOLD;
     endcase
   end
@@ -141,7 +140,7 @@ module dgn_sample_fifo #(
     if (write_enable) storage_reg[write_binary_reg[INDEX_W-1:0]] <= s_write_data;
   end
 
-  // front-end state seen by the core
+  // front-end state seen by the core, tracked through a core reset
   wire                 fe_raw_sync_n;
   wire                 fe_request_seen;
   wire                 fe_ack_seen;
@@ -153,7 +152,7 @@ module dgn_sample_fifo #(
       .RESET_VALUE(1'b0)
   ) u_fe_raw_sync (
       .clk  (core_clk),
-      .rst_n(core_rst_n),
+      .rst_n(1'b1),
       .d    (fe_rst_raw_n),
       .q    (fe_raw_sync_n)
   );
@@ -163,7 +162,7 @@ module dgn_sample_fifo #(
       .RESET_VALUE(2'b00)
   ) u_fe_handshake_sync (
       .clk  (core_clk),
-      .rst_n(core_rst_n),
+      .rst_n(1'b1),
       .d    ({fe_request_reg, fe_ack_reg}),
       .q    ({fe_request_seen, fe_ack_seen})
   );
@@ -173,7 +172,7 @@ module dgn_sample_fifo #(
       .RESET_VALUE({(POINTER_W + 1) {1'b0}})
   ) u_write_pointer_sync (
       .clk  (core_clk),
-      .rst_n(core_rst_n),
+      .rst_n(1'b1),
       .d    ({drop_toggle_reg, write_gray_reg}),
       .q    ({drop_toggle_seen, write_gray_seen})
   );
@@ -185,6 +184,8 @@ module dgn_sample_fifo #(
   reg [2:0] core_state_reg;
   reg [2:0] core_state_next;
   reg write_zero_reg;
+  reg skip_reg;
+  reg [POINTER_W-1:0] skip_gray_reg;
   reg drop_seen_reg;
   reg drop_event_reg;
   reg gap_event_reg;
@@ -194,7 +195,10 @@ module dgn_sample_fifo #(
   wire empty = read_gray_reg == write_gray_seen;
   wire [POINTER_W-1:0] read_binary_next = read_binary_reg + 1'b1;
   wire [POINTER_W-1:0] read_gray_next = read_binary_next ^ (read_binary_next >> 1);
-  wire read_open = core_rst_n && (core_state_reg == CORE_RUN) && !fe_trigger;
+  wire read_run = core_rst_n && (core_state_reg == CORE_RUN) && !fe_trigger;
+  wire read_open = read_run && !skip_reg;
+  wire skip_done = read_gray_reg == skip_gray_reg;
+  wire skip_step = read_run && skip_reg && !skip_done && !empty;
   wire pop = m_read_ready && m_read_valid;
   wire read_zero = core_rst_n && (core_state_next == CORE_ZERO);
   wire events_open = core_rst_n && (core_state_reg != CORE_REQUEST) &&
@@ -204,7 +208,7 @@ module dgn_sample_fifo #(
     core_state_next = core_state_reg;
     case (core_state_reg)
       CORE_RUN: if (fe_trigger) core_state_next = CORE_REQUEST;
-      CORE_REQUEST: if (fe_ack_seen) core_state_next = CORE_ZERO;
+      CORE_REQUEST: if (fe_ack_seen && core_rst_n) core_state_next = CORE_ZERO;
       CORE_ZERO: if (write_zero && write_zero_reg) core_state_next = CORE_RELEASE;
       CORE_RELEASE: if (!fe_ack_seen) core_state_next = fe_trigger ? CORE_DONE : CORE_RUN;
       CORE_DONE:
@@ -214,21 +218,39 @@ module dgn_sample_fifo #(
     endcase
   end
 
+  // The flush runs on through a core reset, but holds its request there so
+  // the read pointer is cleared only out of reset, and starts again only
+  // when the front end is in reset too, as at power-up. A core reset alone
+  // keeps both pointers, so the front end writes again without a handshake.
   always @(posedge core_clk) begin
-    if (!core_rst_n) begin
+    if (!core_rst_n && fe_raw_seen) begin
       core_state_reg   <= CORE_REQUEST;
       core_request_reg <= 1'b1;
-      write_zero_reg   <= 1'b0;
-      drop_seen_reg    <= 1'b0;
-      drop_event_reg   <= 1'b0;
-      gap_event_reg    <= 1'b0;
     end else begin
       core_state_reg   <= core_state_next;
       core_request_reg <= (core_state_next == CORE_REQUEST) || (core_state_next == CORE_ZERO);
-      write_zero_reg   <= write_zero;
-      drop_seen_reg    <= drop_toggle_seen;
-      drop_event_reg   <= events_open && (drop_toggle_seen != drop_seen_reg);
-      gap_event_reg    <= (core_state_reg == CORE_RUN) && fe_trigger;
+    end
+  end
+
+  // what was written before a core reset ended is skipped, not read
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      skip_reg      <= 1'b1;
+      skip_gray_reg <= write_gray_seen;
+    end else if (read_zero || (read_run && skip_done)) begin
+      skip_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    write_zero_reg <= write_zero;
+    drop_seen_reg  <= drop_toggle_seen;
+    if (!core_rst_n) begin
+      drop_event_reg <= 1'b0;
+      gap_event_reg  <= 1'b0;
+    end else begin
+      drop_event_reg <= events_open && (drop_toggle_seen != drop_seen_reg);
+      gap_event_reg  <= (core_state_reg == CORE_RUN) && fe_trigger;
     end
   end
 
@@ -237,7 +259,7 @@ module dgn_sample_fifo #(
     if (read_zero) begin
       read_binary_reg <= {POINTER_W{1'b0}};
       read_gray_reg   <= {POINTER_W{1'b0}};
-    end else if (pop) begin
+    end else if (pop || skip_step) begin
       read_binary_reg <= read_binary_next;
       read_gray_reg   <= read_gray_next;
     end

@@ -10,6 +10,7 @@ module dgn_sample_front_checker #(
     input logic       core_clk,
     input logic       core_rst_n,
     input logic       fe_rst_raw_n,
+    input logic       core_rst_raw_n,
     input logic       write_enable,
     input logic       write_drop,
     input logic       full,
@@ -20,6 +21,7 @@ module dgn_sample_front_checker #(
     input logic       core_raw_seen,
     input logic       pop,
     input logic       empty,
+    input logic       skip_step,
     input logic [2:0] core_state,
     input logic       fe_ack_seen,
     input logic       read_zero,
@@ -74,6 +76,10 @@ module dgn_sample_front_checker #(
       write_enable |-> fe_state == FE_RUN && !core_raw_seen && !core_request_seen)
   else $error("sample fifo written while held");
 
+  a_no_write_in_core_reset :
+  assert property (@(posedge fe_clk) !core_rst_raw_n |-> !write_enable)
+  else $error("sample fifo written while the core reset pin is low");
+
   a_drop_counted :
   assert property (@(posedge fe_clk) disable iff (!fe_rst_n) write_drop |=> drop_toggle != $past(
       drop_toggle
@@ -89,19 +95,24 @@ module dgn_sample_front_checker #(
   assert property (@(posedge core_clk) disable iff (!core_rst_n) pop |-> !empty)
   else $error("sample fifo read while empty");
 
+  a_skip_within_written :
+  assert property (@(posedge core_clk) skip_step |-> !empty)
+  else $error("sample fifo skipped past the write pointer after a core reset");
+
   a_read_zeroed_under_ack :
   assert property (@(posedge core_clk) read_zero |-> fe_ack_seen)
   else $error("read pointer cleared without the front end's acknowledge");
 
-  // a peer reset stops reads until the front end has raised and dropped
-  // its acknowledge and the reset is no longer seen
+  // A peer reset stops reads until the front end has raised and dropped
+  // its acknowledge and the reset is no longer seen. A core reset alone
+  // starts no flush.
   logic [1:0] flush_phase;
   logic trigger;
 
   assign trigger = fe_raw_seen || fe_request_seen;
 
   always_ff @(posedge core_clk) begin
-    if (!core_rst_n) flush_phase <= 2'd1;
+    if (!core_rst_n && trigger) flush_phase <= 2'd1;
     else begin
       case (flush_phase)
         2'd0: if (trigger) flush_phase <= 2'd1;
@@ -319,6 +330,7 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .core_clk          (core_clk),
     .core_rst_n        (core_rst_n),
     .fe_rst_raw_n      (fe_rst_raw_n),
+    .core_rst_raw_n    (core_rst_raw_n),
     .write_enable      (u_fifo.write_enable),
     .write_drop        (u_fifo.write_drop),
     .full              (u_fifo.full),
@@ -329,6 +341,7 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .core_raw_seen     (u_fifo.core_raw_seen),
     .pop               (u_fifo.pop),
     .empty             (u_fifo.empty),
+    .skip_step         (u_fifo.skip_step),
     .core_state        (u_fifo.core_state_reg),
     .fe_ack_seen       (u_fifo.fe_ack_seen),
     .read_zero         (u_fifo.read_zero),

@@ -21,6 +21,12 @@ module dgn_sample_fifo_formal #(
   localparam [2:0] CORE_RELEASE = 3'd3;
   localparam [1:0] FE_ACKED = 2'd2;
 
+  // Each clock input marks a rising edge of that clock in the step, and
+  // every step has one, so no step is spent on a falling edge.
+  always @* begin
+    assume (fe_clk || core_clk);
+  end
+
   // reset pins, each moved just after an edge of its own clock
   reg fe_pin_reg = 1'b0;
   reg core_pin_reg = 1'b0;
@@ -32,8 +38,8 @@ module dgn_sample_fifo_formal #(
     else if (fe_low_count_reg != {COUNT_W{1'b1}}) fe_low_count_reg <= fe_low_count_reg + 1'b1;
   end
 
-  always @(posedge fe_clk) begin
-    if (!fe_pin_reg && (fe_low_count_reg < RESET_CLOCKS - 1)) assume (!fe_pin_request);
+  always @* begin
+    if (fe_clk && !fe_pin_reg && (fe_low_count_reg < RESET_CLOCKS - 1)) assume (!fe_pin_request);
   end
 
   // at power-up the core stays in reset until the front end has been reset
@@ -45,7 +51,10 @@ module dgn_sample_fifo_formal #(
 
   always @(posedge core_clk) begin
     core_pin_reg <= core_pin_request;
-    if (!powered_reg) assume (!core_pin_request);
+  end
+
+  always @* begin
+    if (core_clk && !powered_reg) assume (!core_pin_request);
   end
 
   wire fe_rst_n;
@@ -123,8 +132,8 @@ module dgn_sample_fifo_formal #(
     else if (core_edges_reg != {COUNT_W{1'b1}}) core_edges_reg <= core_edges_reg + 1'b1;
   end
 
-  always @(posedge fe_clk) begin
-    assume ((fe_tick_seen_reg == fe_tick_reg) && (core_edges_reg >= MIN_RATIO));
+  always @* begin
+    if (fe_clk) assume ((fe_tick_seen_reg == fe_tick_reg) && (core_edges_reg >= MIN_RATIO));
   end
 
   // front-end clocks since the last reset activity
@@ -187,7 +196,7 @@ module dgn_sample_fifo_formal #(
   wire trigger = u_fifo.fe_trigger;
 
   always @(posedge core_clk) begin
-    if (!core_rst_n) flush_phase_reg <= 2'd1;
+    if (!core_rst_n && trigger) flush_phase_reg <= 2'd1;
     else begin
       case (flush_phase_reg)
         2'd0: if (trigger) flush_phase_reg <= 2'd1;
@@ -202,8 +211,8 @@ module dgn_sample_fifo_formal #(
 
 `ifdef SAMPLE_WORDS
   // marked words: none invented, repeated, reordered, kept past a reset or lost
-  always @(posedge core_clk) begin
-    if (pop && (read_data == WORD_A)) begin
+  always @* begin
+    if (core_clk && pop && (read_data == WORD_A)) begin
       assert (sent_a_reg);
       assert (!read_a_reg);
       assert (!read_b_reg);
@@ -211,11 +220,11 @@ module dgn_sample_fifo_formal #(
       assert (!a_core_reset_reg);
       assert (!a_fe_reset_seen_reg);
     end
-    if (pop && (read_data == WORD_B)) begin
+    if (core_clk && pop && (read_data == WORD_B)) begin
       assert (sent_b_reg);
       assert (!read_b_reg);
     end
-    if (pop && (read_data == WORD_B) && a_protected_reg && !a_fe_disturbed_reg &&
+    if (core_clk && pop && (read_data == WORD_B) && a_protected_reg && !a_fe_disturbed_reg &&
         !a_core_disturbed_reg) begin
       assert (read_a_reg);
     end
@@ -223,36 +232,39 @@ module dgn_sample_fifo_formal #(
 `endif
 
 `ifdef SAMPLE_POINTERS
-  // no read while empty, no write while full, pointers cleared only under the handshake
-  always @(posedge core_clk) begin
-    if (core_rst_n) assert (!(pop && u_fifo.empty));
-    assert (!(u_fifo.read_zero && !u_fifo.fe_ack_seen));
+  // no read or skip while empty, no write while full or in a core reset,
+  // pointers cleared only under the handshake
+  always @* begin
+    if (core_clk && core_rst_n) assert (!(pop && u_fifo.empty));
+    if (core_clk) assert (!(u_fifo.skip_step && u_fifo.empty));
+    if (core_clk) assert (!(u_fifo.read_zero && !u_fifo.fe_ack_seen));
   end
 
-  always @(posedge fe_clk) begin
-    if (fe_rst_n) assert (!(written && u_fifo.full));
-    assert (!((u_fifo.fe_state_new == FE_ACKED) && !u_fifo.core_request_seen));
+  always @* begin
+    if (fe_clk && fe_rst_n) assert (!(written && u_fifo.full));
+    if (fe_clk) assert (!(written && !core_pin_reg));
+    if (fe_clk) assert (!((u_fifo.fe_state_new == FE_ACKED) && !u_fifo.core_request_seen));
   end
 `endif
 
 `ifdef SAMPLE_FLUSH
   // no read from a peer reset to the end of its flush
-  always @(posedge core_clk) begin
-    if (core_rst_n) assert (!(pop && ((flush_phase_reg != 2'd0) || trigger)));
+  always @* begin
+    if (core_clk && core_rst_n) assert (!(pop && ((flush_phase_reg != 2'd0) || trigger)));
   end
 `endif
 
 `ifdef SAMPLE_REACH_FLUSH
   // must fail: a flush runs to its release
-  always @(posedge core_clk) begin
-    if (core_rst_n) assert (u_fifo.core_state_reg != CORE_RELEASE);
+  always @* begin
+    if (core_clk && core_rst_n) assert (u_fifo.core_state_reg != CORE_RELEASE);
   end
 `endif
 
 `ifdef SAMPLE_REACH_ORDER
   // must fail: a protected pair of marked words read in order
-  always @(posedge core_clk) begin
-    assert (!(pop && (read_data == WORD_B) && read_a_reg && a_protected_reg));
+  always @* begin
+    if (core_clk) assert (!(pop && (read_data == WORD_B) && read_a_reg && a_protected_reg));
   end
 `endif
 

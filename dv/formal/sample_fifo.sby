@@ -8,13 +8,12 @@ reach_order
 [options]
 pointers: mode prove
 words: mode bmc
-words: depth 64
+words: depth 48
 flush: mode bmc
-flush: depth 96
+flush: depth 50
 reach_flush: mode prove
 reach_order: mode bmc
-reach_order: depth 70
-multiclock on
+reach_order: depth 48
 timeout 300
 reach_flush: expect fail
 reach_order: expect fail
@@ -33,9 +32,14 @@ flush: read_slang -D SAMPLE_FLUSH dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v 
 reach_flush: read_slang -D SAMPLE_REACH_FLUSH dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
 reach_order: read_slang -G RESET_CLOCKS=3 -D SAMPLE_REACH_ORDER dgn_sync.v dgn_reset_sync.v dgn_sample_fifo.v dgn_sample_fifo_formal.sv --top dgn_sample_fifo_formal
 prep -top dgn_sample_fifo_formal
+memory_map
+techmap -map dgn_formal_ticks.v
+opt_clean
+select -assert-none t:$dff t:$adff t:$aldff t:$dffe t:$sdff t:$dffsr t:$dlatch t:$mem* t:$check r:TRG_WIDTH>0 %i
 
 [files]
 ../../rtl/dgn_sync.v
 ../../rtl/dgn_reset_sync.v
 ../../rtl/dgn_sample_fifo.v
 dgn_sample_fifo_formal.sv
+dgn_formal_ticks.v
