@@ -10,26 +10,19 @@ BUILD       := build
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all ci ci-coverage ci-checks formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
+.PHONY: all ci ci-stages formal-all lint lint-verilator lint-slang test elab mutants synth loop-accuracy search-full clean
 
 all: ci
 
-# The coverage stage takes most of the CPU time of make ci, so it runs beside
-# the other stages with three quarters of the jobs.
-CI_COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) * 3 / 4 : 1 )))
-CI_CHECK_JOBS    ?= $(shell echo $$(( $(JOBS) > $(CI_COVERAGE_JOBS) ? $(JOBS) - $(CI_COVERAGE_JOBS) : 1 )))
-
+# The stages run side by side under one jobserver. Every case, proof and
+# mutant takes a job slot from it, so no stage waits on a fixed share while
+# another has idle slots. The coverage build starts first, because its
+# longest cases set the end of the run. -k lets every stage finish and
+# report before a failure fails make ci.
 ci: lint
-	$(MAKE) -j 2 ci-coverage ci-checks
+	$(MAKE) -k -j $(JOBS) ci-stages
 
-ci-coverage:
-	$(MAKE) coverage COVERAGE_JOBS=$(CI_COVERAGE_JOBS)
-
-ci-checks:
-	$(MAKE) elab
-	$(MAKE) test JOBS=$(CI_CHECK_JOBS)
-	$(MAKE) formal-all JOBS=$(CI_CHECK_JOBS)
-	$(MAKE) mutants JOBS=$(CI_CHECK_JOBS)
+ci-stages: coverage test mutants elab formal
 
 # the proofs run side by side
 formal-all:

@@ -12,9 +12,11 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
+sys.path.insert(0, str(ROOT / "dv"))
 
 import run_case  # noqa: E402
 import run_suite  # noqa: E402
+from jobserver import JOBS  # noqa: E402
 
 RANDOM_INIT = "+verilator+rand+reset+2 +verilator+seed+SEED"
 DATA_NAME = "coverage.dat"
@@ -52,16 +54,11 @@ def case_names():
 
 
 def generate(case, timeout):
-    """The case script writes the folder, as run_case.py has it do."""
+    """The case's files come from the cache that the suite shares."""
     case.folder.mkdir(parents=True, exist_ok=True)
     for stale in CASE_FILES:
         (case.folder / stale).unlink(missing_ok=True)
-    command = [sys.executable, str(run_case.case_script(case.name)), str(case.folder)]
-    built = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-    if built.returncode != 0:
-        lines = (built.stderr or built.stdout).strip().splitlines() or ["no output"]
-        raise run_case.CaseFailure("case script exit status %d: %s"
-                                   % (built.returncode, lines[-1]))
+    run_case.prepare(run_case.case_script(case.name), case.folder, None, timeout)
     case.settings = run_case.read_settings(case.folder)
 
 
@@ -94,7 +91,8 @@ def simulate(case, timeout):
 
 def attempt(step, case, *arguments):
     try:
-        step(case, *arguments)
+        with JOBS.slot():
+            step(case, *arguments)
         return True
     except (run_case.CaseFailure, subprocess.TimeoutExpired, OSError) as failure:
         case.verdict = str(failure) or failure.__class__.__name__

@@ -6,17 +6,25 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobserver import JOBS  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WORK = ROOT / "build" / "mutants"
+# the copies use this tree's generated cases, which do not depend on the RTL
+CASE_CACHE = ROOT / "build" / "case_cache"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 TIMEOUT_S = 1800
 PROOF_PREFIX = "formal-"
 # failures that say nothing about the design: the cycle watchdog, a simulator
-# that stopped without a summary, and wall-clock limits
-NO_VERDICT = ("watchdog:", "no summary line", "ran longer than", "wall-clock")
+# that stopped without a summary, wall-clock limits and a case script that
+# failed before the design ran
+NO_VERDICT = ("watchdog:", "no summary line", "ran longer than", "wall-clock", "case script")
 
 
 def read_rows():
@@ -62,12 +70,17 @@ def run_row(row):
     tests = [entry for entry in entries if not entry.startswith(PROOF_PREFIX)]
     proofs = [entry for entry in entries if entry.startswith(PROOF_PREFIX)]
     tail = ""
-    if tests:
+
+    # the tests run one at a time and the first that fails on a check kills the row
+    environment = dict(os.environ, DGN_CASE_CACHE=str(CASE_CACHE))
+    deadline = time.monotonic() + TIMEOUT_S
+    unsettled = []
+    for test in tests:
         try:
             result = subprocess.run(
-                [sys.executable, "dv/tests/run_suite.py", "--jobs", "1"]
-                + [arg for test in tests for arg in ("--only", test)],
-                cwd=copy, capture_output=True, text=True, timeout=TIMEOUT_S)
+                [sys.executable, "dv/tests/run_suite.py", "--jobs", "1", "--only", test],
+                cwd=copy, env=environment, capture_output=True, text=True,
+                timeout=max(deadline - time.monotonic(), 1))
         except subprocess.TimeoutExpired:
             return row, "error", f"wall-clock time-out after {TIMEOUT_S} s"
         log = (result.stdout + result.stderr).strip().splitlines()
@@ -80,10 +93,12 @@ def run_row(row):
             failures = [line for line in log if line.startswith("FAIL")]
             checked = [line for line in failures
                        if not any(mark in line for mark in NO_VERDICT)]
-            if not checked:
-                return row, "error", "no test failed on a check: " + tail
-            shutil.rmtree(copy)
-            return row, "killed", checked[0]
+            if checked:
+                shutil.rmtree(copy)
+                return row, "killed", checked[0]
+            unsettled.append(tail)
+    if unsettled:
+        return row, "error", "no test failed on a check: " + unsettled[0]
 
     # an equivalence proof runs on the mutated copy and passes only if the
     # mutant cannot be told from the design
@@ -98,6 +113,13 @@ def run_row(row):
         shutil.rmtree(copy)
         return row, "proved", tail
     return row, "survived", tail
+
+
+def timed_row(row):
+    with JOBS.slot():
+        start = time.monotonic()
+        row, verdict, detail = run_row(row)
+        return row, verdict, detail, time.monotonic() - start
 
 
 def main():
@@ -121,13 +143,16 @@ def main():
     rows = [r for r in rows if r["unit"] in units]
     WORK.mkdir(parents=True, exist_ok=True)
     outcome = {"killed": 0, "proved": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
+    # rows expected to survive run every test, so they start first
+    rows.sort(key=lambda row: row["waiver"] == "-")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail in pool.map(run_row, rows):
+        for row, verdict, detail, seconds in pool.map(timed_row, rows):
             if verdict == "survived" and row["waiver"] != "-":
                 verdict = "waived"
             outcome[verdict] += 1
-            print(f"{row['id']:>3} {row['unit']:<12} {verdict:<8} {row['file']}:{row['line']} "
-                  f"'{row['old']}' -> '{row['new']}'  [{row['test']}] {detail}")
+            print(f"{row['id']:>3} {row['unit']:<12} {verdict:<8} {seconds:6.0f} s "
+                  f"{row['file']}:{row['line']} "
+                  f"'{row['old']}' -> '{row['new']}'  [{row['test']}] {detail}", flush=True)
 
     print(f"units: {' '.join(sorted(units)) or 'none'}")
     print(f"mutants: {outcome['killed']} killed, {outcome['proved']} proved equivalent, "

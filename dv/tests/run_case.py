@@ -2,11 +2,14 @@
 """Run one top-level case: case script, simulator, verdict."""
 
 import argparse
+import fcntl
 import glob
+import hashlib
 import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -17,6 +20,10 @@ FILE_LIST = "dv/tb/tb.f"
 TOP = "dgn_tb"
 SUMMARY = re.compile(r"^dgn_tb summary: (PASS|FAIL)\b(.*)$")
 SETTINGS = ("cycles", "allow_drops", "reader", "seed")
+CASE_FILES = ("stream.hex", "host.txt", "expect.txt", "case.cfg")
+# folder of generated cases shared by the suite, the coverage run and the
+# mutant copies, by default build/case_cache of this tree
+CACHE_VARIABLE = "DGN_CASE_CACHE"
 
 
 class CaseFailure(Exception):
@@ -65,6 +72,61 @@ def case_script(name):
     if not path.is_file():
         raise CaseFailure("no case script %s" % path)
     return path
+
+
+def script_stamp(script, seed):
+    """Digest of everything a case script's output depends on."""
+    digest = hashlib.sha256()
+    sources = sorted(CASES.glob("*.py")) + sorted((ROOT / "dv" / "model" / "dgnmodel").glob("*.py"))
+    if script not in sources:
+        sources.append(script)
+    for path in sources:
+        digest.update(path.name.encode() + b"\0" + path.read_bytes() + b"\0")
+    digest.update(str(seed).encode())
+    return digest.hexdigest()[:20]
+
+
+def cache_root():
+    return pathlib.Path(os.environ.get(CACHE_VARIABLE) or ROOT / "build" / "case_cache")
+
+
+def generate_into(script, folder, seed, timeout):
+    command = [sys.executable, str(script), str(folder)]
+    if seed is not None:
+        command += ["--seed", str(seed)]
+    built = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    if built.returncode != 0:
+        lines = (built.stderr or built.stdout).strip().splitlines() or ["no output"]
+        raise CaseFailure("case script exit status %d: %s" % (built.returncode, lines[-1]))
+
+
+def prepare(script, folder, seed=None, timeout=3600):
+    """Writes the case's input files into folder. A case script's output
+    depends only on its sources and seed, so it is generated once into the
+    shared cache, under a lock, and linked from there."""
+    for stale in CASE_FILES:
+        (folder / stale).unlink(missing_ok=True)
+    root = cache_root()
+    root.mkdir(parents=True, exist_ok=True)
+    name = script.stem
+    entry = root / ("%s-%s" % (name, script_stamp(script, seed)))
+    with open(root / (name + ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (entry / "case.cfg").is_file():
+            scratch = root / (entry.name + ".new")
+            if scratch.exists():
+                for path in scratch.iterdir():
+                    path.unlink()
+            scratch.mkdir(exist_ok=True)
+            generate_into(script, scratch, seed, timeout)
+            scratch.rename(entry)
+    for file_name in CASE_FILES:
+        source = entry / file_name
+        if source.is_file():
+            try:
+                os.link(source, folder / file_name)
+            except OSError:
+                shutil.copyfile(source, folder / file_name)
 
 
 def read_settings(folder):
@@ -131,17 +193,8 @@ def run(arguments):
     folder = pathlib.Path(arguments.out) if arguments.out else ROOT / "build" / "cases" / name
     folder = folder.resolve()
     folder.mkdir(parents=True, exist_ok=True)
-    for stale in ("stream.hex", "host.txt", "expect.txt", "case.cfg", "sim.log"):
-        (folder / stale).unlink(missing_ok=True)
-
-    command = [sys.executable, str(script), str(folder)]
-    if arguments.seed is not None:
-        command += ["--seed", str(arguments.seed)]
-    built = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                           timeout=arguments.timeout)
-    if built.returncode != 0:
-        lines = (built.stderr or built.stdout).strip().splitlines() or ["no output"]
-        raise CaseFailure("case script exit status %d: %s" % (built.returncode, lines[-1]))
+    (folder / "sim.log").unlink(missing_ok=True)
+    prepare(script, folder, arguments.seed, arguments.timeout)
     settings = read_settings(folder)
 
     command = simulator_command(arguments.file_list, settings, folder)

@@ -7,6 +7,10 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobserver import JOBS  # noqa: E402
+
 CASES = ROOT / "dv" / "tests" / "cases"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 LOGS = ROOT / "build" / "suite"
@@ -52,8 +56,10 @@ def run(name, command):
     start = time.monotonic()
     timed_out = False
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                timeout=TIMEOUT_S)
+        with JOBS.slot():
+            start = time.monotonic()
+            result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                    timeout=TIMEOUT_S)
         output = result.stdout + result.stderr
         passed = result.returncode == 0
     except subprocess.TimeoutExpired:
