@@ -110,16 +110,81 @@ module dgn_lane_formal #(
     assume (rate_channel < CHANNELS);
   end
 
+  // the held operation goes out as a word stream, its header only while ready
+  localparam [2:0] ARM_LAST = `DGN_CTL_ARM_WORDS - 1;
+  localparam [2:0] RATE_LAST = `DGN_CTL_RATE_WORDS - 1;
+  localparam [2:0] SECONDARY_LAST = `DGN_CTL_SECONDARY_WORDS - 1;
+
+  reg                   ctl_sending_reg;
+  reg [            2:0] ctl_word_reg;
+  reg [            2:0] ctl_last_word;
+  reg [`DGN_WORD_W-1:0] ctl_header;
+  reg [`DGN_WORD_W-1:0] ctl_data;
+
+  always @* begin
+    case (ctl_op_reg)
+      `DGN_LANE_OP_ARM:       ctl_last_word = ARM_LAST;
+      `DGN_LANE_OP_RATE:      ctl_last_word = RATE_LAST;
+      `DGN_LANE_OP_SECONDARY: ctl_last_word = SECONDARY_LAST;
+      default:                ctl_last_word = 3'd0;
+    endcase
+  end
+
+  always @* begin
+    ctl_header = {`DGN_WORD_W{1'b0}};
+    if ((ctl_op_reg == `DGN_LANE_OP_RATE) || (ctl_op_reg == `DGN_LANE_OP_SECONDARY))
+      ctl_header[`DGN_CTL_PERIOD] = ctl_period_reg;
+    else ctl_header[`DGN_CTL_SPACING] = ctl_spacing_reg;
+    ctl_header[`DGN_CTL_OP] = ctl_op_reg;
+    ctl_header[`DGN_CTL_SLOT] = ctl_channel_reg;
+    ctl_header[`DGN_CTL_GENERATION] = ctl_generation_reg;
+    ctl_header[`DGN_CTL_HALF_DUMP] = ctl_half_dump_reg;
+    ctl_header[`DGN_CTL_SECONDARY_MASK] = ctl_secondary_mask_reg;
+  end
+
+  wire [`DGN_WORD_W-1:0] ctl_secondary_word = {
+    {(`DGN_WORD_W - 2 * `DGN_SEC_INDEX_W) {1'b0}}, ctl_secondary_reg
+  };
+
+  always @* begin
+    case (ctl_word_reg)
+      3'd0: ctl_data = ctl_header;
+      3'd1:
+      ctl_data = (ctl_op_reg == `DGN_LANE_OP_SECONDARY) ? ctl_secondary_word : ctl_carrier_rate_reg;
+      3'd2: ctl_data = ctl_code_rate_reg;
+      3'd3: ctl_data = ctl_code_phase_reg;
+      3'd4: ctl_data = {{(`DGN_WORD_W - 2 * `DGN_LFSR_W) {1'b0}}, ctl_data_states_reg};
+      3'd5: ctl_data = {{(`DGN_WORD_W - 2 * `DGN_LFSR_W) {1'b0}}, ctl_pilot_states_reg};
+      3'd6: ctl_data = ctl_secondary_word;
+      default: ctl_data = ctl_arm_time_reg;
+    endcase
+  end
+
+  wire ctl_stream_valid = ctl_valid_reg && (ctl_sending_reg || ctl_ready);
+  wire ctl_stream_last = ctl_word_reg == ctl_last_word;
+  wire ctl_take = ctl_stream_valid && ctl_ready;
+  wire ctl_done = ctl_take && ctl_stream_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_sending_reg <= 1'b0;
+      ctl_word_reg    <= 3'd0;
+    end else if (ctl_take) begin
+      ctl_sending_reg <= !ctl_stream_last;
+      ctl_word_reg    <= ctl_stream_last ? 3'd0 : ctl_word_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl_valid_reg <= 1'b0;
-    end else if (!ctl_valid_reg || ctl_ready) begin
+    end else if (!ctl_valid_reg || ctl_done) begin
       ctl_valid_reg <= ctl_offer;
     end
   end
 
   always @(posedge clk) begin
-    if (!ctl_valid_reg || ctl_ready) begin
+    if (!ctl_valid_reg || ctl_done) begin
       ctl_op_reg             <= ctl_op;
       ctl_channel_reg        <= ctl_channel;
       ctl_generation_reg     <= ctl_generation;
@@ -196,79 +261,67 @@ module dgn_lane_formal #(
       .LANE    (0),
       .CHANNELS(CHANNELS)
   ) u_lane (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_frame_valid       (frame_valid),
-      .s_frame_i           (frame_i),
-      .s_frame_q           (frame_q),
-      .s_frame_tic         (frame_tic),
-      .s_frame_position    (frame_position),
-      .s_frame_period      (frame_period),
-      .data_taps_a         (TAPS_A),
-      .data_taps_b         (TAPS_B),
-      .pilot_taps_a        (TAPS_A),
-      .pilot_taps_b        (TAPS_B),
-      .code_length         (CODE_LENGTH),
-      .short_cycle         (SHORT_CYCLE),
-      .sec_data            (20'h00002),
-      .sec_data_length     (5'd2),
-      .sec_pilot           (20'h00005),
-      .sec_pilot_length    (5'd3),
-      .s_ctl_valid         (ctl_valid_reg),
-      .s_ctl_ready         (ctl_ready),
-      .s_ctl_op            (ctl_op_reg),
-      .s_ctl_channel       (ctl_channel_reg),
-      .s_ctl_generation    (ctl_generation_reg),
-      .s_ctl_carrier_rate  (ctl_carrier_rate_reg),
-      .s_ctl_code_rate     (ctl_code_rate_reg),
-      .s_ctl_code_phase    (ctl_code_phase_reg),
-      .s_ctl_data_states   (ctl_data_states_reg),
-      .s_ctl_pilot_states  (ctl_pilot_states_reg),
-      .s_ctl_secondary     (ctl_secondary_reg),
-      .s_ctl_arm_time      (ctl_arm_time_reg),
-      .s_ctl_spacing       (ctl_spacing_reg),
-      .s_ctl_half_dump     (ctl_half_dump_reg),
-      .s_ctl_secondary_mask(ctl_secondary_mask_reg),
-      .s_ctl_period        (ctl_period_reg),
-      .s_rate_valid        (rate_valid_reg),
-      .s_rate_ready        (rate_ready),
-      .s_rate_channel      (rate_channel_reg),
-      .s_rate_generation   (rate_generation_reg),
-      .s_rate_carrier      (rate_carrier_reg),
-      .s_rate_code         (rate_code_reg),
-      .s_rate_period       (rate_period_reg),
-      .m_dump_valid        (dump_valid),
-      .m_dump_ready        (dump_ready),
-      .m_dump_channel      (dump_channel),
-      .m_dump_generation   (dump_generation),
-      .m_dump_half         (dump_half),
-      .m_dump_sums         (dump_sums),
-      .m_dump_data_chip    (dump_data_chip),
-      .m_dump_pilot_chip   (dump_pilot_chip),
-      .m_dump_data_index   (dump_data_index),
-      .m_dump_pilot_index  (dump_pilot_index),
-      .m_dump_position     (dump_position),
-      .m_dump_period       (dump_period),
-      .m_event_valid       (event_valid),
-      .m_event_ready       (event_ready),
-      .m_event_type        (event_type),
-      .m_event_channel     (event_channel),
-      .m_event_generation  (event_generation),
-      .m_tic_valid         (tic_valid),
-      .m_tic_ready         (tic_ready),
-      .m_tic_channel       (tic_channel),
-      .m_tic_active        (tic_active),
-      .m_tic_last          (tic_last),
-      .m_tic_chip          (tic_chip),
-      .m_tic_fraction      (tic_fraction),
-      .m_tic_phase         (tic_phase),
-      .m_tic_cycles        (tic_cycles),
-      .m_tic_data_index    (tic_data_index),
-      .m_tic_pilot_index   (tic_pilot_index),
-      .m_tic_symbols       (tic_symbols),
-      .m_tic_generation    (tic_generation),
-      .overrun_event       (),
-      .late_event          ()
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_frame_valid     (frame_valid),
+      .s_frame_i         (frame_i),
+      .s_frame_q         (frame_q),
+      .s_frame_tic       (frame_tic),
+      .s_frame_position  (frame_position),
+      .s_frame_period    (frame_period),
+      .data_taps_a       (TAPS_A),
+      .data_taps_b       (TAPS_B),
+      .pilot_taps_a      (TAPS_A),
+      .pilot_taps_b      (TAPS_B),
+      .code_length       (CODE_LENGTH),
+      .short_cycle       (SHORT_CYCLE),
+      .sec_data          (20'h00002),
+      .sec_data_length   (5'd2),
+      .sec_pilot         (20'h00005),
+      .sec_pilot_length  (5'd3),
+      .s_ctl_valid       (ctl_stream_valid),
+      .s_ctl_ready       (ctl_ready),
+      .s_ctl_data        (ctl_data),
+      .s_ctl_last        (ctl_stream_last),
+      .s_rate_valid      (rate_valid_reg),
+      .s_rate_ready      (rate_ready),
+      .s_rate_channel    (rate_channel_reg),
+      .s_rate_generation (rate_generation_reg),
+      .s_rate_carrier    (rate_carrier_reg),
+      .s_rate_code       (rate_code_reg),
+      .s_rate_period     (rate_period_reg),
+      .m_dump_valid      (dump_valid),
+      .m_dump_ready      (dump_ready),
+      .m_dump_channel    (dump_channel),
+      .m_dump_generation (dump_generation),
+      .m_dump_half       (dump_half),
+      .m_dump_sums       (dump_sums),
+      .m_dump_data_chip  (dump_data_chip),
+      .m_dump_pilot_chip (dump_pilot_chip),
+      .m_dump_data_index (dump_data_index),
+      .m_dump_pilot_index(dump_pilot_index),
+      .m_dump_position   (dump_position),
+      .m_dump_period     (dump_period),
+      .m_event_valid     (event_valid),
+      .m_event_ready     (event_ready),
+      .m_event_type      (event_type),
+      .m_event_channel   (event_channel),
+      .m_event_generation(event_generation),
+      .m_tic_valid       (tic_valid),
+      .m_tic_ready       (tic_ready),
+      .m_tic_channel     (tic_channel),
+      .m_tic_active      (tic_active),
+      .m_tic_last        (tic_last),
+      .m_tic_chip        (tic_chip),
+      .m_tic_fraction    (tic_fraction),
+      .m_tic_phase       (tic_phase),
+      .m_tic_cycles      (tic_cycles),
+      .m_tic_data_index  (tic_data_index),
+      .m_tic_pilot_index (tic_pilot_index),
+      .m_tic_symbols     (tic_symbols),
+      .m_tic_generation  (tic_generation),
+      .overrun_event     (),
+      .late_event        ()
   );
 
   // lane internals
@@ -429,7 +482,7 @@ past_tic_reg
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (!(ctl_ready && !ctl_valid_reg));
+      assert (!(ctl_sending_reg && !ctl_ready));
       assert (!(rate_ready && !rate_valid_reg));
     end
     if (rst_n && past_valid_reg) begin
