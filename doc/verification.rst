@@ -579,15 +579,19 @@ from a fixed list of operators. A row keeps the line's old text, its new
 text and the tests that must catch the fault. For each row the runner
 copies the repository without build/ and .git, replaces the line (found by
 its text when it has moved), lints the copy with Verilator and runs the
-row's tests there. Lint warnings do not stop a mutant, but an error counts
-it as not built. ``python3 dv/mutants/run.py UNIT...`` runs the rows of the
+row's tests there one at a time, in the order of the table, until one of
+them fails on a check. The copies take their case files from the cache of
+generated cases in build/case_cache, because a case script does not read
+the RTL. Rows with a waiver, which run every test, start first. Lint
+warnings do not stop a mutant, but an error counts it as not built. ``python3 dv/mutants/run.py UNIT...`` runs the rows of the
 named units only, with the simulator variables of tools/tools.mk in the
 environment.
 
 A row is killed when one of its tests fails on a check (a record or read
 that differs from the model, or an assertion). A failure of the cycle
-watchdog, a simulation without a summary line and a wall-clock time-out
-are no verdict on the design, so such a row counts as an error. A row may
+watchdog, a simulation without a summary line, a wall-clock time-out and a
+case script that fails before the simulation are no verdict on the design,
+so a row with only such failures counts as an error. A row may
 name an equivalence proof, a target of dv/formal/formal.mk, in place of
 tests. The runner runs it on the mutated copy, and the row is proved
 equivalent when it passes. A survivor with a reason in the waiver column
@@ -683,52 +687,58 @@ runs it.
 CI run
 ------
 
-``make ci`` runs ``make lint`` first and then two branches side by side.
-One is ``make coverage``. The other runs ``make elab``, ``make test``,
-``make formal`` and ``make mutants`` in turn. The coverage stage takes
-most of the CPU time, so it is given three quarters of ``JOBS``
-(``CI_COVERAGE_JOBS``) and the other branch the rest (``CI_CHECK_JOBS``),
-which is 6 and 2 on 8 cores. A failure in either branch fails make ci
-once the other branch has ended.
+``make ci`` runs ``make lint`` first and then ``make coverage``, ``make
+test``, ``make mutants``, ``make elab`` and ``make formal`` side by side
+under one make with ``-j JOBS`` and ``-k``. Each runner takes a job slot
+from that make's jobserver for every case, proof or mutant row it starts
+(dv/jobserver.py), and each proof is a make target of its own, so no more
+than JOBS items run at once and a stage with idle slots lends them to the
+others. Every stage runs to its end, and make ci fails if any of them
+failed. The coverage build is started first, because the longest coverage
+cases end the run.
 
-The stages were timed on the branch with ``JOBS=2`` on a shared machine
-with a load of about 25 on 8 cores. The time on 8 cores is the total CPU
-time of a stage divided by its share of the jobs, or its longest item if
-that is longer:
+A case script's output depends only on the case and model sources and the
+seed. dv/tests/run_case.py therefore writes it once into build/case_cache,
+under a lock and named by a digest of those sources, and links the files
+into each case folder. The suite, the coverage run and the mutant copies
+share the cache, so each script runs once per make ci instead of once for
+the suite, once for coverage and once for each mutant row that names the
+case. A script takes about as much CPU time as the simulation of its case
+on the simulator of the suite.
 
-================  ===============  ======================  =================
-Stage             Before, 8 cores  Measured, 2 jobs        Expected, 8 cores
-================  ===============  ======================  =================
-lint              not recorded     16 s                    16 s
-elab              not recorded     2 s                     2 s
-test              not recorded     1,240 s                 about 5 min
-formal            not recorded     not measured            not measured
-mutants           not recorded     not measured            not measured
-coverage build    about 6 min      160 s                   about 100 s
-coverage cases    about 30 min     5 longest: 3,470 s CPU  about 1,150 s
-make ci           2,081 s          not run in full         about 22 min
-make ci (run)     2,081 s          .                       37 min measured
-================  ===============  ======================  =================
+The mutant and proof stages were timed alone with ``JOBS=2`` on a shared
+machine with a load of about 25 to 40 on 8 cores, before and after this
+change (the cache empty at the start of the run after it):
 
-The coverage cases add up to about 9.7 million stream lines, and the five
-longest took 0.71 ms of CPU time a line, so all of them take about
-6,900 s of CPU time, or about 1,150 s with 6 jobs. The longest case
-(pullin_250hz, 889 s) is shorter than that, so the coverage branch is
-expected to take about 21 minutes with its build. The tests of the suite
-add up to 2,373 s here (search_target is the longest at 222 s), and the
-suite takes about 5 minutes on 2 jobs of an idle machine. The other
-branch must finish elab, test, formal and mutants on 2 jobs within the
-coverage branch, and formal and mutants were not timed in this round.
+===========================  =========  ==========  ==========================
+Target                       Wall       CPU (user)  Longest item
+===========================  =========  ==========  ==========================
+make mutants, before         1,048 s    1,002 s     not recorded
+make mutants, after          468 s      744 s       row 31, 93 s
+make formal-all, before      278 s      246 s       sched:reach_stop, 127 s
+===========================  =========  ==========  ==========================
 
-The first .ci/run of the merged design, in a fresh clone on 8 cores,
-took about 37 minutes. The branch of elab, test, formal and mutants on
-2 jobs ended last, with make mutants alone taking about 17 minutes, so
-the coverage branch's share of the jobs is larger than it needs to be and
-the half-hour aim is missed. That run failed only in the coverage report,
-on two waivers (a new file without points and a file with new points
-that was still excluded whole); the report passed once they were mended,
-on the same coverage data: 99.1% of lines and 96.8% of branches over 52
-cases.
+The six lane proofs did not elaborate in that run, because the lane proof
+wrapper still drives the lane's former wide control port. Before the lane's
+change they took 140 s to 220 s for phase and less for the others. In the
+run above the sample FIFO's words took 121 s and flush 112 s. With one step
+per clock edge, words at its new bound of 48 steps took 117 s and flush 26 s.
+
+The coverage cases add up to about 9.7 million stream lines. The five
+longest took 0.71 ms of CPU time a line on the coverage build, so all of
+them take about 6,900 s of CPU time, and the longest (pullin_250hz) about
+890 s. The build takes about 310 s of CPU time. The suite took 1,240 s on
+2 jobs in an earlier run (at most 2,500 s of CPU time), make mutants took
+1,002 s before the shared cache, and the proofs take about 1,000 s with
+the lane's. With every item in one pool of eight slots that is at most
+about 11,700 s, or 24 minutes, before the savings of the cache, and the
+longest case starts within the first few minutes, after the build.
+
+The first .ci/run of the merged design, in a fresh clone on 8 cores, took
+about 37 minutes with the earlier split, in which coverage had 6 of the 8
+jobs and elab, test, formal and mutants ran in turn on the other 2. That
+branch ended last, with make mutants alone taking about 17 minutes, while
+the coverage branch took about 32 minutes.
 
 Loop accuracy
 -------------
