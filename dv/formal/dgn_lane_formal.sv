@@ -14,21 +14,8 @@ module dgn_lane_formal #(
     input wire [  `DGN_POSITION_W-1:0] frame_position,
     input wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
 
-    input wire                          ctl_offer,
-    input wire [    `DGN_LANE_OP_W-1:0] ctl_op,
-    input wire [       `DGN_SLOT_W-1:0] ctl_channel,
-    input wire [        `DGN_GEN_W-1:0] ctl_generation,
-    input wire [       `DGN_RATE_W-1:0] ctl_carrier_rate,
-    input wire [       `DGN_RATE_W-1:0] ctl_code_rate,
-    input wire [      `DGN_PHASE_W-1:0] ctl_code_phase,
-    input wire [     2*`DGN_LFSR_W-1:0] ctl_data_states,
-    input wire [     2*`DGN_LFSR_W-1:0] ctl_pilot_states,
-    input wire [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary,
-    input wire [                  31:0] ctl_arm_time,
-    input wire [    `DGN_SPACING_W-1:0] ctl_spacing,
-    input wire                          ctl_half_dump,
-    input wire [                   1:0] ctl_secondary_mask,
-    input wire [ `DGN_PERIOD_LOW_W-1:0] ctl_period,
+    input wire                   ctl_offer,
+    input wire [`DGN_WORD_W-1:0] ctl_word,
 
     input wire                         rate_offer,
     input wire [      `DGN_SLOT_W-1:0] rate_channel,
@@ -87,118 +74,39 @@ module dgn_lane_formal #(
     if (rst_n && frame_valid) assume (since_frame_reg >= FRAME_CLOCKS - 1);
   end
 
-  // control and rate sources hold their payload until it is taken
-  reg                           ctl_valid_reg;
-  reg  [    `DGN_LANE_OP_W-1:0] ctl_op_reg;
-  reg  [       `DGN_SLOT_W-1:0] ctl_channel_reg;
-  reg  [        `DGN_GEN_W-1:0] ctl_generation_reg;
-  reg  [       `DGN_RATE_W-1:0] ctl_carrier_rate_reg;
-  reg  [       `DGN_RATE_W-1:0] ctl_code_rate_reg;
-  reg  [      `DGN_PHASE_W-1:0] ctl_code_phase_reg;
-  reg  [     2*`DGN_LFSR_W-1:0] ctl_data_states_reg;
-  reg  [     2*`DGN_LFSR_W-1:0] ctl_pilot_states_reg;
-  reg  [2*`DGN_SEC_INDEX_W-1:0] ctl_secondary_reg;
-  reg  [                  31:0] ctl_arm_time_reg;
-  reg  [    `DGN_SPACING_W-1:0] ctl_spacing_reg;
-  reg                           ctl_half_dump_reg;
-  reg  [                   1:0] ctl_secondary_mask_reg;
-  reg  [ `DGN_PERIOD_LOW_W-1:0] ctl_period_reg;
-  wire                          ctl_ready;
+  // control words come free from the inputs: a header only while the lane is ready, then a
+  // word a clock up to the operation's length, with last on the final one
+  localparam WORD_W = `DGN_WORD_W;
+
+  reg  [               2:0] ctl_index_reg;
+  reg  [`DGN_LANE_OP_W-1:0] ctl_op_reg;
+  reg  [               2:0] ctl_last_index;
+  wire                      ctl_word_ready;
+  wire [`DGN_LANE_OP_W-1:0] ctl_op = (ctl_index_reg == 3'd0) ? ctl_word[`DGN_CTL_OP] : ctl_op_reg;
+  wire                      ctl_word_valid = (ctl_index_reg != 3'd0) || (ctl_offer && ctl_word_ready);
+  wire                      ctl_word_last = (ctl_index_reg == ctl_last_index);
+
+  always @* begin
+    case (ctl_op)
+      `DGN_LANE_OP_ARM: ctl_last_index = 3'd7;
+      `DGN_LANE_OP_RATE: ctl_last_index = 3'd2;
+      `DGN_LANE_OP_SECONDARY: ctl_last_index = 3'd1;
+      default: ctl_last_index = 3'd0;
+    endcase
+  end
 
   always @(posedge clk) begin
-    assume (ctl_channel < CHANNELS);
+    if (rst_n && (ctl_index_reg == 3'd0)) assume (ctl_word[`DGN_CTL_SLOT] < CHANNELS);
     assume (rate_channel < CHANNELS);
   end
 
-  // the held operation goes out as a word stream, its header only while ready
-  localparam [2:0] ARM_LAST = `DGN_CTL_ARM_WORDS - 1;
-  localparam [2:0] RATE_LAST = `DGN_CTL_RATE_WORDS - 1;
-  localparam [2:0] SECONDARY_LAST = `DGN_CTL_SECONDARY_WORDS - 1;
-
-  reg                   ctl_sending_reg;
-  reg [            2:0] ctl_word_reg;
-  reg [            2:0] ctl_last_word;
-  reg [`DGN_WORD_W-1:0] ctl_header;
-  reg [`DGN_WORD_W-1:0] ctl_data;
-
-  always @* begin
-    case (ctl_op_reg)
-      `DGN_LANE_OP_ARM:       ctl_last_word = ARM_LAST;
-      `DGN_LANE_OP_RATE:      ctl_last_word = RATE_LAST;
-      `DGN_LANE_OP_SECONDARY: ctl_last_word = SECONDARY_LAST;
-      default:                ctl_last_word = 3'd0;
-    endcase
-  end
-
-  always @* begin
-    ctl_header = {`DGN_WORD_W{1'b0}};
-    if ((ctl_op_reg == `DGN_LANE_OP_RATE) || (ctl_op_reg == `DGN_LANE_OP_SECONDARY))
-      ctl_header[`DGN_CTL_PERIOD] = ctl_period_reg;
-    else ctl_header[`DGN_CTL_SPACING] = ctl_spacing_reg;
-    ctl_header[`DGN_CTL_OP] = ctl_op_reg;
-    ctl_header[`DGN_CTL_SLOT] = ctl_channel_reg;
-    ctl_header[`DGN_CTL_GENERATION] = ctl_generation_reg;
-    ctl_header[`DGN_CTL_HALF_DUMP] = ctl_half_dump_reg;
-    ctl_header[`DGN_CTL_SECONDARY_MASK] = ctl_secondary_mask_reg;
-  end
-
-  wire [`DGN_WORD_W-1:0] ctl_secondary_word = {
-    {(`DGN_WORD_W - 2 * `DGN_SEC_INDEX_W) {1'b0}}, ctl_secondary_reg
-  };
-
-  always @* begin
-    case (ctl_word_reg)
-      3'd0: ctl_data = ctl_header;
-      3'd1:
-      ctl_data = (ctl_op_reg == `DGN_LANE_OP_SECONDARY) ? ctl_secondary_word : ctl_carrier_rate_reg;
-      3'd2: ctl_data = ctl_code_rate_reg;
-      3'd3: ctl_data = ctl_code_phase_reg;
-      3'd4: ctl_data = {{(`DGN_WORD_W - 2 * `DGN_LFSR_W) {1'b0}}, ctl_data_states_reg};
-      3'd5: ctl_data = {{(`DGN_WORD_W - 2 * `DGN_LFSR_W) {1'b0}}, ctl_pilot_states_reg};
-      3'd6: ctl_data = ctl_secondary_word;
-      default: ctl_data = ctl_arm_time_reg;
-    endcase
-  end
-
-  wire ctl_stream_valid = ctl_valid_reg && (ctl_sending_reg || ctl_ready);
-  wire ctl_stream_last = ctl_word_reg == ctl_last_word;
-  wire ctl_take = ctl_stream_valid && ctl_ready;
-  wire ctl_done = ctl_take && ctl_stream_last;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctl_sending_reg <= 1'b0;
-      ctl_word_reg    <= 3'd0;
-    end else if (ctl_take) begin
-      ctl_sending_reg <= !ctl_stream_last;
-      ctl_word_reg    <= ctl_stream_last ? 3'd0 : ctl_word_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctl_valid_reg <= 1'b0;
-    end else if (!ctl_valid_reg || ctl_done) begin
-      ctl_valid_reg <= ctl_offer;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!ctl_valid_reg || ctl_done) begin
-      ctl_op_reg             <= ctl_op;
-      ctl_channel_reg        <= ctl_channel;
-      ctl_generation_reg     <= ctl_generation;
-      ctl_carrier_rate_reg   <= ctl_carrier_rate;
-      ctl_code_rate_reg      <= ctl_code_rate;
-      ctl_code_phase_reg     <= ctl_code_phase;
-      ctl_data_states_reg    <= ctl_data_states;
-      ctl_pilot_states_reg   <= ctl_pilot_states;
-      ctl_secondary_reg      <= ctl_secondary;
-      ctl_arm_time_reg       <= ctl_arm_time;
-      ctl_spacing_reg        <= ctl_spacing;
-      ctl_half_dump_reg      <= ctl_half_dump;
-      ctl_secondary_mask_reg <= ctl_secondary_mask;
-      ctl_period_reg         <= ctl_period;
+      ctl_index_reg <= 3'd0;
+      ctl_op_reg    <= `DGN_LANE_OP_STOP;
+    end else if (ctl_word_valid && ctl_word_ready) begin
+      ctl_index_reg <= ctl_word_last ? 3'd0 : ctl_index_reg + 1'b1;
+      if (ctl_index_reg == 3'd0) ctl_op_reg <= ctl_word[`DGN_CTL_OP];
     end
   end
 
@@ -279,10 +187,10 @@ module dgn_lane_formal #(
       .sec_data_length   (5'd2),
       .sec_pilot         (20'h00005),
       .sec_pilot_length  (5'd3),
-      .s_ctl_valid       (ctl_stream_valid),
-      .s_ctl_ready       (ctl_ready),
-      .s_ctl_data        (ctl_data),
-      .s_ctl_last        (ctl_stream_last),
+      .s_ctl_valid       (ctl_word_valid),
+      .s_ctl_ready       (ctl_word_ready),
+      .s_ctl_data        (ctl_word),
+      .s_ctl_last        (ctl_word_last),
       .s_rate_valid      (rate_valid_reg),
       .s_rate_ready      (rate_ready),
       .s_rate_channel    (rate_channel_reg),
@@ -482,7 +390,7 @@ past_tic_reg
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (!(ctl_sending_reg && !ctl_ready));
+      assert (!((ctl_index_reg != 3'd0) && !ctl_word_ready));
       assert (!(rate_ready && !rate_valid_reg));
     end
     if (rst_n && past_valid_reg) begin
