@@ -708,21 +708,23 @@ on the simulator of the suite.
 
 The mutant and proof stages were timed alone with ``JOBS=2`` on a shared
 machine with a load of about 25 to 40 on 8 cores, before and after this
-change (the cache empty at the start of the run after it):
+change (the cache empty at the start of the run after it, on the merged
+design in which rows 17, 18 and 37 follow their moved lines):
 
 ===========================  =========  ==========  ==========================
 Target                       Wall       CPU (user)  Longest item
 ===========================  =========  ==========  ==========================
 make mutants, before         1,048 s    1,002 s     not recorded
-make mutants, after          468 s      744 s       row 31, 93 s
+make mutants, after          505 s      846 s       row 30, 101 s
 make formal-all, before      278 s      246 s       sched:reach_stop, 127 s
 ===========================  =========  ==========  ==========================
 
 The six lane proofs did not elaborate in that run, because the lane proof
-wrapper still drives the lane's former wide control port. Before the lane's
-change they took 140 s to 220 s for phase and less for the others. In the
-run above the sample FIFO's words took 121 s and flush 112 s. With one step
-per clock edge, words at its new bound of 48 steps took 117 s and flush 26 s.
+wrapper then still drove the lane's former wide control port. On control
+words, phase and reach_commit take 165 s to 235 s each at 48 steps
+(dv/formal/README.rst). In the run above the sample FIFO's words took
+121 s and flush 112 s. With one step per clock edge, words at its new bound
+of 48 steps took 117 s and flush 26 s.
 
 The coverage cases add up to about 9.7 million stream lines. The five
 longest took 0.71 ms of CPU time a line on the coverage build, so all of
