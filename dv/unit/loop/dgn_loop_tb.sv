@@ -8,6 +8,7 @@ module dgn_loop_tb;
   localparam int JobFields = 30;
   localparam int JobClocks = 4000;
   localparam int CfgClocks = 64;
+  localparam int CfgBudget = 48;
 
   // ops.txt kinds
   localparam int OpWrite = 0;
@@ -251,6 +252,41 @@ module dgn_loop_tb;
     s_cfg_valid = 1'b0;
   endtask
 
+  // An access to one of the job's channel registers while the job runs, answered within the
+  // configuration bus's limit. A read's value is not known here, so only its timing and status
+  // are checked. A write goes to a staged aiding register with the value it already holds, as
+  // the last write of the case left it, so the reference is not changed by it.
+  int busy_reads = 0;
+  int busy_writes = 0;
+  logic [`DGN_DATA_W-1:0] staged[logic [`DGN_ADDR_W-1:0]];
+
+  task automatic busy_access(input logic [`DGN_CHANNEL_W-1:0] channel);
+    int clocks = 0;
+    bit write = $urandom_range(1);
+    logic [6:0] offset;
+    if (write) offset = $urandom_range(1) ? `DGN_CH_CARRIER_AIDING : `DGN_CH_CODE_AIDING;
+    else do offset = 7'h40 + 7'(4 * $urandom_range(15)); while (offset == `DGN_CH_AIDING_COMMIT);
+    @(negedge clk);
+    s_cfg_valid = 1'b1;
+    s_cfg_write = write;
+    s_cfg_addr  = `DGN_CHANNEL_BASE + {1'b0, channel, offset};
+    s_cfg_wdata = staged.exists(s_cfg_addr) ? staged[s_cfg_addr] : '0;
+    forever begin
+      @(posedge clk);
+      clocks++;
+      if (s_cfg_ack) break;
+      if (clocks >= CfgBudget) begin
+        fail($sformatf("access at %03h during a job not answered in time", s_cfg_addr));
+        break;
+      end
+    end
+    compare("access error during a job", s_cfg_error, 0);
+    if (write) busy_writes++;
+    else busy_reads++;
+    @(negedge clk);
+    s_cfg_valid = 1'b0;
+  endtask
+
   // longest job of each type without the clocks its outputs were held back
   int longest[8] = '{default: 0};
 
@@ -315,17 +351,29 @@ module dgn_loop_tb;
     s_job_last  = 1'b0;
     s_job_data  = $urandom;
 
-    // a job is finished when the processor has nothing left to do
-    forever begin
-      if ((rate_any && !rate_fire) || (m_result_valid && !m_result_ready)) held++;
-      if (dut.job_idle) break;
-      @(negedge clk);
-      clocks++;
-      if (clocks > JobClocks) begin
-        fail("job did not finish");
-        break;
+    // A job is finished when the processor has nothing left to do. Host reads of the job's
+    // channel meet its memory steps on the way and must still be answered in time.
+    fork
+      begin
+        forever begin
+          if ((rate_any && !rate_fire) || (m_result_valid && !m_result_ready)) held++;
+          if (dut.job_idle) break;
+          @(negedge clk);
+          clocks++;
+          if (clocks > JobClocks) begin
+            fail("job did not finish");
+            break;
+          end
+        end
       end
-    end
+      begin
+        int reads = $urandom_range(3);
+        for (int k = 0; k < reads; k++) begin
+          repeat ($urandom_range(60)) @(negedge clk);
+          busy_access(field[FieldChannel][`DGN_CHANNEL_W-1:0]);
+        end
+      end
+    join
     job_open = 1'b0;
     jobs++;
     if (clocks - held > longest[job_type]) longest[job_type] = clocks - held;
@@ -392,6 +440,9 @@ module dgn_loop_tb;
           count = $fscanf(file, "%h %h %h", field[0], field[1], field[2]);
           if (count != 3) $fatal(1, "loop: line %0d is short", line_number);
           cfg_access(kind == OpWrite, field[0], field[1], field[2][0]);
+          if (kind == OpWrite && !field[2][0] && (field[0][6:0] == `DGN_CH_CARRIER_AIDING ||
+                                                  field[0][6:0] == `DGN_CH_CODE_AIDING))
+            staged[field[0][`DGN_ADDR_W-1:0]] = field[1];
         end
         OpNominal: begin
           if ($fscanf(file, "%h", field[0]) != 1) $fatal(1, "loop: line %0d is short", line_number);
@@ -418,8 +469,9 @@ module dgn_loop_tb;
         "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
         longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
         longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
-    $display("loop: %0d lines, %0d jobs, %0d checks, %0d errors", line_number, jobs, checks,
-             errors);
+    $display(
+        "loop: %0d lines, %0d jobs, %0d checks, %0d reads and %0d writes during jobs, %0d errors",
+        line_number, jobs, checks, busy_reads, busy_writes, errors);
     if (errors == 0) $display("loop: PASS");
     else $error("loop: FAIL");
     $finish;
