@@ -717,10 +717,13 @@ Target                       Wall       CPU (user)  Longest item
 make mutants, before         1,048 s    1,002 s     not recorded
 make mutants, after          505 s      846 s       row 30, 101 s
 make formal-all, before      278 s      246 s       sched:reach_stop, 127 s
+make formal-all, after       375 s      652 s       sched:reach_stop, 166 s
 ===========================  =========  ==========  ==========================
 
-The six lane proofs did not elaborate in that run, because the lane proof
-wrapper then still drove the lane's former wide control port. On control
+The six lane proofs did not elaborate in the run before, because the lane
+proof wrapper then still drove the lane's former wide control port. The
+run after, on the merged design with the lane proofs on control words,
+ended every task as expected at a load of about 10. On control
 words, phase and reach_commit take 165 s to 235 s each at 48 steps
 (dv/formal/README.rst). In the run above the sample FIFO's words took
 121 s and flush 112 s. With one step per clock edge, words at its new bound
