@@ -78,8 +78,9 @@ out, within the specification's 1,000 clocks, before the next operation.
 With its outcome option the same POLL also waits for the state, generation
 and missed arm bits of the model. Any read that follows COMMAND writes is
 preceded by the same POLL for every channel written, because the model
-carries a command out at once. Commands written back to back keep their
-spacing. A cycle past the end of the stream is
+carries a command out at once. Commands written back to back to one
+channel are polled the same way after every second write, because a
+channel holds two commands not yet carried out. A cycle past the end of the stream is
 allowed, because the testbench keeps driving idle lines. Host reads of FIFO_DATA take words from
 under the reader, so they belong only in cases that hold the reader off.
 
@@ -326,8 +327,9 @@ interrupts                      set, keep, mask and clear of every interrupt sou
                                 event of this build can raise staying 0
 interrupts_fifo                 FIFO_OVERFLOW and a clear of FIFO_LEVEL written
                                 while the FIFO stays full, with allow_drops
-interrupts_overrun              DUMP_OVERRUN and LOOP_LATE under sixteen channels on
-                                a 16-chip code, then two channels that lose nothing
+interrupts_overrun              DUMP_OVERRUN and LOOP_LATE under sixteen channels in
+                                pull-in on a 16-chip code, then two channels that
+                                lose nothing
 interrupts_lock                 LOCK_CHANGE when lock is gained and when it is lost
 pullin_250hz                    a handoff 250 Hz off with START_PULLIN through FLL,
                                 Costas, NH sync and Track to the true frequency
