@@ -698,72 +698,97 @@ tests. The runner runs it on the mutated copy, and the row is proved
 equivalent when it passes. A survivor with a reason in the waiver column
 counts as waived, and at most two rows may be waived.
 
-The whole table was run with ``make mutants JOBS=2`` in 1,416 s on a
-shared machine under a load of about 20, with every unit enabled.
+The whole table was run with ``make mutants JOBS=4`` on the merged design
+with every unit enabled, and the four rows of chan_seq again after row 45
+was drawn.
 
-===  ============  =====================  =======  ================  ======  ================================
-Row  Unit          Line                   Kind     Fault             Result  Test or proof
-===  ============  =====================  =======  ================  ======  ================================
-2    sample_front  dgn_sample_fifo:105    control  ``&&`` to ``||``  killed  core_reset_at_fe_release
-3    sample_front  dgn_blanker:84         data     zero to ones      killed  fe_reset_midtraffic,
-                                                                             blanking_histogram, tic_overrun
-4    sample_front  dgn_sample_front:267   data     zero to ones      killed  as row 3
-5    code_gen      dgn_code_gen:30        control  ``||`` to ``&&``  killed  sixteen_channels, lane_seed1
-6    code_gen      dgn_code_gen:34        data     ``^`` to ``&``    killed  as row 5
-7    host_port     dgn_irq:95             control  zero to ones      killed  registers, fifo_full,
-                                                                             tic_overrun
-8    host_port     dgn_record_arbiter:60  control  ``|`` to ``&``    killed  record_contention
-9    host_port     dgn_irq:84             control  1'b0 to 1'b1      killed  as row 7
-11   host_port     dgn_meas_latch:149     data     zero to ones      killed  as row 7
-13   loop_proc     dgn_loop_regs:129      control  ``==`` to ``!=``  killed  loop_seed1, loop_seed2
-14   loop_proc     dgn_loop_regs:161      data     1'b1 to 1'b0      killed  one_channel_track,
-                                                                             random_channels
-16   sample_front  dgn_histogram:140      control  ``||`` to ``&&``  killed  as row 3
-17   lane          dgn_lane:536           control  ``!`` removed     killed  lane_seed1, sixteen_channels
-18   lane          dgn_lane:497           control  ``!`` removed     killed  as row 17
-19   lane          dgn_lane_pipe:376      control  1'b0 to 1'b1      killed  as row 17
-20   lane          dgn_lane_reader:179    data     zero to ones      killed  as row 17
-22   lane          dgn_lane:568           data     1'b0 to 1'b1      killed  modes_and_fallback,
-                                                                             handoff_in_pullin
-23   chan_seq      dgn_seq_sums:592       control  ``!`` removed     killed  one_channel_track,
-                                                                             handoff_stop_inflight,
-                                                                             missed_arm, handoff_in_pullin
-24   chan_seq      dgn_seq_channels:310   control  1'b1 to 1'b0      killed  modes_and_fallback,
-                                                                             interrupts_lock
-25   chan_seq      dgn_seq_channels:277   data     1'b0 to 1'b1      killed  modes_and_fallback,
-                                                                             nh20_threshold
-26   chan_seq      dgn_seq_registers:246  data     1'b0 to 1'b1      killed  as row 23
-28   acq_engine    dgn_acq_replay:152     control  ``==`` to ``!=``  killed  engine_seed1, search_cold
-29   acq_engine    dgn_acq_drain:244      control  ``&&`` to ``||``  killed  as row 28
-30   acq_engine    dgn_acq_core:283       data     1'b0 to 1'b1      killed  as row 28
-31   acq_engine    dgn_acq_peaks:90       data     zero to ones      waived  as row 28
-32   loop_proc     dgn_cordic:121         control  1'b0 to 1'b1      waived  one_channel_track,
-                                                                             random_channels, loop_seed1
-34   host_port     dgn_meas_latch:133     control  ``!`` removed     killed  as row 7
-35   acq_engine    dgn_acq_core:105       data     zero to ones      proved  formal-acq_core-latest
-36   loop_proc     dgn_loop_cusum:171     data     zero to ones      killed  as row 32
-37   lane          dgn_lane_command:202   data     ``&&`` to ``||``  killed  lane_seed1, lane_seed2,
-                                                                             modes_and_fallback,
-                                                                             nh10_symbols, handoff_in_pullin,
-                                                                             nh20_threshold
-===  ============  =====================  =======  ================  ======  ================================
+===  ============  =======================  =======  ====================  ========  ================================
+Row  Unit          Line                     Kind     Fault                 Result    Test or proof
+===  ============  =======================  =======  ====================  ========  ================================
+3    sample_front  dgn_blanker:84           data     zero to ones          killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+4    sample_front  dgn_sample_front:267     data     zero to ones          killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+5    code_gen      dgn_code_gen:30          control  ``||`` to ``&&``      killed    sixteen_channels, lane_seed1
+6    code_gen      dgn_code_gen:34          data     ``^`` to ``&``        killed    sixteen_channels, lane_seed1
+7    host_port     dgn_irq:95               control  zero to ones          killed    registers, fifo_full,
+                                                                                     tic_overrun
+8    host_port     dgn_record_arbiter:60    control  ``|`` to ``&``        survived  record_contention
+9    host_port     dgn_irq:84               control  ``1'b0`` to ``1'b1``  killed    registers, fifo_full,
+                                                                                     tic_overrun
+11   host_port     dgn_meas_latch:149       data     zero to ones          killed    registers, fifo_full,
+                                                                                     tic_overrun
+13   loop_proc     dgn_loop_regs:132        control  ``==`` to ``!=``      killed    loop_seed1, loop_seed2
+14   loop_proc     dgn_loop_regs:164        data     ``1'b1`` to ``1'b0``  killed    one_channel_track,
+                                                                                     random_channels
+16   sample_front  dgn_histogram:140        control  ``||`` to ``&&``      killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+17   lane          dgn_lane:514             control  ``!`` removed         killed    lane_seed1, sixteen_channels
+18   lane          dgn_lane:475             control  ``!`` removed         killed    lane_seed1, sixteen_channels
+19   lane          dgn_lane_pipe:374        control  ``1'b0`` to ``1'b1``  killed    lane_seed1, sixteen_channels
+20   lane          dgn_lane_reader:179      data     zero to ones          killed    lane_seed1, sixteen_channels
+22   lane          dgn_lane:546             data     ``1'b0`` to ``1'b1``  killed    modes_and_fallback,
+                                                                                     handoff_in_pullin
+28   acq_engine    dgn_acq_replay:147       control  ``==`` to ``!=``      killed    engine_seed1, search_cold
+30   acq_engine    dgn_acq_core:287         data     ``1'b0`` to ``1'b1``  killed    engine_seed1, search_cold
+31   acq_engine    dgn_acq_peaks:116        data     zero to ones          waived    engine_seed1, search_cold
+32   loop_proc     dgn_cordic:173           control  ``1'b0`` to ``1'b1``  waived    one_channel_track,
+                                                                                     random_channels, loop_seed1
+34   host_port     dgn_meas_latch:133       control  ``!`` removed         killed    registers, fifo_full,
+                                                                                     tic_overrun
+35   acq_engine    dgn_acq_core:105         data     zero to ones          proved    formal-acq_core-latest
+37   lane          dgn_lane_command:270     data     ``&&`` to ``||``      killed    lane_seed1, lane_seed2,
+                                                                                     modes_and_fallback,
+                                                                                     nh10_symbols, handoff_in_pullin,
+                                                                                     nh20_threshold
+38   acq_engine    dgn_acq_drain:96         control  ``==`` to ``!=``      killed    engine_seed1, search_cold
+40   chan_seq      dgn_seq_dump:130         control  ``!`` removed         killed    one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+41   chan_seq      dgn_seq_result:168       data     ``1'b1`` to ``1'b0``  survived  one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+42   chan_seq      dgn_seq_flow:276         data     ``1'b0`` to ``1'b1``  survived  one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+43   sample_front  dgn_sample_fifo:228      data     ``1'b1`` to ``1'b0``  survived  core_reset_at_fe_release_seed1,
+                                                                                     core_reset_midtraffic,
+                                                                                     fe_reset_midtraffic,
+                                                                                     reset_sequences
+44   loop_proc     dgn_loop_block_adder:18  data     zero to ones          killed    one_channel_track,
+                                                                                     random_channels, loop_seed1
+45   chan_seq      dgn_seq_dump:210         control  ``==`` to ``!=``      killed    one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+===  ============  =======================  =======  ====================  ========  ================================
+
+Rows 2 and 23 to 26 left the table when their lines went with the new
+sequencer and the sample FIFO's core reset. Rows 39 to 43 were drawn on
+the new sequencer files and the sample FIFO and row 44 on the new loop
+files, so that 30 rows stand with 15 in control logic. Row 39 did not
+build (its fault gave ``if (index_reg = 5'd0)``) and left, and row 45 was
+drawn in its place.
 
 Rows 31 and 32 survive their tests and are waived as equivalent, with the
 reasons in the table. cells_reg is cleared at every job start before the
 job reads it, and a CORDIC that comes out of reset busy runs 16 idle steps
 that a start always overrides.
 
-Row 2 changes the front end's exit from the flush that follows its own
-reset. It differs from the design only when a core reset reaches the
-front end's raw-reset synchronizer one fe_clk edge ahead of the core's
-flush request and exactly at the edge on which the front end leaves its
-own reset. The mutant then leaves the flush and enters it again, so it
-acknowledges the core one fe_clk cycle later. After a core reset shorter
-than about 35 core clocks the front end then takes its first sample one
-cycle later than the design does.
-core_reset_at_fe_release sets up that order (its seed places fe_clk 551 ps
-after a falling core_clk edge) and counts every sample presented after the
-three quiet lines that follow the core reset.
+Rows 8, 41, 42 and 43 survive and have neither a new test nor a proof yet,
+so the mutant target is missed. Row 8 changes the record arbiter's
+rotation mask, which record_contention no longer tells apart since its
+jobs were cut to fit the drain rule. Row 41 sets a stop-pending position
+flag to zero and row 42 sends a STOP with the half-period dump flag set.
+Row 43 keeps the core's flush request low while a core reset meets a
+front-end reset, so the flush of a reset of both domains starts only when
+the core's reset ends. A case with both resets, the core released last,
+that counts every sample from the fourth fe_clk edge after the core's
+release would tell it apart, but the design itself only reaches that edge
+in some clock phases (README, Known issues), so no such case is written.
 
 Row 35 changes the reset value of the core's latest capture period, which
 is read only together with its valid flag. The proof formal-acq_core-latest
