@@ -648,3 +648,76 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
      - low
      - None in this version.
      - none
+
+Review of the serial sequencer plan
+-----------------------------------
+
+Before the serial sequencer, the microsequenced loop processor and the
+word streams were built, the plan was reviewed against rates and budgets
+in ordinary operation. Rows S1 to S5 are its findings, and the fix of each
+is part of the units as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - The engine's job queue is full of cold searches when a channel
+       falls back to aided reacquisition. Its request stream waits on
+       ready for up to 5.56 s, so no dump of any channel is taken and
+       every loop runs open.
+     - high
+     - A stream starts only when its receiver's ready promises room for
+       the whole payload. Otherwise the channel's context keeps the work
+       pending and a later dump tries again.
+     - reacquire_queue_full (a request behind a full host queue while
+       fifteen channels track, no DUMP_OVERRUN, no LOOP_LATE)
+   * - S2
+     - Handoffs of two channels written back to back, with NH sync dumps
+       and loop jobs running, keep the second write waiting past the
+       configuration bus's 48 clocks, and an aiding write can wait out a
+       1,000-clock loop job.
+     - medium
+     - Host writes, commands included, are answered once in memory, and a
+       command sets a pending bit (CHANNEL_STATUS[14]) that the processor
+       clears. The loop processor's state memory gives the host its port
+       ahead of a running job.
+     - command_answer_time (every channel register access within 48
+       clocks, a_channel_bound in the top checker), loop unit testbench
+       (host reads and aiding writes during every job), sequencer unit
+       testbench
+   * - S3
+     - The processor reads a staged word, copies it and clears its new
+       bit, and a host write between the read and the clear is answered
+       and never applied.
+     - medium
+     - Every context word has one writer. Staged words are written by the
+       host side only, active copies by the processor only, and a commit
+       is requested by a count (a pending bit for RATE_CODE) that the
+       processor copies when it applies the words.
+     - staged_write_commit, staged_write_held
+   * - S4
+     - At L = 63 with a set-up of 20, R = 12 passes the job check, but one
+       squarer needs about 262 clocks for a replay's 256 squares against
+       a 209-clock replay, so a bank is reused before it drains.
+     - medium
+     - A replay waits for its bank to drain, and a job is refused when
+       R (max(2L, D) + 63 + 64) > 40 L, with D = 264 clocks in either
+       mode, because the peak list takes one cell every four clocks.
+     - search_refused (the largest R admitted and the next refused),
+       engine unit cases job-drain and job-drain-pilot (exactly M terms a
+       cell checked by the terms checker)
+   * - S5
+     - A carrier rate lands in spare slot 9 of frame n and the code rate in
+       slot 8 of frame n + 1, so the channel's epoch in frame n + 1 runs a
+       period with the new carrier and the old code rate.
+     - medium
+     - A receiver acts on a streamed operation only at its last word.
+     - rate_write_straddle (RATE_CODE writes swept over a frame around
+       two channels' epochs, bit-exact to the model), lane slot
+       testbench (streamed RATE straddling the epoch read)
