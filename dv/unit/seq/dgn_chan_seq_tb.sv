@@ -812,6 +812,52 @@ module dgn_chan_seq_tb;
                status_words.size());
     end
 
+    // a stop fallback that finds its lane without room, the STOP kept for the next dump
+    begin
+      int c;
+      int lane;
+      int gen;
+      int dumps_before;
+      c = 9;
+      lane = c / LaneChannels;
+      cfg_write_word(5, `DGN_CH_COMMAND, 32'd2);
+      repeat (200) @(posedge clk);
+      watch_channel = c;
+      lock_results  = 0;
+      lock_channel  = c;
+      cfg_write_word(c, `DGN_CH_CONFIG, 32'h0020_0108);
+      cfg_write_word(c, `DGN_CH_PULLIN_CONFIG, 32'h0003_0000);
+      cfg_write_word(c, `DGN_CH_INIT_SECONDARY, 32'd0);
+      cfg_write_word(c, `DGN_CH_COMMAND, 32'd1);
+
+      // ready held low from the job whose result loses the lock until that result is taken
+      wait (lock_results == 6);
+      ctl_ready[lane] <= 1'b0;
+      @(posedge clk iff (result_valid && result_ready && (int'(result_channel) == c)));
+      repeat (100) @(posedge clk);
+      ctl_ready[lane] <= 1'b1;
+      dumps_before = dumps[c];
+      cfg_access(1'b0, c, `DGN_CH_STATUS, 32'd0, data, error);
+      gen = int'(data[7:4]);
+      if (data[2:0] != `DGN_STATE_IDLE)
+        fail($sformatf("state %0d after the stop fallback", data[2:0]));
+      if (!running[c]) fail("stop fallback found room at its lane");
+
+      repeat (2) begin
+        wait (epoch_time == period_clocks / 2);
+        wait (epoch_time == 10);
+      end
+      if (running[c]) fail($sformatf("channel %0d still running after the stop fallback", c));
+      if (int'(lane_generation[c]) != gen) begin
+        fail($sformatf("STOP generation %0d, channel generation %0d", lane_generation[c], gen));
+      end
+      if (dumps[c] - dumps_before > 1) begin
+        fail($sformatf("%0d dumps after the stop fallback", dumps[c] - dumps_before));
+      end
+      $display("seq: phase 4 stop fallback at generation %0d, %0d dumps after it", gen,
+               dumps[c] - dumps_before);
+    end
+
     $display("seq: %0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $display("seq: %0d errors", errors);
     $finish;
