@@ -25,6 +25,7 @@ FORMAL_PROOFS := \
   sched:terms_three \
   sched:reach_skip \
   sched:reach_stop \
+  lane_stop:half \
   acq_core:latest
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_PROOFS)))
