@@ -746,14 +746,8 @@ Row  Unit          Line                     Kind     Fault                 Resul
                                                                                      handoff_stop_inflight,
                                                                                      modes_and_fallback,
                                                                                      nh20_threshold
-41   chan_seq      dgn_seq_result:168       data     ``1'b1`` to ``1'b0``  survived  one_channel_track,
-                                                                                     handoff_stop_inflight,
-                                                                                     modes_and_fallback,
-                                                                                     nh20_threshold
-42   chan_seq      dgn_seq_flow:276         data     ``1'b0`` to ``1'b1``  survived  one_channel_track,
-                                                                                     handoff_stop_inflight,
-                                                                                     modes_and_fallback,
-                                                                                     nh20_threshold
+41   chan_seq      dgn_seq_result:168       data     ``1'b1`` to ``1'b0``  killed    seq_seed1, seq_seed2
+42   chan_seq      dgn_seq_flow:276         data     ``1'b0`` to ``1'b1``  proved    formal-lane_stop-half
 43   sample_front  dgn_sample_fifo:228      data     ``1'b1`` to ``1'b0``  survived  core_reset_at_fe_release_seed1,
                                                                                      core_reset_midtraffic,
                                                                                      fe_reset_midtraffic,
@@ -778,17 +772,32 @@ reasons in the table. cells_reg is cleared at every job start before the
 job reads it, and a CORDIC that comes out of reset busy runs 16 idle steps
 that a start always overrides.
 
-Rows 8, 41, 42 and 43 survive and have neither a new test nor a proof yet,
-so the mutant target is missed. Row 8 changes the record arbiter's
-rotation mask, which record_contention no longer tells apart since its
-jobs were cut to fit the drain rule. Row 41 sets a stop-pending position
-flag to zero and row 42 sends a STOP with the half-period dump flag set.
-Row 43 keeps the core's flush request low while a core reset meets a
-front-end reset, so the flush of a reset of both domains starts only when
+Rows 8 and 43 survive and have neither a new test nor a proof yet, so the
+mutant target is missed. Row 8 changes the record arbiter's rotation mask,
+which record_contention no longer tells apart since its jobs were cut to
+fit the drain rule. Row 43 keeps the core's flush request low while a core
+reset meets a front-end reset, so the flush of a reset of both domains starts only when
 the core's reset ends. A case with both resets, the core released last,
 that counts every sample from the fourth fe_clk edge after the core's
 release would tell it apart, but the design itself only reaches that edge
 in some clock phases (README, Known issues), so no such case is written.
+
+Row 41 loses the pending STOP of a stop fallback that finds its lane
+without room, so the lane keeps the channel running. The sequencer
+testbench holds one lane's ready low while a channel in Track loses its
+lock with fallback 3, and then requires the lane to have stopped the
+channel with its new generation by the second period, after at most one
+more dump. Both seeds fail on the mutant and pass on the design. Rows 41
+and 42 were run one at a time with the runner, not in a run of the whole
+table.
+
+Row 42 sends the STOP of a host command with the half-period dump flag
+set. The lane reads that flag only from ARM and HALF_DUMP, and the proof
+formal-lane_stop-half (dv/formal/README.rst) shows that the lane's command
+port gives the same outputs for a STOP with the flag set as with it clear.
+The mutant therefore cannot be told apart at the block's ports. It still
+differs on the sequencer's control stream, in a bit that the specification
+does not define for STOP.
 
 Row 35 changes the reset value of the core's latest capture period, which
 is read only together with its valid flag. The proof formal-acq_core-latest
