@@ -694,3 +694,52 @@ def settle(case, channel, start, signals, cn0):
     assert case.state(channel) == TRACK and model.lock.locked and model.pilot_synced
     case.quiet_point(channel, signals, cn0)
     pull_in(case, channel)
+
+
+# resets of both domains
+LINE_CLOCKS = 10
+RESET_OPEN_EDGES = 3
+
+
+def both_resets(case, fe_start, fe_lines, clocks):
+    """A front-end reset of fe_lines lines and a core reset of `clocks` core clocks that
+    overlap. Lines are counted from line 0, on whose drive edge the core reset falls, so
+    fe_start is negative when the front end goes first. Samples are presented under both
+    resets, the edges the specification leaves open stay quiet and the returned line, the
+    fourth fe_clk edge after the later release, is the first whose sample must be taken."""
+    if fe_start >= 0 and fe_start * LINE_CLOCKS >= clocks:
+        raise ValueError("the front-end reset starts after the core reset ends")
+    if fe_start < 0 and (fe_start + fe_lines) * LINE_CLOCKS <= 0:
+        raise ValueError("the front-end reset ends before the core reset starts")
+
+    # The core pin falls on the first falling core_clk edge after line 0 is driven and
+    # rises `clocks` falling edges later, 0.5 to 1.5 clocks past the nominal point. Line m
+    # is sampled 5 + 10 m clocks after the drive edge of line 0, so a length that puts an
+    # edge inside that window is refused.
+    if (clocks + 1 - LINE_CLOCKS // 2) % LINE_CLOCKS == 0:
+        raise ValueError("a core reset of %d clocks ends on an unknown fe_clk edge" % clocks)
+    core_edge = 0
+    while LINE_CLOCKS // 2 + LINE_CLOCKS * core_edge < clocks + 1.5:
+        core_edge += 1
+    fe_end = fe_start + fe_lines
+    first = max(core_edge, fe_end) + RESET_OPEN_EDGES
+
+    def present(line):
+        value = (case.rng.randint(-8, 7), case.rng.randint(-8, 7))
+        if fe_start <= line < fe_end:
+            case.fe_reset_flowing(1, iter([value]))
+        elif line < 0 or line < core_edge:
+            case.lost_sample(*value)
+        else:
+            case.idle(1)
+
+    case.idle(40)
+    if fe_start < 0:
+        case.sync()
+        case.model.fe_reset()
+    for line in range(min(fe_start, 0), 1):
+        present(line)
+    case.core_reset(clocks)
+    for line in range(1, first):
+        present(line)
+    return first
