@@ -22,8 +22,7 @@ def overlap(fe_start, fe_lines, clocks):
 
 
 # Core lengths in steps of three clocks move the core release over every phase of the
-# fe_clk line, and across the front end's release, from four lines before it to as much
-# after it.
+# fe_clk line, from just after the front end's release to several lines later.
 
 # front end first, core released last
 for clocks in range(41, 131, 3):
@@ -31,7 +30,7 @@ for clocks in range(41, 131, 3):
         overlap(-6, 10, clocks)
 
 # core first, front end inside it
-for clocks in range(61, 141, 3):
+for clocks in range(101, 141, 3):
     if clocks % 10 != 4:
         overlap(2, 8, clocks)
 

@@ -22,7 +22,7 @@ def overlap(fe_start, fe_lines, clocks):
 
 
 # Core lengths in steps of three clocks move the core release over every phase of the
-# fe_clk line, from ten lines before the front end's release to just before it.
+# fe_clk line, from about twelve lines before the front end's release to just before it.
 
 # core first, front end released last
 for clocks in range(20, 140, 3):
