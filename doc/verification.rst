@@ -403,6 +403,22 @@ search_long_code_refused        CODE_LENGTH writes above 10,230 chips refused, a
                                 R = 20 refused
 core_reset_at_fe_release_seed1  the same core resets in another clock phase (seed
                                 1), with resets of 2 and 12 clocks added
+record_rotation                 record_contention's channels in two bursts of eight
+                                a period, with the TIC stepped through every sample
+                                of the period, so that two or three record sources
+                                wait at once and the host port checker's rotation
+                                assertion sees each order of waiting sources
+reset_both_fe_last              resets of both domains with the front end released
+                                last, the core reset before or inside the front-end
+                                reset, its length swept in steps of three core
+                                clocks; SAMPLE_POS, PERIOD_COUNT, SAMPLE_DROPS and
+                                SAMPLE_GAP against the model, the first sample on
+                                the fourth fe_clk edge after the front end's release
+                                (also with seed 13)
+reset_both_core_last            the same with the core released last, the front end
+                                before or inside it, the first sample on the fourth
+                                fe_clk edge after the core's release (also with seed
+                                13); a known failure, see below
 search_auto_handoff             a cold search with stop on detection and automatic
                                 handoff, the signal found in a later group; the
                                 channel's INIT registers and ARM_TIME against the
@@ -713,7 +729,8 @@ Row  Unit          Line                     Kind     Fault                 Resul
 6    code_gen      dgn_code_gen:34          data     ``^`` to ``&``        killed    sixteen_channels, lane_seed1
 7    host_port     dgn_irq:95               control  zero to ones          killed    registers, fifo_full,
                                                                                      tic_overrun
-8    host_port     dgn_record_arbiter:60    control  ``|`` to ``&``        survived  record_contention
+8    host_port     dgn_record_arbiter:60    control  ``|`` to ``&``        killed    record_contention,
+                                                                                     record_rotation
 9    host_port     dgn_irq:84               control  ``1'b0`` to ``1'b1``  killed    registers, fifo_full,
                                                                                      tic_overrun
 11   host_port     dgn_meas_latch:149       data     zero to ones          killed    registers, fifo_full,
@@ -754,10 +771,12 @@ Row  Unit          Line                     Kind     Fault                 Resul
                                                                                      handoff_stop_inflight,
                                                                                      modes_and_fallback,
                                                                                      nh20_threshold
-43   sample_front  dgn_sample_fifo:228      data     ``1'b1`` to ``1'b0``  survived  core_reset_at_fe_release_seed1,
+43   sample_front  dgn_sample_fifo:228      data     ``1'b1`` to ``1'b0``  killed    core_reset_at_fe_release_seed1,
                                                                                      core_reset_midtraffic,
                                                                                      fe_reset_midtraffic,
-                                                                                     reset_sequences
+                                                                                     reset_sequences,
+                                                                                     reset_both_fe_last,
+                                                                                     reset_both_fe_last_seed13
 44   loop_proc     dgn_loop_block_adder:18  data     zero to ones          killed    one_channel_track,
                                                                                      random_channels, loop_seed1
 45   chan_seq      dgn_seq_dump:210         control  ``==`` to ``!=``      killed    one_channel_track,
@@ -778,17 +797,24 @@ reasons in the table. cells_reg is cleared at every job start before the
 job reads it, and a CORDIC that comes out of reset busy runs 16 idle steps
 that a start always overrides.
 
-Rows 8, 41, 42 and 43 survive and have neither a new test nor a proof yet,
-so the mutant target is missed. Row 8 changes the record arbiter's
-rotation mask, which record_contention no longer tells apart since its
-jobs were cut to fit the drain rule. Row 41 sets a stop-pending position
-flag to zero and row 42 sends a STOP with the half-period dump flag set.
-Row 43 keeps the core's flush request low while a core reset meets a
-front-end reset, so the flush of a reset of both domains starts only when
-the core's reset ends. A case with both resets, the core released last,
-that counts every sample from the fourth fe_clk edge after the core's
-release would tell it apart, but the design itself only reaches that edge
-in some clock phases (README, Known issues), so no such case is written.
+Rows 41 and 42 survive and have neither a new test nor a proof yet, so
+the mutant target is missed. Row 41 sets a stop-pending position flag to
+zero and row 42 sends a STOP with the half-period dump flag set.
+
+Row 8 changes the record arbiter's rotation mask, so that the waiting
+source with the lowest number is always served. Since its jobs were cut
+to fit the drain rule, record_contention never has sources waiting
+together in an order that the fault changes. record_rotation makes them meet, and the rotation
+assertion of the host port checker fails on the mutant. Row 43 keeps the
+core's flush request low while a core reset meets a front-end reset, so
+the flush of a reset of both domains starts only when the core's reset
+ends. With the front end released last within about three lines of the
+core, the mutant drops the first samples that reset_both_fe_last counts.
+reset_both_core_last also fails on the design itself in part of the clock
+phases (README, Known issues), so it is listed as a known failure and is
+not named for the row. Rows 8 and 43 were run again with
+``dv/mutants/run.py host_port`` and ``dv/mutants/run.py sample_front``
+after these cases were added.
 
 Row 35 changes the reset value of the core's latest capture period, which
 is read only together with its valid flag. The proof formal-acq_core-latest
