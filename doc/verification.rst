@@ -402,8 +402,23 @@ search_long_code_refused        CODE_LENGTH writes above 10,230 chips refused, a
                                 at 10,230 chips a job of R = 19 queued and one of
                                 R = 20 refused
 core_reset_at_fe_release_seed1  the same core resets in another clock phase (seed
-                                1), with resets of 2 and 12 clocks added; a known
-                                failure, see the README
+                                1), with resets of 2 and 12 clocks added
+record_rotation                 record_contention's channels in two bursts of eight
+                                a period, with the TIC stepped through every sample
+                                of the period, so that two or three record sources
+                                wait at once and the host port checker's rotation
+                                assertion sees each order of waiting sources
+reset_both_fe_last              resets of both domains with the front end released
+                                last, the core reset before or inside the front-end
+                                reset, its length swept in steps of three core
+                                clocks; SAMPLE_POS, PERIOD_COUNT, SAMPLE_DROPS and
+                                SAMPLE_GAP against the model, the first sample on
+                                the fourth fe_clk edge after the front end's release
+                                (also with seed 13)
+reset_both_core_last            the same with the core released last, the front end
+                                before or inside it, the first sample on the fourth
+                                fe_clk edge after the core's release (also with seed
+                                13); a known failure, see below
 search_auto_handoff             a cold search with stop on detection and automatic
                                 handoff, the signal found in a later group; the
                                 channel's INIT registers and ARM_TIME against the
@@ -681,86 +696,132 @@ from a fixed list of operators. A row keeps the line's old text, its new
 text and the tests that must catch the fault. For each row the runner
 copies the repository without build/ and .git, replaces the line (found by
 its text when it has moved), lints the copy with Verilator and runs the
-row's tests there. Lint warnings do not stop a mutant, but an error counts
-it as not built. ``python3 dv/mutants/run.py UNIT...`` runs the rows of the
+row's tests there one at a time, in the order of the table, until one of
+them fails on a check. The copies take their case files from the cache of
+generated cases in build/case_cache, because a case script does not read
+the RTL. Rows with a waiver, which run every test, start first. Lint
+warnings do not stop a mutant, but an error counts it as not built. ``python3 dv/mutants/run.py UNIT...`` runs the rows of the
 named units only, with the simulator variables of tools/tools.mk in the
 environment.
 
 A row is killed when one of its tests fails on a check (a record or read
 that differs from the model, or an assertion). A failure of the cycle
-watchdog, a simulation without a summary line and a wall-clock time-out
-are no verdict on the design, so such a row counts as an error. A row may
+watchdog, a simulation without a summary line, a wall-clock time-out and a
+case script that fails before the simulation are no verdict on the design,
+so a row with only such failures counts as an error. A row may
 name an equivalence proof, a target of dv/formal/formal.mk, in place of
 tests. The runner runs it on the mutated copy, and the row is proved
 equivalent when it passes. A survivor with a reason in the waiver column
 counts as waived, and at most two rows may be waived.
 
-The whole table was run with ``make mutants JOBS=2`` in 1,416 s on a
-shared machine under a load of about 20, with every unit enabled.
+The whole table was run with ``make mutants JOBS=4`` on the merged design
+with every unit enabled, and the four rows of chan_seq again after row 45
+was drawn.
 
-===  ============  =====================  =======  ================  ======  ================================
-Row  Unit          Line                   Kind     Fault             Result  Test or proof
-===  ============  =====================  =======  ================  ======  ================================
-2    sample_front  dgn_sample_fifo:105    control  ``&&`` to ``||``  killed  core_reset_at_fe_release
-3    sample_front  dgn_blanker:84         data     zero to ones      killed  fe_reset_midtraffic,
-                                                                             blanking_histogram, tic_overrun
-4    sample_front  dgn_sample_front:267   data     zero to ones      killed  as row 3
-5    code_gen      dgn_code_gen:30        control  ``||`` to ``&&``  killed  sixteen_channels, lane_seed1
-6    code_gen      dgn_code_gen:34        data     ``^`` to ``&``    killed  as row 5
-7    host_port     dgn_irq:95             control  zero to ones      killed  registers, fifo_full,
-                                                                             tic_overrun
-8    host_port     dgn_record_arbiter:60  control  ``|`` to ``&``    killed  record_contention
-9    host_port     dgn_irq:84             control  1'b0 to 1'b1      killed  as row 7
-11   host_port     dgn_meas_latch:149     data     zero to ones      killed  as row 7
-13   loop_proc     dgn_loop_regs:129      control  ``==`` to ``!=``  killed  loop_seed1, loop_seed2
-14   loop_proc     dgn_loop_regs:161      data     1'b1 to 1'b0      killed  one_channel_track,
-                                                                             random_channels
-16   sample_front  dgn_histogram:140      control  ``||`` to ``&&``  killed  as row 3
-17   lane          dgn_lane:536           control  ``!`` removed     killed  lane_seed1, sixteen_channels
-18   lane          dgn_lane:497           control  ``!`` removed     killed  as row 17
-19   lane          dgn_lane_pipe:376      control  1'b0 to 1'b1      killed  as row 17
-20   lane          dgn_lane_reader:179    data     zero to ones      killed  as row 17
-22   lane          dgn_lane:568           data     1'b0 to 1'b1      killed  modes_and_fallback,
-                                                                             handoff_in_pullin
-23   chan_seq      dgn_seq_sums:592       control  ``!`` removed     killed  one_channel_track,
-                                                                             handoff_stop_inflight,
-                                                                             missed_arm, handoff_in_pullin
-24   chan_seq      dgn_seq_channels:310   control  1'b1 to 1'b0      killed  modes_and_fallback,
-                                                                             interrupts_lock
-25   chan_seq      dgn_seq_channels:277   data     1'b0 to 1'b1      killed  modes_and_fallback,
-                                                                             nh20_threshold
-26   chan_seq      dgn_seq_registers:246  data     1'b0 to 1'b1      killed  as row 23
-28   acq_engine    dgn_acq_replay:152     control  ``==`` to ``!=``  killed  engine_seed1, search_cold
-29   acq_engine    dgn_acq_drain:244      control  ``&&`` to ``||``  killed  as row 28
-30   acq_engine    dgn_acq_core:283       data     1'b0 to 1'b1      killed  as row 28
-31   acq_engine    dgn_acq_peaks:90       data     zero to ones      waived  as row 28
-32   loop_proc     dgn_cordic:121         control  1'b0 to 1'b1      waived  one_channel_track,
-                                                                             random_channels, loop_seed1
-34   host_port     dgn_meas_latch:133     control  ``!`` removed     killed  as row 7
-35   acq_engine    dgn_acq_core:105       data     zero to ones      proved  formal-acq_core-latest
-36   loop_proc     dgn_loop_cusum:171     data     zero to ones      killed  as row 32
-37   lane          dgn_lane_command:202   data     ``&&`` to ``||``  killed  lane_seed1, lane_seed2,
-                                                                             modes_and_fallback,
-                                                                             nh10_symbols, handoff_in_pullin,
-                                                                             nh20_threshold
-===  ============  =====================  =======  ================  ======  ================================
+===  ============  =======================  =======  ====================  ========  ================================
+Row  Unit          Line                     Kind     Fault                 Result    Test or proof
+===  ============  =======================  =======  ====================  ========  ================================
+3    sample_front  dgn_blanker:84           data     zero to ones          killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+4    sample_front  dgn_sample_front:267     data     zero to ones          killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+5    code_gen      dgn_code_gen:30          control  ``||`` to ``&&``      killed    sixteen_channels, lane_seed1
+6    code_gen      dgn_code_gen:34          data     ``^`` to ``&``        killed    sixteen_channels, lane_seed1
+7    host_port     dgn_irq:95               control  zero to ones          killed    registers, fifo_full,
+                                                                                     tic_overrun
+8    host_port     dgn_record_arbiter:60    control  ``|`` to ``&``        killed    record_contention,
+                                                                                     record_rotation
+9    host_port     dgn_irq:84               control  ``1'b0`` to ``1'b1``  killed    registers, fifo_full,
+                                                                                     tic_overrun
+11   host_port     dgn_meas_latch:149       data     zero to ones          killed    registers, fifo_full,
+                                                                                     tic_overrun
+13   loop_proc     dgn_loop_regs:132        control  ``==`` to ``!=``      killed    loop_seed1, loop_seed2
+14   loop_proc     dgn_loop_regs:164        data     ``1'b1`` to ``1'b0``  killed    one_channel_track,
+                                                                                     random_channels
+16   sample_front  dgn_histogram:140        control  ``||`` to ``&&``      killed    fe_reset_midtraffic,
+                                                                                     blanking_histogram, tic_overrun
+17   lane          dgn_lane:514             control  ``!`` removed         killed    lane_seed1, sixteen_channels
+18   lane          dgn_lane:475             control  ``!`` removed         killed    lane_seed1, sixteen_channels
+19   lane          dgn_lane_pipe:374        control  ``1'b0`` to ``1'b1``  killed    lane_seed1, sixteen_channels
+20   lane          dgn_lane_reader:179      data     zero to ones          killed    lane_seed1, sixteen_channels
+22   lane          dgn_lane:546             data     ``1'b0`` to ``1'b1``  killed    modes_and_fallback,
+                                                                                     handoff_in_pullin
+28   acq_engine    dgn_acq_replay:147       control  ``==`` to ``!=``      killed    engine_seed1, search_cold
+30   acq_engine    dgn_acq_core:287         data     ``1'b0`` to ``1'b1``  killed    engine_seed1, search_cold
+31   acq_engine    dgn_acq_peaks:116        data     zero to ones          waived    engine_seed1, search_cold
+32   loop_proc     dgn_cordic:173           control  ``1'b0`` to ``1'b1``  waived    one_channel_track,
+                                                                                     random_channels, loop_seed1
+34   host_port     dgn_meas_latch:133       control  ``!`` removed         killed    registers, fifo_full,
+                                                                                     tic_overrun
+35   acq_engine    dgn_acq_core:105         data     zero to ones          proved    formal-acq_core-latest
+37   lane          dgn_lane_command:270     data     ``&&`` to ``||``      killed    lane_seed1, lane_seed2,
+                                                                                     modes_and_fallback,
+                                                                                     nh10_symbols, handoff_in_pullin,
+                                                                                     nh20_threshold
+38   acq_engine    dgn_acq_drain:96         control  ``==`` to ``!=``      killed    engine_seed1, search_cold
+40   chan_seq      dgn_seq_dump:130         control  ``!`` removed         killed    one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+41   chan_seq      dgn_seq_result:168       data     ``1'b1`` to ``1'b0``  killed    seq_seed1, seq_seed2
+42   chan_seq      dgn_seq_flow:276         data     ``1'b0`` to ``1'b1``  proved    formal-lane_stop-half
+43   sample_front  dgn_sample_fifo:228      data     ``1'b1`` to ``1'b0``  killed    core_reset_at_fe_release_seed1,
+                                                                                     core_reset_midtraffic,
+                                                                                     fe_reset_midtraffic,
+                                                                                     reset_sequences,
+                                                                                     reset_both_fe_last,
+                                                                                     reset_both_fe_last_seed13
+44   loop_proc     dgn_loop_block_adder:18  data     zero to ones          killed    one_channel_track,
+                                                                                     random_channels, loop_seed1
+45   chan_seq      dgn_seq_dump:210         control  ``==`` to ``!=``      killed    one_channel_track,
+                                                                                     handoff_stop_inflight,
+                                                                                     modes_and_fallback,
+                                                                                     nh20_threshold
+===  ============  =======================  =======  ====================  ========  ================================
+
+Rows 2 and 23 to 26 left the table when their lines went with the new
+sequencer and the sample FIFO's core reset. Rows 39 to 43 were drawn on
+the new sequencer files and the sample FIFO and row 44 on the new loop
+files, so that 30 rows stand with 15 in control logic. Row 39 did not
+build (its fault gave ``if (index_reg = 5'd0)``) and left, and row 45 was
+drawn in its place.
 
 Rows 31 and 32 survive their tests and are waived as equivalent, with the
 reasons in the table. cells_reg is cleared at every job start before the
 job reads it, and a CORDIC that comes out of reset busy runs 16 idle steps
 that a start always overrides.
 
-Row 2 changes the front end's exit from the flush that follows its own
-reset. It differs from the design only when a core reset reaches the
-front end's raw-reset synchronizer one fe_clk edge ahead of the core's
-flush request and exactly at the edge on which the front end leaves its
-own reset. The mutant then leaves the flush and enters it again, so it
-acknowledges the core one fe_clk cycle later. After a core reset shorter
-than about 35 core clocks the front end then takes its first sample one
-cycle later than the design does.
-core_reset_at_fe_release sets up that order (its seed places fe_clk 551 ps
-after a falling core_clk edge) and counts every sample presented after the
-three quiet lines that follow the core reset.
+Row 8 changes the record arbiter's rotation mask, so that the waiting
+source with the lowest number is always served. Since its jobs were cut
+to fit the drain rule, record_contention never has sources waiting
+together in an order that the fault changes. record_rotation makes them meet, and the rotation
+assertion of the host port checker fails on the mutant. Row 43 keeps the
+core's flush request low while a core reset meets a front-end reset, so
+the flush of a reset of both domains starts only when the core's reset
+ends. With the front end released last within about three lines of the
+core, the mutant drops the first samples that reset_both_fe_last counts.
+reset_both_core_last also fails on the design itself in part of the clock
+phases (README, Known issues), so it is listed as a known failure and is
+not named for the row. Rows 8 and 43 were run again with
+``dv/mutants/run.py host_port`` and ``dv/mutants/run.py sample_front``
+after these cases were added.
+
+Row 41 loses the pending STOP of a stop fallback that finds its lane
+without room, so the lane keeps the channel running. The sequencer
+testbench holds one lane's ready low while a channel in Track loses its
+lock with fallback 3, and then requires the lane to have stopped the
+channel with its new generation by the second period, after at most one
+more dump. Both seeds fail on the mutant and pass on the design. Rows 41
+and 42 were run one at a time with the runner, not in a run of the whole
+table.
+
+Row 42 sends the STOP of a host command with the half-period dump flag
+set. The lane reads that flag only from ARM and HALF_DUMP, and the proof
+formal-lane_stop-half (dv/formal/README.rst) shows that the lane's command
+port gives the same outputs for a STOP with the flag set as with it clear.
+The mutant therefore cannot be told apart at the block's ports. It still
+differs on the sequencer's control stream, in a bit that the specification
+does not define for STOP.
 
 Row 35 changes the reset value of the core's latest capture period, which
 is read only together with its valid flag. The proof formal-acq_core-latest
@@ -828,52 +889,63 @@ c_drop (dgn_sample_front_checker).
 CI run
 ------
 
-``make ci`` runs ``make lint`` first and then two branches side by side.
-One is ``make coverage``. The other runs ``make elab``, ``make test``,
-``make formal`` and ``make mutants`` in turn. The coverage stage takes
-most of the CPU time, so it is given three quarters of ``JOBS``
-(``CI_COVERAGE_JOBS``) and the other branch the rest (``CI_CHECK_JOBS``),
-which is 6 and 2 on 8 cores. A failure in either branch fails make ci
-once the other branch has ended.
+``make ci`` runs ``make lint`` first and then ``make coverage``, ``make
+test``, ``make mutants``, ``make elab`` and ``make formal`` side by side
+under one make with ``-j JOBS`` and ``-k``. Each runner takes a job slot
+from that make's jobserver for every case, proof or mutant row it starts
+(dv/jobserver.py), and each proof is a make target of its own, so no more
+than JOBS items run at once and a stage with idle slots lends them to the
+others. Every stage runs to its end, and make ci fails if any of them
+failed. The coverage build is started first, because the longest coverage
+cases end the run.
 
-The stages were timed on the branch with ``JOBS=2`` on a shared machine
-with a load of about 25 on 8 cores. The time on 8 cores is the total CPU
-time of a stage divided by its share of the jobs, or its longest item if
-that is longer:
+A case script's output depends only on the case and model sources and the
+seed. dv/tests/run_case.py therefore writes it once into build/case_cache,
+under a lock and named by a digest of those sources, and links the files
+into each case folder. The suite, the coverage run and the mutant copies
+share the cache, so each script runs once per make ci instead of once for
+the suite, once for coverage and once for each mutant row that names the
+case. A script takes about as much CPU time as the simulation of its case
+on the simulator of the suite.
 
-================  ===============  ======================  =================
-Stage             Before, 8 cores  Measured, 2 jobs        Expected, 8 cores
-================  ===============  ======================  =================
-lint              not recorded     16 s                    16 s
-elab              not recorded     2 s                     2 s
-test              not recorded     1,240 s                 about 5 min
-formal            not recorded     not measured            not measured
-mutants           not recorded     not measured            not measured
-coverage build    about 6 min      160 s                   about 100 s
-coverage cases    about 30 min     5 longest: 3,470 s CPU  about 1,150 s
-make ci           2,081 s          not run in full         about 22 min
-make ci (run)     2,081 s          .                       37 min measured
-================  ===============  ======================  =================
+The mutant and proof stages were timed alone with ``JOBS=2`` on a shared
+machine with a load of about 25 to 40 on 8 cores, before and after this
+change (the cache empty at the start of the run after it, on the merged
+design in which rows 17, 18 and 37 follow their moved lines):
 
-The coverage cases add up to about 9.7 million stream lines, and the five
-longest took 0.71 ms of CPU time a line, so all of them take about
-6,900 s of CPU time, or about 1,150 s with 6 jobs. The longest case
-(pullin_250hz, 889 s) is shorter than that, so the coverage branch is
-expected to take about 21 minutes with its build. The tests of the suite
-add up to 2,373 s here (search_target is the longest at 222 s), and the
-suite takes about 5 minutes on 2 jobs of an idle machine. The other
-branch must finish elab, test, formal and mutants on 2 jobs within the
-coverage branch, and formal and mutants were not timed in this round.
+===========================  =========  ==========  ==========================
+Target                       Wall       CPU (user)  Longest item
+===========================  =========  ==========  ==========================
+make mutants, before         1,048 s    1,002 s     not recorded
+make mutants, after          505 s      846 s       row 30, 101 s
+make formal-all, before      278 s      246 s       sched:reach_stop, 127 s
+make formal-all, after       375 s      652 s       sched:reach_stop, 166 s
+===========================  =========  ==========  ==========================
 
-The first .ci/run of the merged design, in a fresh clone on 8 cores,
-took about 37 minutes. The branch of elab, test, formal and mutants on
-2 jobs ended last, with make mutants alone taking about 17 minutes, so
-the coverage branch's share of the jobs is larger than it needs to be and
-the half-hour aim is missed. That run failed only in the coverage report,
-on two waivers (a new file without points and a file with new points
-that was still excluded whole); the report passed once they were mended,
-on the same coverage data: 99.1% of lines and 96.8% of branches over 52
-cases.
+The six lane proofs did not elaborate in the run before, because the lane
+proof wrapper then still drove the lane's former wide control port. The
+run after, on the merged design with the lane proofs on control words,
+ended every task as expected at a load of about 10. On control
+words, phase and reach_commit take 165 s to 235 s each at 48 steps
+(dv/formal/README.rst). In the run above the sample FIFO's words took
+121 s and flush 112 s. With one step per clock edge, words at its new bound
+of 48 steps took 117 s and flush 26 s.
+
+The coverage cases add up to about 9.7 million stream lines. The five
+longest took 0.71 ms of CPU time a line on the coverage build, so all of
+them take about 6,900 s of CPU time, and the longest (pullin_250hz) about
+890 s. The build takes about 310 s of CPU time. The suite took 1,240 s on
+2 jobs in an earlier run (at most 2,500 s of CPU time), make mutants took
+1,002 s before the shared cache, and the proofs take about 1,000 s with
+the lane's. With every item in one pool of eight slots that is at most
+about 11,700 s, or 24 minutes, before the savings of the cache, and the
+longest case starts within the first few minutes, after the build.
+
+The first .ci/run of the merged design, in a fresh clone on 8 cores, took
+about 37 minutes with the earlier split, in which coverage had 6 of the 8
+jobs and elab, test, formal and mutants ran in turn on the other 2. That
+branch ended last, with make mutants alone taking about 17 minutes, while
+the coverage branch took about 32 minutes.
 
 Loop accuracy
 -------------
