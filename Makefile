@@ -14,15 +14,18 @@ include dv/coverage/coverage.mk
 
 all: ci
 
-# The stages run side by side under one jobserver. Every case, proof and
-# mutant takes a job slot from it, so no stage waits on a fixed share while
+# The proofs run first, on their own, because a proof that shares the
+# machine with the coverage build can run past its time limit. The other
+# stages then run side by side under one jobserver. Every case and mutant
+# takes a job slot from it, so no stage waits on a fixed share while
 # another has idle slots. The coverage build starts first, because its
 # longest cases set the end of the run. -k lets every stage finish and
 # report before a failure fails make ci.
 ci: lint
-	$(MAKE) -k -j $(JOBS) ci-stages
+	$(MAKE) formal-all; proofs=$$?; \
+	$(MAKE) -k -j $(JOBS) ci-stages && exit $$proofs
 
-ci-stages: coverage test mutants elab formal
+ci-stages: coverage test mutants elab
 
 # the proofs run side by side
 formal-all:

@@ -889,9 +889,11 @@ c_drop (dgn_sample_front_checker).
 CI run
 ------
 
-``make ci`` runs ``make lint`` first and then ``make coverage``, ``make
-test``, ``make mutants``, ``make elab`` and ``make formal`` side by side
-under one make with ``-j JOBS`` and ``-k``. Each runner takes a job slot
+``make ci`` runs ``make lint`` first, then the proofs alone (``make
+formal-all``), and then ``make coverage``, ``make test``, ``make mutants``
+and ``make elab`` side by side under one make with ``-j JOBS`` and ``-k``.
+The proofs run alone because sched:reach_stop, which takes about 170 s on
+a quiet machine, ran past its 300 s limit beside the coverage build. Each runner takes a job slot
 from that make's jobserver for every case, proof or mutant row it starts
 (dv/jobserver.py), and each proof is a make target of its own, so no more
 than JOBS items run at once and a stage with idle slots lends them to the
