@@ -848,23 +848,20 @@ block never calls is excluded in that block only. The simulation models of
 the RAM macros are excluded, because synthesis keeps the macros as black
 boxes.
 
-The last complete run, with ``COVERAGE_JOBS=4``, was made on the serial
-sequencer as first merged, before the sequencer's changes for pending
-coast jobs, half dumps behind a pending job and the SPACING wait, the fix
-of the loop processor checker's count of waiting jobs, and the fixes of
-seven cases. Nine cases that the suite did not list as known failures
-failed in it, so ``make coverage`` failed, and the data of the 12 failed
-cases is not in its figures. No run has been completed since those
-changes.
+A run of make ci in a fresh clone of this revision gave the figures
+below, with every case of the suite run and only the two listed known
+failures failing.
 
 ==========  ===================  =========
 Kind        Hit of counted       Coverage
 ==========  ===================  =========
-line        1,330 of 1,370       97.1%
-branch      1,409 of 1,484       94.9%
-cases       55 of 67 passed
+line        1,361 of 1,381       98.6%
+branch      1,436 of 1,490       96.4%
 ==========  ===================  =========
 
+The misses below were read from an earlier run on the sequencer as first
+merged (97.1% of lines and 94.9% of branches, nine cases then failing),
+and were not read again from the run above.
 Most of the missed points are the sequencer's. No passing case reached
 its branches for a full job or command queue and the pending job sent
 again later (dgn_seq_dump, dgn_seq_flow and dgn_seq_result), the fallback
@@ -882,7 +879,7 @@ of its strobes, which the registers case makes. The search job check
 which no search job of a case uses.
 
 The report lists the cover points of the checkers with their counts but
-does not score them. Four of the 13 were never hit in that run: c_skip
+does not score them. Four of the 13 were never hit in the earlier run: c_skip
 (dgn_acq_terms_checker), c_hist_restart_at_swap, c_hist_restart_drop and
 c_drop (dgn_sample_front_checker).
 
