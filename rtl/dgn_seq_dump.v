@@ -589,61 +589,6 @@ module dgn_seq_dump #(
     endcase
   end
 
-  // packed next temporaries and controls
-  assign work_next = {
-    sweep_row_next,
-    sweep_chip_next,
-    sweep_close_next,
-    sweep_write_next,
-    phase_next,
-    period_next,
-    flag_next,
-    component_next,
-    command_next,
-    close_index_next,
-    close_sum_next,
-    second_next,
-    best_next,
-    data_progress_next,
-    pilot_progress_next,
-    sync_next,
-    config_next,
-    rate_code_next,
-    rate_carrier_next,
-    counts_next,
-    positions_next,
-    active_next,
-    status_next,
-    header_next,
-    stream_kind_next,
-    index_next,
-    record_return_next,
-    stream_return_next,
-    step_next
-  };
-  assign control = {
-    missed_event_next,
-    lock_event_next,
-    state_event_next,
-    multiply_b,
-    multiply_a,
-    multiply_start,
-    add_subtract,
-    add_b,
-    add_a,
-    generation_value,
-    write_generation,
-    take_rate,
-    take_command,
-    finish,
-    write_mask,
-    write_data,
-    write_row,
-    write_enable,
-    read_half,
-    read_row,
-    read_enable
-  };
-
+  `include "dgn_seq_pack.vh"
 
 endmodule
