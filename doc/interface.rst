@@ -64,8 +64,10 @@ sample advances every active channel by exactly one sample.
 tic_in is sampled by fe_clk through a two-stage synchronizer. When tic_in
 is low at fe_clk edge n-1 and high at edge n, the TIC is attached to the
 first sample taken at edge n+3 or later. At most one TIC is attached to a
-sample, and a TIC pulse must stay high for at least one fe_clk period and
-low for at least two before the next one.
+sample, and a TIC pulse must stay high for at least two fe_clk periods and
+low for at least two before the next one. TICs that wait for the same
+sample, while samples are held, are merged into one TIC, and TIC_OVERRUN
+is not set.
 
 Samples are counted from the core reset. The sample position is the count
 modulo N, and the period count is the number of completed periods modulo
@@ -83,19 +85,24 @@ power-up both resets must be asserted together, and core_rst_n must stay
 low until fe_rst_n has been low for eight fe_clk cycles, so that the
 flush handshake starts from a known state.
 Samples presented in the first three fe_clk cycles after a core reset
-ends may be dropped. A TIC whose rising edge meets a front-end reset
-(reset low at any of edges n-1 to n+2) is ignored.
+ends may be dropped. A TIC is ignored when the front end is in reset at
+any of edges n-1 to n+2, that is while fe_rst_n is low and at the first
+two edges after its release.
 
 ==============  ============================================================
 Reset           Outcome
 ==============  ============================================================
-core_rst_n      Every register, record and counter is cleared. The APB port
-                holds s_apb_pready low while the core is in reset. Samples
+core_rst_n      Every register, record and counter is cleared. s_apb_pready
+                is low from the second core_clk edge after core_rst_n falls
+                until the core leaves reset. Samples
                 arriving during a core reset are dropped and are not counted.
                 The first APB access after the reset ends completes normally.
 fe_rst_n        Samples presented during the reset are dropped. Samples that
                 were in flight in the crossing are flushed and never
-                processed. Samples already past the crossing, such as those
+                processed, at most the eight newest taken before the reset.
+                Samples are taken again from the fourth fe_clk edge after
+                fe_rst_n is released. Samples already past the crossing,
+                such as those
                 in the blanker's look-ahead, are kept and processed in order
                 once later samples follow. The core keeps every channel,
                 count and register,
@@ -171,6 +178,9 @@ SAMPLE_DROPS    0x05C   RW    [31:0] samples lost to a full sample FIFO, saturat
 DUMP_LOSSES     0x060   RW    [31:0] epoch dumps lost to overrun, saturating,
                               any write clears
 ==============  ======  ====  ========================================================
+
+When a clearing write and a count meet in one cycle, RECORD_DROPS,
+SAMPLE_DROPS and DUMP_LOSSES keep that count, and BLANK_COUNT loses it.
 
 Reset values are 0 except for these:
 
@@ -271,6 +281,9 @@ only, 2 aided reacquisition through the engine, 3 stop. CONFIG, the INIT registe
 states are read when a handoff is carried out. Changing them later has no
 effect on a running channel until its next handoff. The filter
 coefficients are read by every loop job and can change at any time.
+INIT_SECONDARY's indices must be below the lengths of their secondary
+codes. SYNC_CONFIG resets to W = 0, which cannot be written, so a channel
+must not reach NH sync before SYNC_CONFIG has been written.
 
 Channel states, as reported in CHANNEL_STATUS and status records:
 
@@ -447,7 +460,10 @@ period in normal operation. Sixteen channels are served without a lost
 dump at code lengths of 128 chips and more, in every state and with the
 output FIFO full. A loop job takes at most 1,000 core clocks, so the
 loop results of sixteen channels reach their lanes before the next epoch
-at code lengths of 430 chips and more. If delivery is held off past the channel's
+at code lengths of 430 chips and more. A loop job still waiting for the
+loop processor when the channel's next full-period dump arrives is
+dropped with its periodic status record, and LOOP_LATE is set, which
+happens only below 430 chips. If delivery is held off past the channel's
 next epoch, a dump can be lost. Each lost dump sets DUMP_OVERRUN and
 counts in DUMP_LOSSES, the dumps that are delivered keep their order,
 and which of the held dumps is lost depends on the lane's buffering.
@@ -494,7 +510,8 @@ Loop result and the next epoch                 A result computed from an interva
                                                ended at epoch e is applied at the next
                                                epoch e+1 in normal operation. If it is
                                                written after epoch e+1, it is applied at
-                                               e+2 and LOOP_LATE is set.
+                                               e+2 and LOOP_LATE is set. A job dropped
+                                               as given under Epoch has no result.
 Host RATE_CODE write and a loop result         Both write the pending rates. The later
                                                write wins, and their order is free.
 Handoff or stop while a dump, loop job or      The in-flight item carries the old
@@ -533,7 +550,8 @@ Commands to one channel back to back           They are carried out in order. An
 Loop processor
 --------------
 
-When LOOP is set, each predetection interval ends with a loop job. The job
+When LOOP is set, each predetection interval ends with a loop job, unless
+the job is dropped as given under Epoch. The job
 computes the discriminators, filters and new rates exactly as below, and
 writes the new rates as the channel's pending rates. A channel's loop
 state is the carrier integrators w1c and w2c and the code integrator w1d,
@@ -746,7 +764,9 @@ tests lock against it.
 
 The C/N0 estimate uses the moments of the pilot prompt power over N =
 CN0_CONFIG[7:0] TRACK jobs (FLL and Costas jobs neither add to it nor
-change it). A handoff sets the estimate to 0 and clears S2, S4 and the
+change it). CN0_CONFIG is read by every TRACK job, so an estimate closes
+when its count reaches the N then in force, and D uses that N. A handoff
+sets the estimate to 0 and clears S2, S4 and the
 job count; a fallback or mode change clears S2, S4 and the count and
 keeps the estimate. While N is 0 no estimate is made and the sums stay
 cleared. Each job adds P = u^2 + v^2, where u and v are PPI
@@ -764,7 +784,9 @@ where p is the position of the leading one, m the six bits below it
 holds -10 log10 of the interval length in seconds, computed by the host.
 
 A lock change, like a state change, writes a status record and sets
-LOCK_CHANGE.
+LOCK_CHANGE. A handoff or a stop clears the lock without LOCK_CHANGE, so
+the Armed and Idle records show lock 0. A mode change clears it as a
+fallback does and sets LOCK_CHANGE.
 
 Fallback and mode change
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -930,7 +952,8 @@ Word    Contents
 The fields hold the channel's state as used for the TIC sample. The
 measurement latch reads every channel for one TIC before it accepts the
 next. A TIC that arrives earlier is ignored and sets TIC_OVERRUN. When
-the records of a TIC are all written or dropped, TIC_LATCHED is set.
+the records of a TIC are all written or dropped, TIC_LATCHED is set. A
+TIC with no channel active writes no record and sets TIC_LATCHED.
 
 Status record, TYPE 4, LENGTH 4:
 
@@ -962,6 +985,15 @@ arm, is the period count when the event was handled, so only their order
 is defined. An Idle record carries the rates of the channel's latest
 status record, or those of a RATE_CODE write made after it.
 
+The record of a state change that a loop job decides (NH sync, Track, a
+fallback) carries the period of the last epoch of that job's interval,
+and a mode change's record the period count when it was handled. When
+one loop job writes both its periodic record and a state change, the
+periodic record comes first and shows the state before the change. A
+RATE_CODE write while the channel is Armed sets its pending rates, which
+the first epoch applies, and the Track or Pull-in record at the arm
+sample carries them.
+
 Peak list record, TYPE 5, LENGTH 12: word 1 holds [3:0] job number (the
 generation for a channel's reacquisition job) and [4] detected, word 2 the period count at the start of the last group,
 word 3 the noise floor, word 4 the number of captures, and words 5 to 12
@@ -986,13 +1018,16 @@ threshold. A sample that reaches it, and every sample up to the hold
 count after the last one that did, is replaced by zero for the lanes and
 the engine. The blanker looks four samples ahead, so the four samples
 before a blanked one are also zeroed. BLANK_COUNT counts zeroed samples.
-With the threshold at 0 no sample is changed, but the look-ahead delay
-stays. A new threshold applies from the next sample framed after the
-write.
+When a sample is framed, it and the four samples after it are compared
+with the threshold then in force, and the hold counts from the frame of
+the sample that reached it. While the threshold is 0 no sample is zeroed,
+a hold under way included, but the look-ahead delay stays.
 
 The histogram counts abs(I) and abs(Q) of the samples after blanking over
 HIST_WINDOW samples, then copies the counts to HIST_I and HIST_Q and
-starts the next window. A read always returns one complete window. A
+starts the next window. Each HIST register returns its count from the
+latest complete window, so reads around the end of a window can come
+from two windows. A
 write to HIST_WINDOW clears the running counts and starts a new window,
 and the last complete window stays readable.
 
@@ -1002,7 +1037,8 @@ Acquisition
 The capture adds pairs of samples, giving two samples per chip, and
 requantizes I and Q to +-1 or +-3: a sum whose magnitude reaches
 CAPTURE_THRESHOLD becomes +-3, any other +-1, with the sum's sign (zero
-counts as positive).
+counts as positive). A pair is requantized with the CAPTURE_THRESHOLD
+in force when its second sample is captured.
 
 A search job covers bins (first bin, step, count) and 32-chip offset
 blocks (first block, count) of the code period captured at two samples per
@@ -1017,7 +1053,11 @@ have passed, the code start by the bin's code Doppler and the NH phase by
 one per period. Within a replay the NH index steps at every crossing of
 the capture boundary, so an offset that drifts across the boundary keeps
 the right secondary chip. The peak list and the noise floor leave out the
-offsets past the code end.
+offsets past the code end. In mode 0 the replay joins the tail of one
+code period to the head of the next, so a cell whose period spans a
+change of secondary chip or data symbol loses energy, all of it at
+mid-capture, and a signal can be missed at small M. Mode 1 with the NH
+phase has no such loss.
 
 A job's number is the count of pushes before its own that were not
 answered with an error, refused ones included, modulo 16, so the first
