@@ -99,6 +99,7 @@ module dgn_tb;
   logic        [31:0] request_data = 0;
   logic        [ 3:0] request_strobe = 0;
   bit                 request_done = 0;
+  bit                 request_release = 0;
   logic        [31:0] response_data = 0;
   logic               response_error = 0;
   int unsigned        random_reader = 0;
@@ -238,6 +239,20 @@ module dgn_tb;
       end else if (words[1] == "CORE_RESET" && words.size() == 3 && is_decimal(words[2])) begin
         op.kind  = OP_CORE_RESET;
         op.count = words[2].atoi();
+      end else if (words[1] == "CORE_RESET_READ" && words.size() == 6 && is_decimal(
+              words[2]
+          ) && is_hex(
+              words[3]
+          ) && is_hex(
+              words[4]
+          ) && is_hex(
+              words[5]
+          )) begin
+        op.kind = OP_CORE_RESET_READ;
+        op.count = words[2].atoi();
+        op.address = 12'(words[3].atohex());
+        op.data = words[4].atohex();
+        op.mask = words[5].atohex();
       end else if (words[1] == "READER" && words.size() == 3 &&
                    (words[2] == "on" || words[2] == "off")) begin
         op.kind  = OP_READER;
@@ -369,7 +384,7 @@ module dgn_tb;
       budget += 4 * ACCESS_LIMIT;
       if (host_ops[index].kind == OP_WAIT || host_ops[index].kind == OP_POLL)
         budget += longint'(host_ops[index].count);
-      if (host_ops[index].kind == OP_CORE_RESET)
+      if (host_ops[index].kind == OP_CORE_RESET || host_ops[index].kind == OP_CORE_RESET_READ)
         budget += longint'(host_ops[index].count) + longint'(RESET_SYNC_EDGES);
     end
     budget += quiet_clocks + 64 * FIFO_WORDS + longint'(BURST_PAUSE) + 10000;
@@ -401,7 +416,8 @@ module dgn_tb;
         continue;
       end
 
-      // setup phase
+      // setup phase, on the release of core_rst_n for an access at the end of a reset
+      if (request_release) core_rst_n = 1'b1;
       s_apb_psel = 1'b1;
       s_apb_penable = 1'b0;
       s_apb_pwrite = request_write;
@@ -419,6 +435,15 @@ module dgn_tb;
         clocks++;
         @(posedge core_clk);
       end
+
+      // the core is in reset up to the edge that releases its synchronizer
+      if (request_release && s_apb_pready === 1'b1 && clocks <= RESET_SYNC_EDGES)
+        fail($sformatf(
+             "%s of %03h completed on core clock edge %0d after the reset pin rose",
+             request_write ? "write" : "read",
+             request_address,
+             clocks
+             ));
       if (s_apb_pready !== 1'b1) begin
         setup_error($sformatf(
                     "%s of %03h took more than %0d core clocks",
@@ -434,6 +459,7 @@ module dgn_tb;
       end
       accesses++;
       response_clocks = clocks;
+      request_release = 1'b0;
       request_valid = 1'b0;
       request_done  = 1'b1;
     end
@@ -676,15 +702,30 @@ module dgn_tb;
     repeat (clocks > 0 ? clocks : 1) @(negedge core_clk);
     core_rst_n = 1'b1;
     repeat (RESET_SYNC_EDGES) @(posedge core_clk);
+    restart_records();
+  endtask
 
-    // the reset empties the output fifo and restarts the sequence numbers
+  // The driver releases the pin on the falling edge that starts the setup phase, so
+  // the first rising edge after the release already sees the access.
+  task automatic core_reset_read(input int clocks, input logic [11:0] address,
+                                 output logic [31:0] read_data, output logic error);
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    repeat (clocks > 1 ? clocks - 1 : 0) @(negedge core_clk);
+    restart_records();
+    request_release = 1'b1;
+    apb_access(1'b1, 1'b0, address, '0, 4'h0, read_data, error);
+  endtask
+
+  // the reset empties the output fifo and restarts the sequence numbers
+  function automatic void restart_records();
     reset_count++;
     if (partial != null) reset_lost++;
     partial = null;
     next_sequence = 0;
     for (int channel = 0; channel < CHANNEL_SOURCES; channel++) seen_status[channel].delete();
     for (int slot = 0; slot < 2 * CHANNEL_SOURCES; slot++) seen_data[slot].delete();
-  endtask
+  endfunction
 
   task automatic run_host();
     logic  [31:0] data;
@@ -731,6 +772,23 @@ module dgn_tb;
           bus_acquire(1'b1);
           core_reset(op.count);
           bus_busy = 0;
+        end
+        OP_CORE_RESET_READ: begin
+          bus_acquire(1'b1);
+          core_reset_read(op.count, op.address, data, error);
+          bus_busy = 0;
+          if (error !== 1'b0)
+            fail($sformatf("%s: read %03h at the reset release gave PSLVERR %b", where,
+                           op.address, error));
+          else if (((data ^ op.data) & op.mask) != 0)
+            fail($sformatf(
+                 "%s: read %03h at the reset release gave %08h, expected %08h under mask %08h",
+                 where,
+                 op.address,
+                 data,
+                 op.data & op.mask,
+                 op.mask
+                 ));
         end
         OP_POLL: begin
           // reads until the value shows, each read starting within the given clocks

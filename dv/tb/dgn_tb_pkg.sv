@@ -64,6 +64,7 @@ package dgn_tb_pkg;
     OP_READ,
     OP_READ_ERROR,
     OP_CORE_RESET,
+    OP_CORE_RESET_READ,
     OP_READER,
     OP_WAIT,
     OP_POLL,

@@ -356,6 +356,21 @@ class Case:
 
     def core_reset(self, clocks=40):
         self._op("CORE_RESET %d" % clocks)
+        self._restart()
+
+    def core_reset_read(self, clocks, address, mask=MASK32):
+        """A core reset whose release starts a read of the address, the first clock
+        on which an APB master may begin a transfer."""
+        self.sync()
+        self._restart()
+        data, error = self.model.read(address)
+        if error:
+            raise AssertionError("the model answers a read of %03x with an error" % address)
+        self._op("CORE_RESET_READ %d %03x %08x %08x" % (clocks, address, data & mask, mask))
+        self._collect()
+        return data
+
+    def _restart(self):
         self.commanded = set()
         self.model.core_reset()
         self.tic_wanted = []
