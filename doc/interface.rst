@@ -123,10 +123,11 @@ A read of an error-free address returns the register's value. Reserved bits
 read as zero and ignore writes.
 
 The longest access completes within 64 core clocks, whether or not samples
-are arriving. Accesses to global registers complete in two cycles. An
-access to a unit window that gets no answer within 64 clocks completes
-with an error. An access to a channel register completes within 48 core
-clocks, whatever the channel or the loop processor is doing.
+are arriving. Once the core is out of reset, accesses to global registers
+complete in two cycles. An access to a unit window that gets no answer
+within 64 clocks completes with an error. An access to a channel register
+completes within 48 core clocks, whatever the channel or the loop processor
+is doing.
 
 Register map
 ------------

@@ -9,7 +9,10 @@ module dgn_apb_regs #(
 
     // apb
     input  wire                   s_apb_psel,
+    // a transfer starts on psel alone, so penable is not decoded
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   s_apb_penable,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   s_apb_pwrite,
     // bits 1:0 of the byte address are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -188,7 +191,9 @@ module dgn_apb_regs #(
 
   integer                         unit;
 
-  assign setup = (state_reg == STATE_IDLE) && s_apb_psel && !s_apb_penable;
+  // An access phase seen in idle is decoded as its own setup, because its
+  // setup cycle fell while the port was still in reset.
+  assign setup = (state_reg == STATE_IDLE) && s_apb_psel;
   assign address = {s_apb_paddr[`DGN_ADDR_W-1:2], 2'b00};
   assign window = address[`DGN_ADDR_W-1:8];
   assign channel = {1'b0, address[10:7]};

@@ -123,6 +123,14 @@ module dgn_top_checker (
     else if (access_clocks != 7'h7f) access_clocks <= access_clocks + 7'd1;
   end
 
+  // a transfer on the bus while the core is still in reset waits for it
+  logic access_from_reset;
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) access_from_reset <= 1'b0;
+    else if (!s_apb_psel || complete) access_from_reset <= 1'b0;
+    else if (!core_running) access_from_reset <= 1'b1;
+  end
+
   always @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       engine_known <= 1'b0;
@@ -263,7 +271,7 @@ module dgn_top_checker (
 
   a_global_two_cycles :
   assert property (@(posedge core_clk) disable iff (!core_running)
-    s_apb_psel && s_apb_penable && global_register |-> s_apb_pready)
+    s_apb_psel && s_apb_penable && global_register && !access_from_reset |-> s_apb_pready)
   else $error("access to global register %03h has a wait state", s_apb_paddr);
 
   // reset
