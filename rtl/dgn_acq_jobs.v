@@ -136,6 +136,7 @@ module dgn_acq_jobs #(
   localparam [3:0] STATE_REACQ_LOAD = 4'd11;
   localparam [3:0] STATE_SETTINGS_WAIT = 4'd12;
   localparam [3:0] STATE_REACQ = 4'd13;
+  localparam [3:0] STATE_CLEAR = 4'd14;
 
   // one-hot field select of a register offset
   function [FIELDS-1:0] field_select;
@@ -470,8 +471,9 @@ module dgn_acq_jobs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      // row 17 takes its reset values through the write port, REACQ_CONFIG
-      // while reset lasts and REACQ_THRESHOLD in the clock after
+      // rows 17 and 16 take their reset values through the write port,
+      // REACQ_CONFIG while reset lasts, REACQ_THRESHOLD in the clock after and
+      // the staging registers in the clock after that
       state_reg             <= STATE_INIT;
       head_reg              <= 4'd0;
       tail_reg              <= 4'd0;
@@ -534,6 +536,14 @@ module dgn_acq_jobs #(
         STATE_INIT: begin
           write_word_reg   <= 32'd0;
           select_reg       <= {COLUMNS{field_select(OFFSET_THRESHOLD)}};
+          write_enable_reg <= 1'b1;
+          state_reg        <= STATE_CLEAR;
+        end
+
+        // the word is still zero from STATE_INIT
+        STATE_CLEAR: begin
+          write_row_reg    <= ROW_STAGING;
+          select_reg       <= {(COLUMNS * FIELDS) {1'b1}};
           write_enable_reg <= 1'b1;
           state_reg        <= STATE_IDLE;
         end
