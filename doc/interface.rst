@@ -82,7 +82,7 @@ at least eight fe_clk cycles, which the flush of the sample FIFO needs. At
 power-up both resets must be asserted together, and core_rst_n must stay
 low until fe_rst_n has been low for eight fe_clk cycles, so that the
 flush handshake starts from a known state.
-Samples presented in the first three fe_clk cycles after a core reset
+Samples presented in the first four fe_clk cycles after a core reset
 ends may be dropped. A TIC whose rising edge meets a front-end reset
 (reset low at any of edges n-1 to n+2) is ignored.
 

@@ -3,7 +3,7 @@ from .lane import ModelError
 # fe_clk edges from a rising tic_in to the first sample that can carry it
 TIC_DELAY = 3
 RESET_MIN_LINES = 8
-CORE_RESET_UNSURE_LINES = 3
+CORE_RESET_UNSURE_LINES = 4
 
 
 class Stream:
@@ -65,7 +65,7 @@ class Stream:
                       bool(control & 2), bool(control & 4))
 
     def core_reset(self, lines=0):
-        """Core reset ending after `lines` lines; the three lines after it are unsure.
+        """Core reset ending after `lines` lines; the four lines after it are unsure.
 
         Samples still in the crossing are lost with the core's side of it.
         """

@@ -90,7 +90,7 @@ def test_crossing_loses_the_samples_before_a_front_end_reset():
     assert kept == [k % 8 for k in range(40) if not 17 <= k < 28]
 
 
-def test_core_reset_drops_and_leaves_three_unsure_lines():
+def test_core_reset_drops_and_leaves_four_unsure_lines():
     recorder = Recorder()
     stream = Stream(recorder)
     for _ in range(5):
@@ -98,7 +98,7 @@ def test_core_reset_drops_and_leaves_three_unsure_lines():
     stream.core_reset(lines=2)
     stream.feed(True, 2, 2)
     stream.feed(True, 2, 2)
-    for _ in range(3):
+    for _ in range(4):
         stream.feed(False)
     stream.feed(True, 3, 3)
     stream.finish()
@@ -108,6 +108,15 @@ def test_core_reset_drops_and_leaves_three_unsure_lines():
         stream.core_reset()
         stream.feed(False)
         stream.feed(False)
+        stream.feed(True, 4, 4)
+
+
+def test_a_sample_on_the_fourth_line_after_a_core_reset_is_unsure():
+    stream = Stream(Recorder())
+    stream.core_reset()
+    for _ in range(3):
+        stream.feed(False)
+    with pytest.raises(ModelError):
         stream.feed(True, 4, 4)
 
 

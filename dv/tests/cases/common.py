@@ -713,15 +713,17 @@ def settle(case, channel, start, signals, cn0):
 
 # resets of both domains
 LINE_CLOCKS = 10
-RESET_OPEN_EDGES = 3
+CORE_OPEN_EDGES = 4
+FRONT_OPEN_EDGES = 3
 
 
 def both_resets(case, fe_start, fe_lines, clocks):
     """A front-end reset of fe_lines lines and a core reset of `clocks` core clocks that
     overlap. Lines are counted from line 0, on whose drive edge the core reset falls, so
     fe_start is negative when the front end goes first. Samples are presented under both
-    resets, the edges the specification leaves open stay quiet and the returned line, the
-    fourth fe_clk edge after the later release, is the first whose sample must be taken."""
+    resets, the edges the specification leaves open stay quiet and the returned line is the
+    first whose sample must be taken: the fifth fe_clk edge after the core's release or the
+    fourth after the front end's, whichever is later."""
     if fe_start >= 0 and fe_start * LINE_CLOCKS >= clocks:
         raise ValueError("the front-end reset starts after the core reset ends")
     if fe_start < 0 and (fe_start + fe_lines) * LINE_CLOCKS <= 0:
@@ -737,7 +739,7 @@ def both_resets(case, fe_start, fe_lines, clocks):
     while LINE_CLOCKS // 2 + LINE_CLOCKS * core_edge < clocks + 1.5:
         core_edge += 1
     fe_end = fe_start + fe_lines
-    first = max(core_edge, fe_end) + RESET_OPEN_EDGES
+    first = max(core_edge + CORE_OPEN_EDGES, fe_end + FRONT_OPEN_EDGES)
 
     def present(line):
         value = (case.rng.randint(-8, 7), case.rng.randint(-8, 7))

@@ -19,9 +19,9 @@ for clocks in (29, 31, 33):
     case.core_reset(clocks)
     case.read(ID, expect_error=False)
 
-    # the core reset ends before the fourth line's edge and the three lines
-    # after it stay quiet, so every later sample must be taken
-    case.idle(6)
+    # the port stays quiet up to the fifth fe_clk edge after the core reset
+    # ends, so every later sample must be taken
+    case.idle(7)
     case.noise(300 + rng.randint(0, 50))
     case.idle(40)
     case.read(SAMPLE_POS)

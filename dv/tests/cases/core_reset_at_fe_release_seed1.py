@@ -16,8 +16,8 @@ for clocks in (29, 31, 33, 2, 12):
     case.core_reset(clocks)
     case.read(ID, expect_error=False)
 
-    # samples from the fourth line after the core reset ends must be taken
-    case.idle(6)
+    # samples from the fifth line after the core reset ends must be taken
+    case.idle(7)
     case.noise(300 + rng.randint(0, 50))
     case.idle(40)
     case.read(SAMPLE_POS)
