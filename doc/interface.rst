@@ -84,7 +84,7 @@ at least eight fe_clk cycles, which the flush of the sample FIFO needs. At
 power-up both resets must be asserted together, and core_rst_n must stay
 low until fe_rst_n has been low for eight fe_clk cycles, so that the
 flush handshake starts from a known state.
-Samples presented in the first three fe_clk cycles after a core reset
+Samples presented in the first four fe_clk cycles after a core reset
 ends may be dropped. A TIC is ignored when the front end is in reset at
 any of edges n-1 to n+2, that is while fe_rst_n is low and at the first
 two edges after its release.
