@@ -9,9 +9,10 @@ module dgn_loop_control #(
     input wire clk,
     input wire rst_n,
 
-    input  wire job_queued,
-    input  wire job_slot,
-    output wire job_done,
+    input  wire                           job_queued,
+    input  wire                           job_slot,
+    output wire                           job_done,
+    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
     output wire              ram_request,
     output wire              ram_priority,
@@ -95,6 +96,7 @@ module dgn_loop_control #(
   wire is_track = type_reg == `DGN_JOB_TRACK;
   wire is_fll = type_reg == `DGN_JOB_FLL;
   wire is_costas = type_reg == `DGN_JOB_COSTAS;
+  wire is_loop = is_track || is_fll || is_costas;
   wire [1:0] track_mode = flags_reg[`DGN_JOB_TRACK_MODE];
 
   // channel state in flops
@@ -107,6 +109,7 @@ module dgn_loop_control #(
   reg test_reg;
   reg sent_reg;
   reg change_reg;
+  reg moved_reg;
 
   // memory address of the step
   reg [ROW_W-1:0] row;
@@ -129,9 +132,16 @@ module dgn_loop_control #(
 
   wire channel_row = (kind == `DGN_LOOP_KIND_ROW) || (kind == `DGN_LOOP_KIND_COEF);
 
+  // A loop job whose channel has moved to a newer generation while it waits or runs writes no
+  // state row from then on, and sends no rate write or result unless it had offered them before.
+  // The job still runs to its end, so no product or CORDIC step is cut short.
+  wire [GEN_W-1:0] channel_now = channel_generation[channel_reg*GEN_W+:GEN_W];
+  wire moved = is_loop && (moved_reg || (channel_now != generation_reg));
+  wire step_write = mem == `DGN_LOOP_MEM_WRITE;
+
   // conditions
   wire dd_small = (~|acc_low[31:21]) || ((&acc_low[31:21]) && (|acc_low[20:0]));
-  reg  cond;
+  reg cond;
   always @(*) begin
     case (cond_code)
       `DGN_LOOP_COND_QUEUED: cond = job_queued;
@@ -211,7 +221,7 @@ module dgn_loop_control #(
       read_valid_reg <= 1'b0;
       read_zero_reg  <= 1'b0;
     end else begin
-      read_valid_reg <= ram_grant && !ram_write;
+      read_valid_reg <= ram_grant && !step_write;
       read_zero_reg  <= (kind == `DGN_LOOP_KIND_ROW) && (index < FIRST_FILLED_ROW) &&
           !started_reg[channel_reg];
     end
@@ -287,6 +297,19 @@ module dgn_loop_control #(
     end
   end
 
+  // held through a send step, so an offered rate write or result keeps its valid
+  wire send_step = (misc == `DGN_LOOP_MISC_RATE_SEND) || (misc == `DGN_LOOP_MISC_RESULT_SEND);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      moved_reg <= 1'b0;
+    end else if (proceed && misc == `DGN_LOOP_MISC_HEADER) begin
+      moved_reg <= 1'b0;
+    end else if (!send_step) begin
+      moved_reg <= moved;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       started_reg <= {CHANNELS{1'b0}};
@@ -299,7 +322,8 @@ module dgn_loop_control #(
   // off the path through the step table.
   wire rate_send = (misc == `DGN_LOOP_MISC_RATE_SEND) && !sent_reg;
   wire result_send = (misc == `DGN_LOOP_MISC_RESULT_SEND) && !sent_reg;
-  wire sent_now = |(m_rate_ready & m_rate_valid) || (m_result_valid && m_result_ready);
+  wire sent_now = |(m_rate_ready & m_rate_valid) || (m_result_valid && m_result_ready) ||
+      ((rate_send || result_send) && moved_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,12 +338,13 @@ module dgn_loop_control #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rate
-      assign m_rate_valid[lane] = rate_send && (channel_reg[`DGN_CHANNEL_W-1:`DGN_SLOT_W] == lane);
+      assign m_rate_valid[lane] = rate_send && !moved_reg &&
+          (channel_reg[`DGN_CHANNEL_W-1:`DGN_SLOT_W] == lane);
     end
   endgenerate
 
   assign ram_priority          = step_reg[`DGN_LOOP_PRIORITY];
-  assign ram_write             = mem == `DGN_LOOP_MEM_WRITE;
+  assign ram_write             = step_write && !(channel_row && moved);
   assign ram_fill_check        = channel_row && (row >= FIRST_FILLED_ROW);
   assign fold_pilot            = is_costas;
   assign lock_word             = {1'b0, locked_reg, run_reg, count_reg, cn0_reg};
@@ -333,7 +358,7 @@ module dgn_loop_control #(
   assign m_rate_code           = acc_clamped;
   assign m_rate_period         = period_reg;
 
-  assign m_result_valid        = result_send;
+  assign m_result_valid        = result_send && !moved_reg;
   assign m_result_channel      = channel_reg;
   assign m_result_generation   = generation_reg;
   assign m_result_carrier_rate = e_value;

@@ -5,9 +5,10 @@ module dgn_loop_proc #(
     parameter CHANNELS = `DGN_CHANNELS,
     parameter LANES    = `DGN_LANES
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire [`DGN_RATE_W-1:0] code_nominal,
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire [        `DGN_RATE_W-1:0] code_nominal,
+    input wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
     input  wire                   s_cfg_valid,
     input  wire                   s_cfg_write,
@@ -143,6 +144,7 @@ module dgn_loop_proc #(
       .job_queued           (job_queued),
       .job_slot             (job_slot),
       .job_done             (job_done),
+      .channel_generation   (channel_generation),
       .ram_request          (ram_request),
       .ram_priority         (ram_priority),
       .ram_write            (ram_write),

@@ -382,6 +382,7 @@ module dgn_top #(
       .clk                  (core_clk),
       .rst_n                (core_rst_sync_n),
       .code_nominal         (code_nominal),
+      .channel_generation   (channel_generation),
       .s_cfg_valid          (cfg_loop_valid),
       .s_cfg_write          (cfg_write),
       .s_cfg_addr           (cfg_addr),

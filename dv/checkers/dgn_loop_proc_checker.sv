@@ -40,6 +40,8 @@ module dgn_loop_proc_checker #(
     input logic                         m_result_lock_change,
     input logic [       `DGN_CN0_W-1:0] m_result_cn0,
 
+    input logic [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+
     input logic job_running,
     input logic job_idle
 );
@@ -146,6 +148,8 @@ module dgn_loop_proc_checker #(
 
   // Jobs run in arrival order, so a job's generation test and the lock it starts from follow
   // from the headers before it. Jobs with outputs wait in a list for their rate write and result.
+  // A job whose channel has since moved to a newer generation may end without them, and leaves
+  // the list when it ends.
   logic [`DGN_GEN_W-1:0] generation[CHANNELS];
   logic [CHANNELS-1:0] started;
   logic [CHANNELS-1:0] cleared;
@@ -156,6 +160,11 @@ module dgn_loop_proc_checker #(
   logic [PENDING-1:0] pending_track;
   logic [PENDING-1:0] pending_cleared;
   logic [PENDING-1:0] pending_started;
+  logic [PENDING-1:0] pending_moved;
+  logic [7:0] pending_number[PENDING];
+  logic [7:0] headers;
+  logic [7:0] endings;
+  logic running_before;
   logic [PTR_W:0] head;
   logic [PTR_W:0] tail;
   logic rate_seen;
@@ -178,6 +187,19 @@ module dgn_loop_proc_checker #(
   wire head_track = pending_track[head_index];
   wire lock_before = pending_cleared[head_index] ? 1'b0 : locked[head_channel];
 
+  function automatic logic generation_moved(input logic [`DGN_CHANNEL_W-1:0] channel,
+                                            input logic [`DGN_GEN_W-1:0] job_generation);
+    generation_moved = channel_generation[channel*`DGN_GEN_W+:`DGN_GEN_W] != job_generation;
+  endfunction
+
+  // a job has ended once as many jobs have ended as were taken before it, and one more
+  wire job_end = running_before && !job_running;
+  wire [7:0] endings_now = endings + {7'd0, job_end};
+  wire [7:0] head_age = endings_now - pending_number[head_index];
+  wire head_ended = (head_age != 8'd0) && !head_age[7];
+  wire head_dropped = waiting && head_ended && !result_fire &&
+      (pending_moved[head_index] || generation_moved(head_channel, pending_generation[head_index]));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int channel = 0; channel < CHANNELS; channel++) generation[channel] <= '0;
@@ -187,13 +209,22 @@ module dgn_loop_proc_checker #(
       pending_track     <= '0;
       pending_cleared   <= '0;
       pending_started   <= '0;
+      pending_moved     <= '0;
+      headers           <= '0;
+      endings           <= '0;
+      running_before    <= 1'b0;
       head              <= '0;
       tail              <= '0;
       rate_seen         <= 1'b0;
       rate_carrier_seen <= '0;
       rate_code_seen    <= '0;
     end else begin
+      running_before <= job_running;
+      endings        <= endings_now;
+      for (int k = 0; k < PENDING; k++)
+      if (generation_moved(pending_channel[k], pending_generation[k])) pending_moved[k] <= 1'b1;
       if (header_fire) begin
+        headers <= headers + 1'b1;
         if (header_sets) generation[header_channel] <= header_generation;
         if (header_type == `DGN_JOB_INIT) started[header_channel] <= 1'b1;
         if (header_clears) cleared[header_channel] <= 1'b1;
@@ -204,6 +235,8 @@ module dgn_loop_proc_checker #(
           pending_track[tail_index]      <= header_type == `DGN_JOB_TRACK;
           pending_cleared[tail_index]    <= cleared[header_channel];
           pending_started[tail_index]    <= started[header_channel];
+          pending_moved[tail_index]      <= generation_moved(header_channel, header_generation);
+          pending_number[tail_index]     <= headers;
           cleared[header_channel]        <= 1'b0;
           tail                           <= tail + 1'b1;
         end
@@ -218,6 +251,10 @@ module dgn_loop_proc_checker #(
         head      <= head + 1'b1;
         if (head_track) locked[head_channel] <= m_result_lock;
         else if (pending_cleared[head_index]) locked[head_channel] <= 1'b0;
+      end
+      if (head_dropped) begin
+        rate_seen <= 1'b0;
+        head      <= head + 1'b1;
       end
     end
   end
@@ -252,7 +289,7 @@ module dgn_loop_proc_checker #(
       m_result_lock_change == (m_result_lock != lock_before));
 
   outputs_before_idle :
-  assert property (job_idle |-> !waiting && !in_job);
+  assert property (job_idle |-> (!waiting || head_dropped) && !in_job);
 
   // time budgets, not counting clocks stalled downstream
   logic [$clog2(JOB_CLOCKS+1):0] job_clocks;
@@ -310,6 +347,7 @@ bind dgn_loop_proc dgn_loop_proc_checker #(
     .m_result_lock        (m_result_lock),
     .m_result_lock_change (m_result_lock_change),
     .m_result_cn0         (m_result_cn0),
+    .channel_generation   (channel_generation),
     .job_running          (job_running),
     .job_idle             (job_idle)
 );

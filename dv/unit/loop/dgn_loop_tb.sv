@@ -16,6 +16,7 @@ module dgn_loop_tb;
   localparam int OpNominal = 2;
   localparam int OpJob = 3;
   localparam int OpIdle = 4;
+  localparam int OpMove = 5;
 
   // fields of a job line
   localparam int FieldType = 0;
@@ -43,6 +44,7 @@ module dgn_loop_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [`DGN_RATE_W-1:0] code_nominal = 32'h4000_0000;
+  logic [`DGN_CHANNELS*`DGN_GEN_W-1:0] channel_generation = '0;
 
   logic s_cfg_valid = 1'b0;
   logic s_cfg_write = 1'b0;
@@ -82,6 +84,7 @@ module dgn_loop_tb;
       .clk                  (clk),
       .rst_n                (rst_n),
       .code_nominal         (code_nominal),
+      .channel_generation   (channel_generation),
       .s_cfg_valid          (s_cfg_valid),
       .s_cfg_write          (s_cfg_write),
       .s_cfg_addr           (s_cfg_addr),
@@ -290,6 +293,19 @@ module dgn_loop_tb;
   // longest job of each type without the clocks its outputs were held back
   int longest[8] = '{default: 0};
 
+  // The channel's generation as the sequencer holds it. INIT, STOP and RESUME set it as they
+  // are sent, and a move line sets it a given number of clocks into the next job.
+  bit move_armed = 1'b0;
+  int move_clocks = 0;
+  logic [`DGN_CHANNEL_W-1:0] move_channel;
+  logic [`DGN_GEN_W-1:0] move_generation;
+  int moves = 0;
+
+  task automatic set_generation(input logic [`DGN_CHANNEL_W-1:0] channel,
+                                input logic [`DGN_GEN_W-1:0] generation);
+    channel_generation[channel*`DGN_GEN_W+:`DGN_GEN_W] = generation;
+  endtask
+
   task automatic run_job(input logic [31:0] field[JobFields]);
     int clocks = 0;
     int held = 0;
@@ -322,6 +338,19 @@ module dgn_loop_tb;
     rate_fires = 0;
     result_fires = 0;
     job_open = 1'b1;
+
+    if (job_type == `DGN_JOB_INIT || job_type == `DGN_JOB_STOP || job_type == `DGN_JOB_RESUME)
+      set_generation(field[FieldChannel][`DGN_CHANNEL_W-1:0], field[FieldGeneration][`DGN_GEN_W-1:0]);
+    if (move_armed) begin
+      move_armed = 1'b0;
+      moves++;
+      fork
+        begin
+          repeat (move_clocks) @(negedge clk);
+          set_generation(move_channel, move_generation);
+        end
+      join_none
+    end
 
     // the header waits for ready, then one word a clock while ready stays high
     @(negedge clk);
@@ -458,6 +487,14 @@ module dgn_loop_tb;
           if ($fscanf(file, "%h", field[0]) != 1) $fatal(1, "loop: line %0d is short", line_number);
           repeat (field[0]) @(posedge clk);
         end
+        OpMove: begin
+          count = $fscanf(file, "%h %h %h", field[0], field[1], field[2]);
+          if (count != 3) $fatal(1, "loop: line %0d is short", line_number);
+          move_armed = 1'b1;
+          move_channel = field[0][`DGN_CHANNEL_W-1:0];
+          move_generation = field[1][`DGN_GEN_W-1:0];
+          move_clocks = field[2];
+        end
         default: $fatal(1, "loop: line %0d has kind %0d", line_number, kind);
       endcase
     end
@@ -465,13 +502,14 @@ module dgn_loop_tb;
     repeat (10) @(posedge clk);
 
     if (jobs == 0) fail("no jobs in the case");
+    if (moves == 0) fail("no generation moves in the case");
     $display(
         "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
         longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
         longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
     $display(
-        "loop: %0d lines, %0d jobs, %0d checks, %0d reads and %0d writes during jobs, %0d errors",
-        line_number, jobs, checks, busy_reads, busy_writes, errors);
+        "loop: %0d lines, %0d jobs, %0d moves, %0d checks, %0d reads and %0d writes during jobs, %0d errors",
+        line_number, jobs, moves, checks, busy_reads, busy_writes, errors);
     if (errors == 0) $display("loop: PASS");
     else $error("loop: FAIL");
     $finish;

@@ -22,7 +22,10 @@ NOMINAL = 0x4000_0000
 ALL_CHECKS = 7
 
 # op kinds of ops.txt
-WRITE, READ, NOMINAL_OP, JOB, IDLE = range(5)
+WRITE, READ, NOMINAL_OP, JOB, IDLE, MOVE = range(6)
+
+# clocks into a job at which a move may land, all before the job's first state row write
+MOVE_CLOCKS = 24
 
 
 def require(condition, message):
@@ -57,6 +60,7 @@ class Job:
         self.init_carrier = init_carrier
         self.init_code = init_code
         self.outcome = None
+        self.move = None
 
 
 class Stream:
@@ -78,15 +82,30 @@ class Stream:
         self.ops.append((READ, addr, data, int(error)))
 
     def job(self, job):
-        job.outcome = self.reference.job(job.kind, job.channel, job.generation, job.flags,
-                                         job.sums, job.half_sums, job.init_carrier,
-                                         job.init_code)
+        job.outcome = run_reference(self.reference, job)
         self.ops.append((JOB, job))
         return job.outcome
+
+    def moved_job(self, job, generation, clocks):
+        """A loop job whose channel moves to a newer generation as it waits or starts.
+
+        The job is discarded and the RESUME that the sequencer sends for the move follows it.
+        """
+        job.move = (generation, clocks)
+        outcome = self.job(job)
+        self.job(Job(RESUME, job.channel, generation, job.flags, job.period))
+        return outcome
 
     def coefficients(self, c0=0, c1=0, c2=0, k0=0, k1=0, k2=0):
         for index, value in enumerate((c0, c1, c2, k0, k1, k2)):
             self.write(loopref.CARRIER_COEF0 + 4 * index, value)
+
+
+def run_reference(reference, job):
+    if job.move is not None:
+        return loopref.Outcome()
+    return reference.job(job.kind, job.channel, job.generation, job.flags, job.sums,
+                         job.half_sums, job.init_carrier, job.init_code)
 
 
 def lock_word(threshold, hits, misses, cn0_minimum):
@@ -157,8 +176,14 @@ def sample_channel(channel, seed, rng):
             stream.write(loopref.CODE_AIDING, rng.randrange(-2000, 2000))
             stream.write(loopref.AIDING_COMMIT, 0)
         if mode:
+            # the last interval of the old mode is still queued when the mode changes
+            sums = source.track(10, sign)
+            period += 10
             generation = (generation + 1) % 16
-            stream.job(Job(RESUME, channel, generation, track_flags[mode], period))
+            outcome = stream.moved_job(Job(TRACK, channel, (generation + 15) % 16,
+                                           track_flags[mode - 1], period, sums.sums),
+                                       generation, rng.randrange(MOVE_CLOCKS))
+            require(not outcome.outputs, "a moved job gave outputs")
         for _ in range(count):
             sums = source.track(10, sign)
             period += 10
@@ -269,8 +294,13 @@ def random_channel(channel, rng, jobs):
             job_generation = (generation + rng.randrange(1, 16)) % 16
         sums = random_sums(rng, 31 if kind == FLL else 32)
         half = [random_value(rng, 31) for _ in range(4)]
-        stream.job(Job(kind, channel, job_generation, random_flags(rng), period, sums, half,
-                       rng.randrange(1 << 32), rng.randrange(1 << 32)))
+        job = Job(kind, channel, job_generation, random_flags(rng), period, sums, half,
+                  rng.randrange(1 << 32), rng.randrange(1 << 32))
+        if kind in (TRACK, FLL, COSTAS) and rng.random() < 0.05:
+            generation = (generation + 1) % 16
+            stream.moved_job(job, generation, rng.randrange(MOVE_CLOCKS))
+        else:
+            stream.job(job)
     return stream
 
 
@@ -409,8 +439,9 @@ def check_and_write(ops, folder):
             lines.append("4 %x" % op[1])
         else:
             job = op[1]
-            outcome = reference.job(job.kind, job.channel, job.generation, job.flags,
-                                    job.sums, job.half_sums, job.init_carrier, job.init_code)
+            if job.move is not None:
+                lines.append("5 %x %x %x" % (job.channel, *job.move))
+            outcome = run_reference(reference, job)
             if job.outcome is not None:
                 require(vars(outcome) == vars(job.outcome), "channels are not independent")
             jobs += 1
