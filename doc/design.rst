@@ -191,8 +191,12 @@ jobs set the generation only. RESUME follows a fallback or mode change:
 it sets the generation and clears the CUSUM, lock and C/N0 sums but
 keeps the integrators. FLL and COSTAS jobs end like TRACK jobs, and INIT,
 STOP and RESUME write nothing. The full-period sums of an FLL job are
-first half plus second half. A TRACK-class job whose generation is not
-the channel's current one is discarded. The loop processor writes each
+first half plus second half. A TRACK-class job whose generation differs
+from the channel's GENERATION row when it starts ends at once with no
+outputs. One whose channel has moved to a newer generation in the
+sequencer's flops (channel_generation) while it waits or runs writes no
+state row from then on and sends no rate write or result that it has not
+already offered. The loop processor writes each
 job into its own memory as the words arrive and runs a channel's jobs in
 arrival order. Each TRACK-class job ends with one rate write and then one
 result carrying the new rates, the job's period, the lock state, whether
@@ -1069,7 +1073,7 @@ have the memory port.
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   531
+TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   504
             mode the data atan and the CUSUM, carrier filter (two or three
             long products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, code rate, rate

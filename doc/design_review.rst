@@ -595,9 +595,12 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
        because the loop processor checks a job against the generation set
        by its own INIT and RESUME jobs.
      - medium
-     - None in the sequencer; the loop processor could compare each job
-       with the generation flops, which the engine already reads.
-     - none
+     - The loop processor compares each loop job with the sequencer's
+       generation flops of its channel, which the engine already reads, and
+       a job whose channel has moved writes no state row and sends no
+       outputs.
+     - loop_seed1 and loop_seed2 (generation moves while jobs wait or
+       start)
    * - R8
      - A host access in the middle of a stream would leave the stream
        without its next word.
