@@ -596,9 +596,10 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
        by its own INIT and RESUME jobs.
      - medium
      - The loop processor compares each loop job with the sequencer's
-       generation flops of its channel, which the engine already reads, and
-       a job whose channel has moved writes no state row and sends no
-       outputs.
+       generation flops of its channel, which the engine already reads. The
+       integrators and the lock row are written after a commit step, and a
+       job whose channel has moved before that step writes no state row
+       and sends no outputs.
      - loop_seed1 and loop_seed2 (generation moves while jobs wait or
        start)
    * - R8

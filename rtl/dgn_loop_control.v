@@ -110,6 +110,7 @@ module dgn_loop_control #(
   reg sent_reg;
   reg change_reg;
   reg moved_reg;
+  reg committed_reg;
 
   // memory address of the step
   reg [ROW_W-1:0] row;
@@ -132,11 +133,12 @@ module dgn_loop_control #(
 
   wire channel_row = (kind == `DGN_LOOP_KIND_ROW) || (kind == `DGN_LOOP_KIND_COEF);
 
-  // A loop job whose channel has moved to a newer generation while it waits or runs writes no
-  // state row from then on, and sends no rate write or result unless it had offered them before.
-  // The job still runs to its end, so no product or CORDIC step is cut short.
+  // A loop job whose channel has moved to a newer generation writes no state row from then on.
+  // The commit step fixes the outcome, so the integrators, the lock row, the rate write and the
+  // result that follow it all go out or none does. The job still runs to its end, so no product
+  // or CORDIC step is cut short.
   wire [GEN_W-1:0] channel_now = channel_generation[channel_reg*GEN_W+:GEN_W];
-  wire moved = is_loop && (moved_reg || (channel_now != generation_reg));
+  wire moved = is_loop && (moved_reg || (!committed_reg && (channel_now != generation_reg)));
   wire step_write = mem == `DGN_LOOP_MEM_WRITE;
 
   // conditions
@@ -297,16 +299,16 @@ module dgn_loop_control #(
     end
   end
 
-  // held through a send step, so an offered rate write or result keeps its valid
-  wire send_step = (misc == `DGN_LOOP_MISC_RATE_SEND) || (misc == `DGN_LOOP_MISC_RESULT_SEND);
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      moved_reg <= 1'b0;
+      moved_reg     <= 1'b0;
+      committed_reg <= 1'b0;
     end else if (proceed && misc == `DGN_LOOP_MISC_HEADER) begin
-      moved_reg <= 1'b0;
-    end else if (!send_step) begin
+      moved_reg     <= 1'b0;
+      committed_reg <= 1'b0;
+    end else begin
       moved_reg <= moved;
+      if (proceed && misc == `DGN_LOOP_MISC_COMMIT) committed_reg <= 1'b1;
     end
   end
 

@@ -47,7 +47,7 @@ CODES = {
              "LOCK_READ", "LOCK_RESUME", "LOCK_INIT", "H_READ", "H_TOGGLE",
              "RATE_SEND", "RESULT_SEND", "HIT", "COUNT_UP",
              "COUNT_CLEAR", "CN0_ZERO", "CN0_MAX", "CN0_ACC", "LOCK_UPDATE", "ROOT_CLEAR",
-             "ROOT_STEP", "STARTED"],
+             "ROOT_STEP", "STARTED", "COMMIT"],
 }
 
 # state rows of a channel, then the host registers at their window offsets
@@ -65,9 +65,10 @@ JOB = {"HEADER": 0, "PEI": 1, "PEQ": 2, "PPI": 3, "PPQ": 4, "PLI": 5, "PLQ": 6, 
        "DEQ": 8, "DPI": 9, "DPQ": 10, "DLI": 11, "DLQ": 12, "PI1": 13, "PQ1": 14, "DI1": 15,
        "DQ1": 16, "INIT_CARRIER": 1, "INIT_CODE": 2}
 
-# working words of the running job
+# working words of the running job; the new integrators reuse the second-half prompts of FLL
 TEMPS = {"CA": 1, "CD": 2, "DD": 3, "GP": 4, "GN": 5, "PI2": 6, "PQ2": 7, "DI2": 8, "DQ2": 9,
-         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14, "CODE": 14, "EA": 15}
+         "CR": 10, "P": 11, "IN_PHASE": 12, "QUADRATURE": 13, "OUT_D": 14, "CODE": 14, "EA": 15,
+         "W1C": 6, "W2C": 7, "W1D": 8}
 
 
 class Program:
@@ -266,20 +267,20 @@ def build():
     long_product(p, "E_LOW", "E_HIGH")
     p.step(read=row("W2C"), drain=True)
     p.step(op=("ADD", "READ"))
-    p.step(write=(row("W2C"), "ACC_SAT"))
+    p.step(write=(temp("W2C"), "ACC_SAT"))
     p.label("filter_c1")
     p.step(read=coef("C1"))
     long_product(p, "E_LOW", "E_HIGH")
     p.step(read=row("W1C"), drain=True)
     p.step(op=("ADD", "READ"), flow="UNLESS", cond="ORDER3", to="filter_w1c")
-    p.step(read=row("W2C"))
+    p.step(read=temp("W2C"))
     p.step(op=("ADD", "READ"))
     p.label("filter_w1c")
     p.step(op=("SATURATE",))
-    p.step(write=(row("W1C"), "ACC"), flow="IF", cond="FLL", to="carrier_aiding")
+    p.step(write=(temp("W1C"), "ACC"), flow="IF", cond="FLL", to="carrier_aiding")
     p.step(read=coef("C0"))
     long_product(p, "E_LOW", "E_HIGH")
-    p.step(read=row("W1C"), drain=True)
+    p.step(read=temp("W1C"), drain=True)
     p.step(op=("ADD", "READ"))
     p.step(op=("SATURATE",))
     p.label("carrier_aiding")
@@ -352,16 +353,20 @@ def build():
             p.step(mul=("SHORT", "H", "SUBTRACT"))
     p.step(cordic="LINEAR", op=("LOAD", "Z_START"), drain=True)
     p.step(flow="WAIT", cond="CORDIC_IDLE")
-    p.step(e="ACC", flow="UNLESS", cond="CODE_ORDER2", to="code_k0")
+    p.step(e="ACC", flow="UNLESS", cond="CODE_ORDER2", to="code_first")
     p.step(read=row("CODE_COEF1"))
     long_product(p, "E_LOW", "E_HIGH")
     p.step(read=row("W1D"), drain=True)
     p.step(op=("ADD", "READ"))
-    p.step(write=(row("W1D"), "ACC_SAT"))
+    p.step(write=(temp("W1D"), "ACC_SAT"), flow="JUMP", to="code_k0")
+    p.label("code_first")
+    p.step(read=row("W1D"))
+    p.step(op=("LOAD", "READ"))
+    p.step(write=(temp("W1D"), "ACC"))
     p.label("code_k0")
     p.step(read=row("CODE_COEF0"))
     long_product(p, "E_LOW", "E_HIGH")
-    p.step(read=row("W1D"), drain=True)
+    p.step(read=temp("W1D"), drain=True)
     p.step(op=("ADD", "READ"))
     p.step(op=("SATURATE",))
     p.step(write=(temp("OUT_D"), "ACC"), flow="UNLESS", cond="AIDED", to="code_unaided")
@@ -375,9 +380,7 @@ def build():
     p.label("code_sum")
     p.step(read=temp("OUT_D"), op=("ADD", "NOMINAL"))
     p.step(read=temp("CR"), op=("ADD", "READ"))
-    p.step(e="READ", write=(temp("CODE"), "ACC_CLAMP"))
-    p.step(misc="RATE_SEND", flow="WAIT", cond="SENT")
-    p.step(flow="UNLESS", cond="TRACK", to="result")
+    p.step(write=(temp("CODE"), "ACC_CLAMP"), flow="UNLESS", cond="TRACK", to="commit")
 
     # phase lock test: (i^2 (4096 - T) - q^2 (4096 + T)) >= 0
     p.step(read=job("PPI"))
@@ -474,15 +477,34 @@ def build():
     p.step(write=(row("S4_LOW"), "ACC"))
     p.step(write=(row("S4_HIGH"), "ACC"))
 
-    # lock runs, then the lock row
+    # lock runs
     p.label("lock")
     p.step(read=row("LOCK_CONFIG"))
     p.step(misc="LOCK_UPDATE")
+
+    # the lock row and the new integrators are written together, or not at all when the
+    # channel's generation has moved, then the rates go out
+    p.label("commit")
+    p.step(misc="COMMIT", flow="UNLESS", cond="TRACK", to="commit_carrier")
     p.step(write=(row("LOCK"), "LOCK"))
+    p.label("commit_carrier")
+    p.step(flow="IF", cond="CODE_ONLY", to="commit_code")
+    p.step(read=temp("W1C"))
+    p.step(op=("LOAD", "READ"))
+    p.step(write=(row("W1C"), "ACC"), flow="UNLESS", cond="ORDER3", to="commit_code")
+    p.step(read=temp("W2C"))
+    p.step(op=("LOAD", "READ"))
+    p.step(write=(row("W2C"), "ACC"))
+    p.label("commit_code")
+    p.step(flow="UNLESS", cond="CODE_ORDER2", to="rates")
+    p.step(read=temp("W1D"))
+    p.step(op=("LOAD", "READ"))
+    p.step(write=(row("W1D"), "ACC"))
+    p.label("rates")
     p.step(read=temp("CR"))
     p.step(read=temp("CODE"), e="READ")
     p.step(op=("LOAD", "READ_UNSIGNED"))
-    p.label("result")
+    p.step(misc="RATE_SEND", flow="WAIT", cond="SENT")
     p.step(misc="RESULT_SEND", flow="WAIT", cond="SENT")
     p.label("end")
     p.step(flow="END")

@@ -24,8 +24,9 @@ ALL_CHECKS = 7
 # op kinds of ops.txt
 WRITE, READ, NOMINAL_OP, JOB, IDLE, MOVE = range(6)
 
-# clocks into a job at which a move may land, all before the job's first state row write
-MOVE_CLOCKS = 24
+# clocks into a job at which a move may land, all before the job's commit step
+MOVE_CLOCKS = 140
+TRACK_MOVE_CLOCKS = 180
 
 
 def require(condition, message):
@@ -182,7 +183,7 @@ def sample_channel(channel, seed, rng):
             generation = (generation + 1) % 16
             outcome = stream.moved_job(Job(TRACK, channel, (generation + 15) % 16,
                                            track_flags[mode - 1], period, sums.sums),
-                                       generation, rng.randrange(MOVE_CLOCKS))
+                                       generation, rng.randrange(TRACK_MOVE_CLOCKS))
             require(not outcome.outputs, "a moved job gave outputs")
         for _ in range(count):
             sums = source.track(10, sign)
