@@ -764,7 +764,8 @@ where p is the position of the leading one, m the six bits below it
 holds -10 log10 of the interval length in seconds, computed by the host.
 
 A lock change, like a state change, writes a status record and sets
-LOCK_CHANGE.
+LOCK_CHANGE, except that a loss of lock in Track writes only the record
+of the fallback that it takes.
 
 Fallback and mode change
 ~~~~~~~~~~~~~~~~~~~~~~~~

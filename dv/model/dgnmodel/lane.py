@@ -111,7 +111,12 @@ class Lane:
         self.next_data_index = None
         self.next_pilot_index = None
         self.running = True
-        self.period_open = False
+        self.since_epoch = 0
+
+    @property
+    def period_open(self):
+        """A sample of the period after the latest epoch has been processed."""
+        return self.since_epoch > 0
 
     def set_pending(self, carrier_rate, code_rate):
         self.pending_carrier = s32(carrier_rate)
@@ -162,7 +167,7 @@ class Lane:
             self.next_pilot_index = None
         self.carrier_rate = self.pending_carrier
         self.code_rate = self.pending_code
-        self.period_open = False
+        self.since_epoch = 0
         listener.epoch(self, k, dump)
 
     def _code_arrays(self):
@@ -252,8 +257,7 @@ class Lane:
             if fraction_end >> 32:
                 self.boundary_seen = True
             k += seg
-            if seg:
-                self.period_open = True
+            self.since_epoch += seg
             if epoch:
                 self.chip = 0
                 self._epoch(k - 1, block, listener)
@@ -294,7 +298,7 @@ class SlowLane(Lane):
             if not self.running:
                 return
             self._check_code()
-            self.period_open = True
+            self.since_epoch += 1
             sample_i = int(block.i[k])
             sample_q = int(block.q[k])
             if k in tics:

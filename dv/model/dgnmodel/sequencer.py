@@ -62,6 +62,7 @@ class Channel:
         self.init_code = 0
         self.status_rates = (0, 0)
         self.reacquire_carrier = 0
+        self.job_samples = None
         self.clear_sync()
         self.clear_interval()
         self.jobs = 0
@@ -78,6 +79,8 @@ class Channel:
         self.half = None
         self.components = None
         self.skip_period = False
+        self.in_flight = None
+        self.in_flight_emitted = False
 
     def clear_sync(self):
         self.inverted = False
@@ -181,6 +184,9 @@ class Channel:
             return []
         config = Config(self.regs[CONFIG])
         skip = self.lane.period_open
+        if (self.in_flight is not None and self.job_samples is not None
+                and self.lane.since_epoch <= self.job_samples):
+            self._withdraw()
         self.config = config
         self.lane.spacing = config.spacing
         irq = self._restart()
@@ -207,6 +213,33 @@ class Channel:
         if self.lane is not None:
             self.lane.running = False
         self.lane = None
+
+    def _snapshot(self):
+        """What a loop job and the handling of its result change."""
+        loop = self.loop
+        cn0 = self.cn0
+        return ((loop.w1c, loop.w2c, loop.w1d), (cn0.estimate, cn0.s2, cn0.s4, cn0.count),
+                self.pending_rates(), self.jobs, self.status_rates,
+                (self.inverted, self.pilot_synced, self.data_synced))
+
+    def _withdraw(self):
+        """Undoes the job of the latest epoch, which a mode change finds still in flight;
+        the job then never reaches the channel.
+
+        The specification bounds a loop job's time only from above, so the model takes a
+        job to be in flight only for a scenario that sets job_samples, the samples after the
+        epoch within which its command is known to meet the job.
+        """
+        if self.in_flight_emitted:
+            raise ModelError("a mode change meets a loop job whose result wrote a record")
+        integrators, moments, rates, jobs, status_rates, flags = self.in_flight
+        self.loop.w1c, self.loop.w2c, self.loop.w1d = integrators
+        self.cn0.estimate, self.cn0.s2, self.cn0.s4, self.cn0.count = moments
+        self.lane.set_pending(*rates)
+        self.jobs = jobs
+        self.status_rates = status_rates
+        self.inverted, self.pilot_synced, self.data_synced = flags
+        self.in_flight = None
 
     def _restart(self):
         """What a fallback and a mode change clear; returns LOCK_IRQ when lock was set."""
@@ -245,14 +278,18 @@ class Channel:
             emitted += self._enter(NH_SYNC, period, carrier_rate, code_rate)
         return emitted
 
-    def _fallback(self, period):
-        """Loss of lock or failed synchronization at the job of a dump."""
+    def _fallback(self, period, irq=0):
+        """Loss of lock or failed synchronization at the job of a dump.
+
+        The job ends after the next period has begun, so that period's dumps are dropped.
+        """
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
         if fallback == FALLBACK_REACQUIRE and self.state == NH_SYNC:
             # a failed NH sync leaves no valid pilot index for the job
             fallback = FALLBACK_PULLIN
         rates = self.pending_rates()
-        irq = self._restart()
+        irq |= self._restart()
+        self.skip_period = True
         if fallback == FALLBACK_STOP:
             self.state = IDLE
             self._drop_lane()
@@ -299,11 +336,15 @@ class Channel:
                 self._request(dump)
             return []
         sums = [-s for s in dump.sums] if self.inverted else list(dump.sums)
+        self.in_flight = self._snapshot()
         if self.state == PULLIN:
-            return self._pullin(dump, sums, code_nominal)
-        if self.state == NH_SYNC:
-            return self._nh_sync(dump, sums, code_nominal)
-        return self._track(dump, sums, code_nominal)
+            emitted = self._pullin(dump, sums, code_nominal)
+        elif self.state == NH_SYNC:
+            emitted = self._nh_sync(dump, sums, code_nominal)
+        else:
+            emitted = self._track(dump, sums, code_nominal)
+        self.in_flight_emitted = bool(emitted)
+        return emitted
 
     def _request(self, dump):
         """The reacquisition request of a full-period dump in Reacquire; the engine takes
@@ -421,6 +462,7 @@ class Channel:
         data_periods = min(tp, 10)
         if not self.aligned:
             if dump.data_index % data_periods:
+                self.in_flight = None
                 return emitted
             self.aligned = True
             self.interval_count = 0
@@ -433,6 +475,7 @@ class Channel:
             for j in range(6, 12):
                 self.coherent[j] = wrap32(self.coherent[j] + dump.data_chip * sums[j])
         if self.interval_count < tp:
+            self.in_flight = None
             return emitted
 
         coherent = self.coherent
@@ -443,6 +486,7 @@ class Channel:
                                                 self.generation, dump.data_index,
                                                 dump.pilot_index, coherent), 0))
         if not config.loop:
+            self.in_flight = None
             return emitted
 
         carrier_rate, code_rate, _, _ = self.loop.job(
@@ -459,8 +503,9 @@ class Channel:
         changed = self.lock.job(hit, lock.hits, lock.misses)
 
         emitted += self._periodic(carrier_rate, code_rate, dump.period)
-        if changed:
+        if changed and self.lock.locked:
             emitted.append((self.status_record(carrier_rate, code_rate, dump.period), LOCK_IRQ))
-            if not self.lock.locked:
-                emitted += self._fallback(dump.period)
+        elif changed:
+            # a loss of lock writes only the fallback's record
+            emitted += self._fallback(dump.period, LOCK_IRQ)
         return emitted

@@ -123,8 +123,9 @@ class Scene:
         assert self.dgn.channels[self.channel].state == regs.REACQUIRE
 
     def request_dump(self):
-        """The first full-period dump handled in Reacquire."""
-        return next(d for d, state in self.dumps if state == regs.REACQUIRE)
+        """The first full-period dump used in Reacquire. The fallback drops the dumps of
+        the period under way, which is the first to end in Reacquire."""
+        return [d for d, state in self.dumps if state == regs.REACQUIRE][1]
 
     def records(self, record_type=None, source=None):
         return [r for r in self.dgn.records()
@@ -330,8 +331,9 @@ def test_window_across_the_code_end_keeps_the_nh_index():
     (record,) = scene.records(regs.RECORD_PEAKS, scene.channel)
     assert record.words[4] == 2 * scene.length - 1
     # the cell before pair 0, wiped with the NH chip of the period before, is the best, and
-    # the cell at 0 the second
-    assert record.words[6] == 0 and record.words[7] < record.words[5]
+    # its two neighbours, the cell at 0 among them, come next
+    assert {record.words[6], record.words[8]} == {0, 2 * scene.length - 2}
+    assert min(record.words[7], record.words[9]) > 4 * record.words[11]
     assert scene.read(regs.ARM_TIME) & 0xFFFF == 2 * (2 * scene.length - 1)
 
 
@@ -388,6 +390,7 @@ def test_short_code_takes_one_block():
 def test_stop_in_reacquire_drops_the_running_job():
     scene = Scene()
     scene.lose_lock()
+    scene.run(1)
     assert scene.dgn.engine.run is not None
     status, _ = scene.dgn.read(eng.JOB_STATUS)
     assert status == eng.STATUS_BUSY

@@ -120,8 +120,8 @@ def test_mode_change_of_a_tracking_channel():
 
 
 def test_loss_of_lock_takes_the_fallback():
-    for fallback, expected in ((regs.FALLBACK_STOP, [4, 4, 4, 0]),
-                               (regs.FALLBACK_CODE_ONLY, [4, 4, 4, 4])):
+    for fallback, expected in ((regs.FALLBACK_STOP, [4, 4, 0]),
+                               (regs.FALLBACK_CODE_ONLY, [4, 4, 4])):
         dgn = new_block()
         setup_code(dgn, length=16)
         channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2,
@@ -136,17 +136,19 @@ def test_loss_of_lock_takes_the_fallback():
         push(dgn, 2 * PERIOD, i=0, q=0)
         records = status_lines(dgn, 0)
         assert [r.words[0] & 7 for r in records[1:]] == expected
-        # the first job locks (hits 1 and 2 are jobs 0 and 1), the job after the switch loses it
-        locked, lost, after = records[2:5]
+        # the first job locks (hits 1 and 2 are jobs 0 and 1), the job after the switch loses
+        # it, and the loss writes only the fallback's record
+        locked, after = records[2:4]
         assert locked.words[0] & 0x1FF == 0x114 and locked.words[0] >> 16 == 2
-        assert lost.words[0] & 0x1FF == 0x014 and lost.words[0] >> 16 == 4
         assert after.words[0] & 0xF0 == 0x20
-        assert after.words[1:3] == lost.words[1:3]
         if fallback == regs.FALLBACK_STOP:
             assert after.masks[0] == 0xFFFF
+            assert after.words[1:3] == locked.words[1:3]
             assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x20, False)
         else:
             assert after.words[0] >> 16 == 4
+            assert after.words[1:3] == [dgn.channels[0].lane.pending_carrier & regs.MASK32,
+                                        dgn.channels[0].lane.pending_code]
             assert dgn.channels[0].mode == regs.TRACK_CODE_ONLY
             assert channel_read(dgn, 0, regs.CHANNEL_STATUS) == (0x24, False)
         assert dgn.read(regs.IRQ_STATUS)[0] & 1 << regs.IRQ_LOCK_CHANGE
@@ -282,3 +284,70 @@ def test_mode_change_sends_the_new_spacing_to_the_lane():
     # from the first period after the change the lane correlates at the new spacing
     assert correlations[4, 16] == correlations[16, 16]
     assert correlations[4, 16] != correlations[4, 4]
+
+
+def test_fallback_drops_the_period_under_way():
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2, misses=1))
+    channel_write(dgn, 0, regs.PULLIN_CONFIG,
+                  make_pullin_config(fallback=regs.FALLBACK_CODE_ONLY))
+    start_channel(dgn, 0, make_config(tp=1, loop=True, records=True), arm_time=lead_in(dgn))
+    push(dgn, 3 * PERIOD, i=0, q=3)
+    push(dgn, PERIOD, i=3, q=0)
+    push(dgn, 3 * PERIOD, i=0, q=3)
+    records = [r for r in dgn.records() if r.source == 0]
+    fallback = [r for r in by_type(records, regs.RECORD_STATUS) if r.words[0] >> 4 & 0xF == 2]
+    assert len(fallback) == 1
+    decided = fallback[0].words[0] >> 16
+    periods = {}
+    for record in by_type(records, regs.RECORD_CORRELATION):
+        periods.setdefault(record.words[1] >> 8 & 0xF, []).append(record.words[0] >> 16)
+    # the period ending at decided + 1 was under way and gives nothing
+    assert periods[1][-1] == decided
+    assert periods[2][0] == decided + 2
+
+
+def _in_flight_scene(extra, job_samples):
+    """A tracking channel whose epoch at sample 254 is processed, then `extra` samples more,
+    then a mode change; returns the channel and its state before that epoch's job."""
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.CN0_CONFIG, make_cn0_config(intervals=2, shift=0))
+    channel_write(dgn, 0, regs.CODE_COEF0, 1 << 28)
+    channel_write(dgn, 0, regs.CODE_COEF1, 1 << 26)
+    channel_write(dgn, 0, regs.CARRIER_COEF1, 1 << 28)
+    start_channel(dgn, 0, make_config(tp=1, loop=True, records=False, code_order2=True),
+                  arm_time=lead_in(dgn), code_phase=0x6000_0000)
+    channel = dgn.channels[0]
+    channel.job_samples = job_samples
+    # samples up to 250 are processed, the epochs at 126 and 190 behind
+    push(dgn, 191, i=1, q=3)
+    dgn.flush()
+    before = (channel.loop.w1c, channel.loop.w1d, channel.cn0.s2, channel.cn0.count,
+              channel.pending_rates())
+    push(dgn, 4 + extra, i=1, q=3)
+    channel_write(dgn, 0, regs.CONFIG, make_config(tp=1, loop=True, records=False,
+                                                   code_order2=True))
+    assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_MODE)
+    after = (channel.loop.w1c, channel.loop.w1d, channel.cn0.s2, channel.cn0.count,
+             channel.pending_rates())
+    assert channel.lane.since_epoch == extra
+    return dgn, before, after
+
+
+def test_mode_change_discards_the_loop_job_in_flight():
+    # a job the mode change meets leaves no trace, and the record has the earlier rates
+    for extra in (0, 2):
+        dgn, before, after = _in_flight_scene(extra, 2)
+        assert after[:2] == before[:2] and after[4] == before[4]
+        assert after[2:4] == (0, 0)
+        (record,) = status_lines(dgn, 0)[-1:]
+        assert record.words[0] & 0xFF == 0x24
+        assert record.words[1:3] == [before[4][0] & regs.MASK32, before[4][1]]
+
+    # a job that has ended is kept
+    for extra, job_samples in ((3, 2), (0, None)):
+        dgn, before, after = _in_flight_scene(extra, job_samples)
+        assert after[:2] != before[:2] and after[4] != before[4]
+

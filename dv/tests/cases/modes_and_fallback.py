@@ -186,7 +186,7 @@ assert model[PULLIN_AGAIN].state == TRACK and model[PULLIN_AGAIN].lock.locked
 assert model[COMMANDED].state == TRACK and model[COMMANDED].mode == 1
 assert model[REACQUIRE_HANDED_OFF].state == TRACK and model[REACQUIRE_HANDED_OFF].lock.locked
 
-# the state order of each channel, and a lock record before every fallback
+# the state order of each channel, and a locked record before every fallback
 orders = {COMMANDED: [1, 4, 2, 4, 2, 3, 4], PULLIN_AGAIN: [1, 4, 2, 3, 4],
           CODE_ONLY: [1, 4], STOPS: [1, 4, 0]}
 for channel, wanted in orders.items():
@@ -206,9 +206,12 @@ for channel, wanted in ((REACQUIRE_STOPPED, [1, 2, 3, 4, 5, 0]),
 for channel in REACQUIRING:
     words = [record[2][0] for record in case.expected_records(STATUS, channel)]
     entry = [word & 7 for word in words].index(REACQUIRE)
-    assert words[entry - 1] & 0x1F7 == TRACK | 1 << 4 and words[entry] >> 4 & 0xF == 2
+    assert words[entry - 1] & 0xF7 == TRACK | 1 << 4 and words[entry] & 0x1F0 == 2 << 4
+
+# a lost lock writes no record of its own, so the fallback's record follows the last of the
+# old generation
 for channel in (PULLIN_AGAIN, CODE_ONLY, STOPS):
     words = [record[2][0] for record in case.expected_records(STATUS, channel)]
-    lost = [k for k in range(1, len(words)) if words[k - 1] >> 8 & 1 and not words[k] >> 8 & 1]
-    assert lost and words[lost[0]] >> 4 & 0xF == 1 and words[lost[0] + 1] >> 4 & 0xF == 2
+    fallback = [word >> 4 & 0xF for word in words].index(2)
+    assert words[fallback - 1] >> 4 & 0xF == 1 and not words[fallback] >> 8 & 1
 case.finish()

@@ -94,5 +94,5 @@ case.read(engine.JOB_STATUS)
 assert case.state(CHANNEL) == PULLIN
 assert len(case.expected_records(PEAKS, HOST)) == 1
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN], states
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE, 1, PULLIN], states
 case.finish()

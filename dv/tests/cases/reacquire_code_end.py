@@ -76,6 +76,6 @@ case.quiet_point(CHANNEL, [returned], CN0)
 case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 assert case.state(CHANNEL) == TRACK
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states[:7] == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE], states
-assert states[7:10] == [1, PULLIN, NH_SYNC], states
+assert states[:6] == [1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE], states
+assert states[6:9] == [1, PULLIN, NH_SYNC], states
 case.finish()

@@ -94,6 +94,6 @@ case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 assert case.state(CHANNEL) == TRACK and model.lock.locked
 
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN, NH_SYNC, TRACK,
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE, 1, PULLIN, NH_SYNC, TRACK,
                   TRACK], states
 case.finish()

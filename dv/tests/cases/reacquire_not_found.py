@@ -60,7 +60,7 @@ words = record[2]
 assert words[0] == (generation + 1) % 16 and words[3] == COHERENT, words
 assert words[4:] == [0] * 8 and words[2] > 0, words
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, IDLE], states
+assert states == [1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE, IDLE], states
 assert case.state(CHANNEL) == IDLE
 case.run_periods(3, [], CN0)
 case.finish()

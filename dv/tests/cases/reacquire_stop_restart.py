@@ -126,6 +126,6 @@ case.read_channel(CHANNEL, CHANNEL_STATUS, mask=STATUS_MASK)
 case.read(IRQ_STATUS, mask=EVENTS)
 assert case.state(CHANNEL) == PULLIN
 states = [r[2][0] & 7 for r in case.expected_records(STATUS, CHANNEL)]
-assert states == ([1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, IDLE]
-                  + [1, PULLIN, NH_SYNC, TRACK, TRACK, TRACK, REACQUIRE, 1, PULLIN]), states
+assert states == ([1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE, IDLE]
+                  + [1, PULLIN, NH_SYNC, TRACK, TRACK, REACQUIRE, 1, PULLIN]), states
 case.finish()
