@@ -600,8 +600,8 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
        integrators and the lock row are written after a commit step, and a
        job whose channel has moved before that step writes no state row
        and sends no outputs.
-     - loop_seed1 and loop_seed2 (generation moves while jobs wait or
-       start)
+     - mode_change_stale_job, loop_seed1 and loop_seed2 (generation moves
+       while jobs wait or run)
    * - R8
      - A host access in the middle of a stream would leave the stream
        without its next word.
