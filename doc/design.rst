@@ -671,9 +671,10 @@ value, for the host and the processor alike. A flag is set through the
 write mask, and a channel's first write after reset replaces its whole
 flag row, so the flags need no read. The flags row is read with every
 read of a host row. The processor's own words are written before they are
-read, except the status word, which a sweep of the sixteen status words
-after reset clears before the first event is taken. A CHANNEL_STATUS read
-waits for the sweep, at most 20 clocks after reset.
+read, except words 16 to 19 (status, active CONFIG, positions and counts),
+which the prologue of every event reads. A sweep after reset clears rows 8
+and 9 of every channel, one row a clock, and ends 32 clocks after reset,
+before the first event is taken. A CHANNEL_STATUS read waits for the sweep.
 
 Hypothesis sums hold no start value. A hypothesis's first close (k below
 L) writes a zero sum and a zero energy instead of adding, so entering NH
@@ -738,8 +739,9 @@ their own memory, so a host write that sets a flag also waits while the
 processor reads a host row of the same channel. The processor never waits for the host side. Its
 longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
 and the longest stream is 17 words, so a host access finds its port within
-about 25 clocks. The unit testbench measured at most 16 clocks from valid
-to answer.
+about 25 clocks. The unit testbench measured at most 27 clocks from valid
+to answer, for a CHANNEL_STATUS read just after reset that waited for the
+sweep.
 
 Datapath
 ~~~~~~~~

@@ -66,11 +66,11 @@ module dgn_seq_flow #(
     `include "dgn_seq_hold.vh"
 
     case (step_reg)
-      // status words cleared after reset
+      // control rows cleared after reset, index[0] picks the row
       S_SWEEP: begin
-        write_pair(`SEQ_ROW_STATUS, 32'd0, 32'd0);
+        write_pair(index_reg[0] ? `SEQ_ROW_POSITIONS : `SEQ_ROW_STATUS, 32'd0, 32'd0);
         index_next = index_reg + 5'd1;
-        if ({27'd0, index_reg} == CHANNELS - 1) step_next = S_IDLE;
+        if ({27'd0, index_reg} == 2 * CHANNELS - 1) step_next = S_IDLE;
       end
 
       S_IDLE: begin

@@ -472,7 +472,7 @@ module dgn_seq_proc #(
   end
 
   wire sweeping = step_reg == S_SWEEP;
-  wire [`DGN_CHANNEL_W-1:0] row_channel = sweeping ? index_reg[`DGN_CHANNEL_W-1:0] : event_channel;
+  wire [`DGN_CHANNEL_W-1:0] row_channel = sweeping ? index_reg[`DGN_CHANNEL_W:1] : event_channel;
 
   assign ram_read = read_enable;
   assign ram_read_row = {row_channel, read_row};
