@@ -120,9 +120,11 @@ module dgn_seq_result #(
           end
           `SEQ_MOVE_FALLBACK: step_next = S_FALLBACK;
           default: begin
+            // a loss of lock is shown by the fallback's own record
             if ((state == `DGN_STATE_TRACK) && result_lock_change) begin
               lock_event_next = 1'b1;
-              status_record(event_channel, result_lock ? S_WRITE_BACK : S_FALLBACK, 1'b0);
+              if (result_lock) status_record(event_channel, S_WRITE_BACK, 1'b0);
+              else step_next = S_FALLBACK;
             end
           end
         endcase
