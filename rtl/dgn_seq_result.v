@@ -144,6 +144,7 @@ module dgn_seq_result #(
         advance_generation(next_generation);
         drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         positions_next = 32'd0;
+        positions_next[`SEQ_POS_SKIP] = 1'b1;
         counts_next[31:16] = 16'd0;
         flag_next = 1'b0;
         step_next = S_FALLBACK_OP;

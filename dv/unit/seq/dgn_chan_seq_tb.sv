@@ -777,10 +777,11 @@ module dgn_chan_seq_tb;
         if (status_words[0][2:0] != `DGN_STATE_TRACK) fail("mode change record state");
         if (status_words[1] != 32'h0000_7777) fail("mode change record rate");
       end
-      // lock gained on the third result and lost on the sixth, then fallback 2
+      // lock gained on the third result and lost on the sixth, then fallback 2, whose
+      // period under way gives no coast job
       status_words.delete();
       lock_results = 0;
-      repeat (10) begin
+      repeat (11) begin
         wait (epoch_time == period_clocks / 2);
         wait (epoch_time == 10);
       end
