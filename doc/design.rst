@@ -120,7 +120,10 @@ so that any pipeline write-back of the row has landed, then write the
 start values of the interface specification with the new generation,
 SPACING and the arm time. If the arm time has passed, the lane emits a
 MISSED event and leaves the channel stopped, otherwise a START event when
-the channel processes its first sample. STOP clears enable, writes the
+the channel processes its first sample. Ready rises a clock after the ARM
+write, or after a missed arm once the MISSED event is at the event port,
+so the sequencer takes that event before it can carry out the channel's
+next command. STOP clears enable, writes the
 new generation and cancels a pending dump. RATE writes the pending rates
 when the generation matches and is otherwise dropped, and both rates
 take effect at the same epoch. HALF_DUMP sets or clears the half-period

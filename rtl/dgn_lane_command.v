@@ -116,6 +116,7 @@ module dgn_lane_command #(
   reg  [        WORD_W-1:0] arm_time_reg;
   wire                      ctl_done;
   wire                      ctl_done_next;
+  wire                      answer_wait;
 
   wire                      word_take = s_ctl_valid && ready_reg;
   wire                      operation_end = word_take && s_ctl_last;
@@ -131,14 +132,14 @@ module dgn_lane_command #(
   assign ctl_channel = header_reg[`DGN_CTL_SLOT];
 
   // ready stays high through an operation, so it promises room for the longest one, and
-  // rises in the clock that answers the held one
+  // rises in the clock that answers the held one, a clock later for an ARM
   always @(posedge clk) begin
     if (!rst_n) begin
       ready_reg <= 1'b0;
       held_reg  <= 1'b0;
       word_reg  <= {INDEX_COUNT_W{1'b0}};
     end else begin
-      ready_reg <= !held_next || ctl_done_next;
+      ready_reg <= (!held_next || ctl_done_next) && !answer_wait;
       held_reg  <= held_next;
       if (word_take) word_reg <= s_ctl_last ? {INDEX_COUNT_W{1'b0}} : word_reg + 1'b1;
     end
@@ -278,6 +279,17 @@ module dgn_lane_command #(
   wire arm_write = land_reg && land_start_reg;
   wire rate_write = land_reg && land_rate_reg;
   wire config_write = land_reg && !land_rate_reg && !land_start_reg;
+
+  // A MISSED event reaches the event port two clocks after the ARM lands. Ready stays low
+  // until then, so the sequencer takes the event before the channel's next command.
+  reg missed_wait_reg;
+  wire missed_write = arm_write && arm_missed;
+  assign answer_wait = arm_go || missed_write || (missed_wait_reg && event_full);
+
+  always @(posedge clk) begin
+    if (!rst_n) missed_wait_reg <= 1'b0;
+    else missed_wait_reg <= missed_write || (missed_wait_reg && event_full);
+  end
 
   assign ctl_done = stop_done || (land_reg && !land_rate_reg) || ctl_drop_reg;
   assign ctl_done_next = (write_go && !rate_go) || ((state_reg == STATE_CONFIG) && config_drop) ||
