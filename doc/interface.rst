@@ -82,7 +82,7 @@ at least eight fe_clk cycles, which the flush of the sample FIFO needs. At
 power-up both resets must be asserted together, and core_rst_n must stay
 low until fe_rst_n has been low for eight fe_clk cycles, so that the
 flush handshake starts from a known state.
-Samples presented in the first three fe_clk cycles after a core reset
+Samples presented in the first four fe_clk cycles after a core reset
 ends may be dropped. A TIC whose rising edge meets a front-end reset
 (reset low at any of edges n-1 to n+2) is ignored.
 
@@ -123,10 +123,11 @@ A read of an error-free address returns the register's value. Reserved bits
 read as zero and ignore writes.
 
 The longest access completes within 64 core clocks, whether or not samples
-are arriving. Accesses to global registers complete in two cycles. An
-access to a unit window that gets no answer within 64 clocks completes
-with an error. An access to a channel register completes within 48 core
-clocks, whatever the channel or the loop processor is doing.
+are arriving. Once the core is out of reset, accesses to global registers
+complete in two cycles. An access to a unit window that gets no answer
+within 64 clocks completes with an error. An access to a channel register
+completes within 48 core clocks, whatever the channel or the loop processor
+is doing.
 
 Register map
 ------------
