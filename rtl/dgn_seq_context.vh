@@ -73,7 +73,10 @@
 `define SEQ_PROG_BEST 22:18
 `define SEQ_PROG_ACCEPTED 23
 `define SEQ_PROG_TAKEN 24
+// bit 25 holds the sign of the best window for the pilot, and for the data the inversion
+// that the current try began with
 `define SEQ_PROG_NEGATIVE 25
+`define SEQ_PROG_TRY_INVERTED 25
 `define SEQ_PROG_INDEX 30:26
 `define SEQ_PROG_PENDING 31
 

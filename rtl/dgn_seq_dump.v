@@ -168,18 +168,25 @@ module dgn_seq_dump #(
       S_DUMP_CHECK: begin
         step_next  = S_WRITE_BACK;
         index_next = 5'd0;
+        if (!dump_half) positions_next[`SEQ_POS_HALF_SEEN] = 1'b0;
+
+        // the lane stops its half dumps only when the result of the last pull-in job reaches
+        // it, so a half dump taken while that move is noted, or in NH sync, is kept and added
+        // to the full dump of its period
         if ((event_generation == generation) && running &&
-            (positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE)) begin
+            ((positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE) || dump_half)) begin
           if (positions_reg[`SEQ_POS_SKIP]) begin
             if (!dump_half) positions_next[`SEQ_POS_SKIP] = 1'b0;
           end else if (dump_half) begin
-            if (state == `DGN_STATE_PULLIN) step_next = S_HALF;
+            if ((state == `DGN_STATE_PULLIN) || (state == `DGN_STATE_NH_SYNC)) step_next = S_HALF;
           end else begin
             case (state)
               `DGN_STATE_PULLIN: begin
                 if (positions_reg[`SEQ_POS_HALF_SEEN]) step_next = S_PULL_SWEEP;
               end
-              `DGN_STATE_NH_SYNC: step_next = S_NH_SUMS;
+              `DGN_STATE_NH_SYNC: begin
+                step_next = positions_reg[`SEQ_POS_HALF_SEEN] ? S_PULL_SWEEP : S_NH_SUMS;
+              end
               `DGN_STATE_TRACK: step_next = S_TRACK;
               default: step_next = S_REACQ;
             endcase
@@ -187,7 +194,7 @@ module dgn_seq_dump #(
         end
       end
 
-      // first half of a pull-in period, the prompts kept apart
+      // first half of a period, the prompts kept apart
       S_HALF: begin
         index_next = index_reg + 5'd1;
         if (index_reg < 5'd12) write_word(`SEQ_W_SUMS + {2'd0, index_reg}, dump_sum);
@@ -208,8 +215,12 @@ module dgn_seq_dump #(
           write_word(`SEQ_W_SUMS + {2'd0, index_reg} - 7'd1, add_sum[31:0]);
         end
         if (index_reg == 5'd12) begin
-          read_word(`SEQ_W_PULLIN_CONFIG);
-          step_next = S_PULL_CONFIG;
+          if (state == `DGN_STATE_NH_SYNC) begin
+            step_next = S_NH_JOB;
+          end else begin
+            read_word(`SEQ_W_PULLIN_CONFIG);
+            step_next = S_PULL_CONFIG;
+          end
         end
       end
 
@@ -220,7 +231,6 @@ module dgn_seq_dump #(
 
       S_PULL_JOB: begin
         counts_next[31:16] = pullin_count + 16'd1;
-        positions_next[`SEQ_POS_HALF_SEEN] = 1'b0;
         if (pullin_count + 16'd1 >= {7'd0, pullin_total}) begin
           positions_next[`SEQ_POS_MOVE] = `SEQ_MOVE_NH_SYNC;
         end
@@ -319,7 +329,10 @@ module dgn_seq_dump #(
           sweep_write_next = 1'b1;
           sweep_row_next = index_reg;
           sweep_close_next = sweep_index == code_length - 5'd1;
-          sweep_chip_next = code[sweep_index] ^ inverted;
+          // a data try keeps the inversion it began with, because a pilot verdict inside the
+          // try would otherwise mix plain and negated sums in its windows. The pilot search
+          // ends at that verdict, so it never runs inverted.
+          sweep_chip_next = code[sweep_index] ^ (component_reg && progress[`SEQ_PROG_TRY_INVERTED]);
         end
         if (sweep_write_reg) begin
           add_a = row[31:0];
@@ -368,13 +381,13 @@ module dgn_seq_dump #(
         step_next = S_NH_ADVANCE;
         if (close_index_reg == progress[`SEQ_PROG_BEST]) begin
           best_next = energy;
-          set_negative(component_reg, close_sum_reg[31]);
+          if (!component_reg) set_negative(1'b0, close_sum_reg[31]);
         end else if ((energy > best_reg) ||
                      ((energy == best_reg) && (close_index_reg < progress[`SEQ_PROG_BEST]))) begin
           second_next = best_reg;
           best_next   = energy;
           set_best(component_reg, close_index_reg);
-          set_negative(component_reg, close_sum_reg[31]);
+          if (!component_reg) set_negative(1'b0, close_sum_reg[31]);
         end else if (energy > second_reg) begin
           second_next = energy;
         end
@@ -431,6 +444,7 @@ module dgn_seq_dump #(
           end
         end else begin
           restart_component(component_reg, progress[`SEQ_PROG_TRIES]);
+          if (component_reg) data_progress_next[`SEQ_PROG_TRY_INVERTED] = inverted;
           best_next   = 32'd0;
           second_next = 32'd0;
           if ((tries_limit != 4'd0) && (progress[`SEQ_PROG_TRIES] + 4'd1 >= tries_limit)) begin
