@@ -649,7 +649,9 @@ Words    Fields                      Writer
          progress: windows, k mod
          L, tries, best j,
          accepted, taken, best
-         negative, index to send
+         negative (pilot) or
+         inversion of the try
+         (data), index to send
          and its pending bit
 28-31    pilot best and second,      processor
          data best and second
@@ -679,7 +681,7 @@ Hypothesis sums hold no start value. A hypothesis's first close (k below
 L) writes a zero sum and a zero energy instead of adding, so entering NH
 sync or restarting a component sets only the progress and best words.
 Coherent sums are written, not added, by the first period of an interval
-(first half in pull-in), and the data sums by the first of the interval's
+(a first half in pull-in or NH sync), and the data sums by the first of the interval's
 last min(TP, 10) periods.
 
 Per-channel flops
@@ -763,6 +765,12 @@ into the write port in the next, so a read-modify-write sweep takes one
 row a clock. The dump sum is negated by the adder when its chip value and
 the channel's inversion call for it.
 
+The data search keeps the inversion that its try began with, which is
+stored in the data progress word when a try restarts. A pilot accepted
+inverted inside a data try would otherwise negate the data sums from its
+deciding period on and mix plain and negated sums in that try's windows.
+The pilot search ends at its own verdict, so it never runs inverted.
+
 Microsequences
 ~~~~~~~~~~~~~~
 
@@ -803,9 +811,19 @@ A pull-in or NH sync dump that decides a move (to NH sync, to Track, or a
 fallback after failed tries) notes the move in the positions word, and
 the loop result of the dump's job carries it out, so the status record
 carries that job's rates as the specification requires. A move on loss of
-lock is decided by the result itself. A dump that arrives while a move is
-noted is dropped. That happens only when the result is later than the
-next epoch, which the lane reports as LATE. An accepted component is
+lock is decided by the result itself. A full dump that arrives while a
+move is noted is dropped. That happens only when the result is later than
+the next epoch, which the lane reports as LATE.
+
+The lane stops its half dumps only when the HALF_DUMP operation sent with
+the result of the last pull-in job reaches it, so the first NH sync period
+can still be cut at L/2. Such a half dump is kept, whether it is taken
+while the move is noted or in NH sync, and the full dump after it goes
+through the pull-in sweep, which adds the two halves before the Costas job.
+The secondary code search takes the full dump's prompts alone, which
+changes no energy at k = 0, because every hypothesis's first close only
+clears its sum. Every full dump clears the first half seen bit, so a half
+dump never pairs with a later period. An accepted component is
 marked taken at the next dump, and the move to Track is noted at the dump
 where both components are taken, after its Costas job. Entering Pull-in with both
 pull-in counts at 0 writes the Pull-in and the NH sync records at once and
