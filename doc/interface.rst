@@ -660,7 +660,10 @@ same secondary chip and data symbol. No secondary chip is wiped in
 pull-in. Each period ends with one loop job of the channel, a FLL job for
 the first FLL periods (PULLIN_CONFIG[7:0]) and a Costas job for the next
 Costas periods (PULLIN_CONFIG[15:8]). The channel then goes to NH sync
-and the half dumps stop. With both counts at 0 the channel enters Pull-in
+and the half dumps stop. A half dump that the lane still makes after the
+last pull-in period is added to the full-period dump that follows, so
+every NH sync Costas job uses the whole period, and the secondary code
+search takes the full-period dump's prompts alone. With both counts at 0 the channel enters Pull-in
 and NH sync on the same sample, with a status record for each, and makes
 no half dump.
 
@@ -720,7 +723,11 @@ in place of the usual advance. An index that reaches the lane after that
 epoch is taken at the following one, advanced by one more period, and
 sets LOOP_LATE. For the pilot, the channel is inverted
 when the last window of the accepted hypothesis had a negative sum, and
-every later pilot and data sum of the channel is negated before use.
+every later pilot and data sum of the channel is negated before use,
+except in a data try already under way. A data try keeps for all its
+periods the inversion that the channel had at its first period (k = 0),
+so a pilot accepted inverted during a data try negates the data search's
+sums from the next try on.
 Once both components are accepted, the channel goes to Track in
 TRACK_MODE at the epoch that takes the last corrected index, after that
 dump's Costas job, and the first interval follows the alignment rule of

@@ -25,10 +25,11 @@ class NotBuiltError(Exception):
 class Component:
     """NH sync progress of one secondary code component."""
 
-    def __init__(self, code, length):
+    def __init__(self, code, length, inverted=False):
         self.search = SecondarySearch(code, length)
         self.accepted = False
         self.taken = False
+        self.inverted = inverted
 
     @property
     def done(self):
@@ -262,7 +263,7 @@ class Channel:
         if state == NH_SYNC:
             code = self.lane.code
             self.components = (Component(code.sec_pilot, code.sec_pilot_length),
-                               Component(code.sec_data, code.sec_data_length))
+                               Component(code.sec_data, code.sec_data_length, self.inverted))
         return [(self.status_record(carrier_rate, code_rate, period), STATE_IRQ | irq)]
 
     def _enter_pullin(self, period, carrier_rate, code_rate, irq=0):
@@ -408,13 +409,17 @@ class Channel:
         threshold = self.regs[SYNC_THRESHOLD]
         tries = PullinConfig(self.regs[PULLIN_CONFIG]).tries
         pilot, data = self.components
-        for component, prompt, is_pilot in ((pilot, sums[PPI], True), (data, sums[DPI], False)):
+        # a data try keeps the inversion it began with
+        data_prompt = -dump.sums[DPI] if data.inverted else dump.sums[DPI]
+        for component, prompt, is_pilot in ((pilot, sums[PPI], True), (data, data_prompt, False)):
             if component.accepted:
                 continue
             search = component.search
             decision = search.period(prompt, sync.windows, sync.shift, threshold, sync.margin)
             if decision is None:
                 continue
+            if not decision.accepted:
+                component.inverted = self.inverted
             if decision.accepted:
                 component.accepted = True
                 index = decision.index_after_next_epoch(search.length)

@@ -351,3 +351,30 @@ def test_mode_change_discards_the_loop_job_in_flight():
         dgn, before, after = _in_flight_scene(extra, job_samples)
         assert after[:2] != before[:2] and after[4] != before[4]
 
+
+def test_data_try_keeps_the_inversion_it_began_with():
+    # pilot 0b001 of length 3 decides at k = 5, inside the data's first try (k = 0 to 9)
+    data_code, data_length, pilot_code, pilot_length = 0b00011, 5, 0b001, 3
+    data_truth, pilot_truth = 1, 1
+
+    def chip(code, index):
+        return -1 if code >> index & 1 else 1
+
+    dgn = new_block()
+    setup_code(dgn, length=16, sec_data=(data_code, data_length),
+               sec_pilot=(pilot_code, pilot_length))
+    channel_write(dgn, 0, regs.SYNC_CONFIG, make_sync_config(windows=1))
+    start_channel(dgn, 0, make_config(tp=1, start_pullin=True), arm_time=lead_in(dgn))
+    # with i = 2x - y and q = x + 2y on carrier state 0, iw = 5x and ip = 5y, and the pilot
+    # arrives negated, so it is accepted inverted
+    for k in range(60):
+        x = chip(data_code, (data_truth + k) % data_length)
+        y = -chip(pilot_code, (pilot_truth + k) % pilot_length)
+        push(dgn, PERIOD, i=2 * x - y, q=x + 2 * y)
+    dgn.flush()
+    status = channel_read(dgn, 0, regs.CHANNEL_STATUS)[0]
+    assert status & 0x3807 == 0x3800 | regs.TRACK
+    # periods 0 to 58 are processed, so the lane holds the indices of period 59
+    lane = dgn.channels[0].lane
+    assert lane.data_index == (data_truth + 59) % data_length
+    assert lane.pilot_index == (pilot_truth + 59) % pilot_length
