@@ -681,8 +681,8 @@ Hypothesis sums hold no start value. A hypothesis's first close (k below
 L) writes a zero sum and a zero energy instead of adding, so entering NH
 sync or restarting a component sets only the progress and best words.
 Coherent sums are written, not added, by the first period of an interval
-(a first half in pull-in or NH sync), and the data sums by the first of the interval's
-last min(TP, 10) periods.
+(a first half in pull-in or NH sync), and the data sums by the first of
+the interval's last min(TP, 10) periods.
 
 Per-channel flops
 ~~~~~~~~~~~~~~~~~
