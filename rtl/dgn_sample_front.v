@@ -160,16 +160,15 @@ module dgn_sample_front (
   reg  [`DGN_POSITION_W-1:0] frame_position_reg;
   reg  [  `DGN_PERIOD_W-1:0] frame_period_reg;
   reg                        first_frame_reg;
-  reg                        period_end_reg;
   reg                        tic_overrun_reg;
 
-  // The frame registers are the counters. period_end_reg holds the wrap of
-  // the next sample, decided with the code length of the current frame.
-  wire                       new_period = first_frame_reg || period_end_reg;
-  wire [`DGN_POSITION_W-1:0] position_step = frame_position_reg + 1'b1;
-  wire [`DGN_POSITION_W-1:0] position_next = new_period ? {`DGN_POSITION_W{1'b0}} : position_step;
-  wire [  `DGN_POSITION_W:0] position_after = {1'b0, position_next} + 1'b1;
+  // the wrap is decided with the code length in force when the sample is framed
+  wire [  `DGN_POSITION_W:0] position_step = {1'b0, frame_position_reg} + 1'b1;
   wire [  `DGN_POSITION_W:0] period_samples = {1'b0, code_length, 2'b00};
+  wire                       period_end = position_step >= period_samples;
+  wire                       new_period = first_frame_reg || period_end;
+  wire [`DGN_POSITION_W-1:0] position_next =
+      new_period ? {`DGN_POSITION_W{1'b0}} : position_step[`DGN_POSITION_W-1:0];
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -180,7 +179,6 @@ module dgn_sample_front (
       frame_position_reg <= {`DGN_POSITION_W{1'b0}};
       frame_period_reg   <= {`DGN_PERIOD_W{1'b0}};
       first_frame_reg    <= 1'b1;
-      period_end_reg     <= 1'b0;
       tic_overrun_reg    <= 1'b0;
     end else begin
       frame_valid_reg <= blank_valid;
@@ -191,8 +189,7 @@ module dgn_sample_front (
         frame_tic_reg      <= blank_tic && !tic_block;
         frame_position_reg <= position_next;
         first_frame_reg    <= 1'b0;
-        period_end_reg     <= position_after >= period_samples;
-        if (period_end_reg) frame_period_reg <= frame_period_reg + 1'b1;
+        if (period_end) frame_period_reg <= frame_period_reg + 1'b1;
       end
     end
   end

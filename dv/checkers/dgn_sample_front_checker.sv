@@ -148,19 +148,16 @@ module dgn_sample_front_checker #(
   assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_valid |-> $past(pop))
   else $error("frame without a popped sample");
 
-  // frame counters, rederived from the code length of the previous frame
+  // frame counters, rederived with the code length as each frame was formed
   logic                       frame_seen;
-  logic                       wrap_due;
   logic [`DGN_POSITION_W-1:0] last_position;
   logic [  `DGN_PERIOD_W-1:0] last_period;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       frame_seen <= 1'b0;
-      wrap_due   <= 1'b0;
     end else if (frame_valid) begin
       frame_seen    <= 1'b1;
-      wrap_due      <= {1'b0, frame_position} + 1 >= {1'b0, $past(code_length), 2'b00};
       last_position <= frame_position;
       last_period   <= frame_period;
     end
@@ -173,16 +170,17 @@ module dgn_sample_front_checker #(
 
   a_frame_counters :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      frame_valid && frame_seen |-> (wrap_due ?
+      frame_valid && frame_seen |->
+      ({1'b0, last_position} + 1 >= {1'b0, $past(code_length), 2'b00} ?
           frame_position == '0 && frame_period == last_period + 1'b1 :
           frame_position == last_position + 1'b1 && frame_period == last_period))
   else
     $error(
         "frame position %0d period %0d do not follow %0d %0d",
-        frame_position,
-        frame_period,
-        last_position,
-        last_period
+        $sampled(frame_position),
+        $sampled(frame_period),
+        $sampled(last_position),
+        $sampled(last_period)
     );
 
   // configuration answers, a histogram read waits up to three clocks for
