@@ -78,7 +78,9 @@ Each domain has its own reset. Both are asserted asynchronously at the pin
 and released through a synchronizer, so a domain leaves reset on the third
 rising edge of its clock after the pin is released. A port accepts no
 transfer while the logic behind it is in reset. fe_rst_n must stay low for
-at least eight fe_clk cycles, which the flush of the sample FIFO needs. At
+at least eight fe_clk cycles, which the flush of the sample FIFO needs.
+core_rst_n must stay low for at least two fe_clk cycles, so that a sample
+that arrives as it falls is still dropped. At
 power-up both resets must be asserted together, and core_rst_n must stay
 low until fe_rst_n has been low for eight fe_clk cycles, so that the
 flush handshake starts from a known state.

@@ -41,8 +41,6 @@ module dgn_sample_fifo #(
   wire                 core_request_seen;
   wire [POINTER_W-1:0] read_gray_seen;
 
-  // A core reset of any length stops writes at once, so no sample that
-  // arrives during it is written.
   dgn_reset_sync u_core_raw_sync (
       .clk      (fe_clk),
       .rst_in_n (core_rst_raw_n),
@@ -72,9 +70,8 @@ module dgn_sample_fifo #(
       .q    (read_gray_seen)
   );
 
-  wire core_raw_seen = !core_raw_sync_n;
-
   // write side
+  reg core_raw_seen_reg;
   reg [1:0] fe_state_reg;
   reg [1:0] fe_state_next;
   reg [1:0] fe_reset_state;
@@ -89,7 +86,7 @@ module dgn_sample_fifo #(
   wire [POINTER_W-1:0] write_gray_next = write_binary_next ^ (write_binary_next >> 1);
   wire full = write_gray_reg == {~read_gray_seen[POINTER_W-1:POINTER_W-2],
                                  read_gray_seen[POINTER_W-3:0]};
-  wire write_open = (fe_state_reg == FE_RUN) && !core_raw_seen && !core_request_seen;
+  wire write_open = (fe_state_reg == FE_RUN) && !core_raw_seen_reg && !core_request_seen;
   wire write_enable = s_write_valid && write_open && !full;
   wire write_drop = s_write_valid && write_open && full;
 
@@ -119,6 +116,13 @@ module dgn_sample_fifo #(
     fe_state_reg   <= fe_state_new;
     fe_request_reg <= fe_state_new == FE_HOLD;
     fe_ack_reg     <= fe_state_new == FE_ACKED;
+  end
+
+  // The core reset reaches the write enables only through this flop. Its
+  // synchronizer clears asynchronously, and a clear that met a pointer's
+  // edge could move the binary pointer without its Gray copy.
+  always @(posedge fe_clk) begin
+    core_raw_seen_reg <= !core_raw_sync_n;
   end
 
   // write pointer and drop toggle are cleared only under the core's request
@@ -181,6 +185,7 @@ module dgn_sample_fifo #(
   wire fe_trigger = fe_raw_seen || fe_request_seen;
 
   // read side
+  reg core_reset_reg;
   reg [2:0] core_state_reg;
   reg [2:0] core_state_next;
   reg write_zero_reg;
@@ -195,20 +200,20 @@ module dgn_sample_fifo #(
   wire empty = read_gray_reg == write_gray_seen;
   wire [POINTER_W-1:0] read_binary_next = read_binary_reg + 1'b1;
   wire [POINTER_W-1:0] read_gray_next = read_binary_next ^ (read_binary_next >> 1);
-  wire read_run = core_rst_n && (core_state_reg == CORE_RUN) && !fe_trigger;
+  wire read_run = !core_reset_reg && (core_state_reg == CORE_RUN) && !fe_trigger;
   wire read_open = read_run && !skip_reg;
   wire skip_done = read_gray_reg == skip_gray_reg;
   wire skip_step = read_run && skip_reg && !skip_done && !empty;
   wire pop = m_read_ready && m_read_valid;
-  wire read_zero = core_rst_n && (core_state_next == CORE_ZERO);
-  wire events_open = core_rst_n && (core_state_reg != CORE_REQUEST) &&
+  wire read_zero = !core_reset_reg && (core_state_next == CORE_ZERO);
+  wire events_open = !core_reset_reg && (core_state_reg != CORE_REQUEST) &&
       (core_state_reg != CORE_ZERO);
 
   always @* begin
     core_state_next = core_state_reg;
     case (core_state_reg)
       CORE_RUN: if (fe_trigger) core_state_next = CORE_REQUEST;
-      CORE_REQUEST: if (fe_ack_seen && core_rst_n) core_state_next = CORE_ZERO;
+      CORE_REQUEST: if (fe_ack_seen && !core_reset_reg) core_state_next = CORE_ZERO;
       CORE_ZERO: if (write_zero && write_zero_reg) core_state_next = CORE_RELEASE;
       CORE_RELEASE: if (!fe_ack_seen) core_state_next = fe_trigger ? CORE_DONE : CORE_RUN;
       CORE_DONE:
@@ -218,12 +223,17 @@ module dgn_sample_fifo #(
     endcase
   end
 
+  // the read side takes the core reset through a flop too
+  always @(posedge core_clk) begin
+    core_reset_reg <= !core_rst_n;
+  end
+
   // The flush runs on through a core reset, but holds its request there so
   // the read pointer is cleared only out of reset, and starts again only
   // when the front end is in reset too, as at power-up. A core reset alone
   // keeps both pointers, so the front end writes again without a handshake.
   always @(posedge core_clk) begin
-    if (!core_rst_n && fe_raw_seen) begin
+    if (core_reset_reg && fe_raw_seen) begin
       core_state_reg   <= CORE_REQUEST;
       core_request_reg <= 1'b1;
     end else begin
@@ -234,7 +244,7 @@ module dgn_sample_fifo #(
 
   // what was written before a core reset ended is skipped, not read
   always @(posedge core_clk) begin
-    if (!core_rst_n) begin
+    if (core_reset_reg) begin
       skip_reg      <= 1'b1;
       skip_gray_reg <= write_gray_seen;
     end else if (read_zero || (read_run && skip_done)) begin
@@ -245,7 +255,7 @@ module dgn_sample_fifo #(
   always @(posedge core_clk) begin
     write_zero_reg <= write_zero;
     drop_seen_reg  <= drop_toggle_seen;
-    if (!core_rst_n) begin
+    if (core_reset_reg) begin
       drop_event_reg <= 1'b0;
       gap_event_reg  <= 1'b0;
     end else begin

@@ -28,9 +28,14 @@ set_input_delay -clock fe_clk -max [expr 0.50 * $fe_period] $sample_inputs
 set_input_delay -clock fe_clk -min [expr 0.05 * $fe_period] $sample_inputs
 
 # asynchronous inputs
-# Resets and tic_in enter through synchronizers, so their paths are false.
-# They still get delays to the clock that samples them, so that every port
-# is constrained at both limits.
+# The reset pins drive only the asynchronous clears of reset synchronizers
+# and, for fe_rst_n, a two-flop synchronizer of core_clk. tic_in enters a
+# two-flop synchronizer of fe_clk. Their paths are false. Past a reset
+# synchronizer the release is timed from its last flop, and only the
+# assertion goes untimed. The sample FIFO, which keeps its pointers through
+# a core reset, takes that assertion through one flop of each clock. The
+# ports still get delays to the clock that samples them, so that every
+# port is constrained at both limits.
 set fe_async_inputs [get_ports {fe_rst_n tic_in}]
 set core_async_inputs [get_ports core_rst_n]
 set_input_delay -clock fe_clk -max [expr 0.50 * $fe_period] $fe_async_inputs

@@ -76,8 +76,9 @@ module dgn_sample_front_checker #(
       write_enable |-> fe_state == FE_RUN && !core_raw_seen && !core_request_seen)
   else $error("sample fifo written while held");
 
+  // the first edge after the core reset pin falls may still write
   a_no_write_in_core_reset :
-  assert property (@(posedge fe_clk) !core_rst_raw_n |-> !write_enable)
+  assert property (@(posedge fe_clk) !core_rst_raw_n ##1 !core_rst_raw_n |-> !write_enable)
   else $error("sample fifo written while the core reset pin is low");
 
   a_drop_counted :
@@ -99,8 +100,10 @@ module dgn_sample_front_checker #(
   assert property (@(posedge core_clk) skip_step |-> !empty)
   else $error("sample fifo skipped past the write pointer after a core reset");
 
+  // checked from the second edge, since the FIFO's flop of the core reset
+  // holds its power-up value until the first
   a_read_zeroed_under_ack :
-  assert property (@(posedge core_clk) read_zero |-> fe_ack_seen)
+  assert property (@(posedge core_clk) ##1 read_zero |-> fe_ack_seen)
   else $error("read pointer cleared without the front end's acknowledge");
 
   // A peer reset stops reads until the front end has raised and dropped
@@ -336,7 +339,7 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .fe_state          (u_fifo.fe_state_reg),
     .fe_state_new      (u_fifo.fe_state_new),
     .core_request_seen (u_fifo.core_request_seen),
-    .core_raw_seen     (u_fifo.core_raw_seen),
+    .core_raw_seen     (u_fifo.core_raw_seen_reg),
     .pop               (u_fifo.pop),
     .empty             (u_fifo.empty),
     .skip_step         (u_fifo.skip_step),

@@ -57,8 +57,44 @@ module dgn_sample_fifo_formal #(
     if (core_clk && !powered_reg) assume (!core_pin_request);
   end
 
+  // Once low, the core pin stays low over a front-end edge after the one
+  // it may have met as it fell. The marks differ from the fall until then.
+  reg core_fall_mark_reg = 1'b0;
+  reg fe_fall_mark_reg = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (core_pin_reg && !core_pin_request) core_fall_mark_reg <= !core_fall_mark_reg;
+  end
+
+  always @(posedge fe_clk) begin
+    if (!core_pin_reg) fe_fall_mark_reg <= core_fall_mark_reg;
+  end
+
+  always @* begin
+    if (core_clk && !core_pin_reg && core_pin_request)
+      assume ((fe_fall_mark_reg == core_fall_mark_reg) || fe_clk);
+  end
+
   wire fe_rst_n;
   wire core_rst_n;
+
+  // The trace starts after one edge of each clock in the power-up reset, so
+  // the FIFO's own flops of the core reset start set.
+  reg fe_edge_seen_reg = 1'b0;
+  reg core_edge_seen_reg = 1'b0;
+
+  always @(posedge fe_clk) begin
+    fe_edge_seen_reg <= 1'b1;
+  end
+
+  always @(posedge core_clk) begin
+    core_edge_seen_reg <= 1'b1;
+  end
+
+  always @* begin
+    if (!fe_edge_seen_reg) assume (u_fifo.core_raw_seen_reg);
+    if (!core_edge_seen_reg) assume (u_fifo.core_reset_reg);
+  end
 
   dgn_reset_sync u_fe_reset_sync (
       .clk      (fe_clk),
@@ -71,6 +107,15 @@ module dgn_sample_fifo_formal #(
       .rst_in_n (core_pin_reg),
       .rst_out_n(core_rst_n)
   );
+
+`ifdef SAMPLE_HAZARD
+  // The core pin falls at the end of a step with a core edge. A flop whose
+  // input logic the falling net reaches may miss the fall at an edge of
+  // that step (dgn_sample_fifo_hazard.tcl).
+  wire core_pin_falls = core_clk && core_pin_reg && !core_pin_request;
+  (* keep *) wire hazard_fe = core_pin_falls && u_fifo.core_raw_sync_n;
+  (* keep *) wire hazard_core = core_pin_falls && core_rst_n;
+`endif
 
   // writer, two marked words among plain ones
   reg sent_a_reg = 1'b0;
@@ -100,10 +145,11 @@ module dgn_sample_fifo_formal #(
       .gap_event     ()
   );
 
+  // a word taken while the core is in reset is discarded, not read
   wire written = u_fifo.write_enable;
   wire write_a = written && (word == WORD_A);
   wire write_b = written && (word == WORD_B);
-  wire pop = read_valid && read_ready;
+  wire pop = read_valid && read_ready && core_rst_n;
 
   // reset activity as each domain sees it
   wire fe_activity = !fe_pin_reg || !fe_rst_n || !core_pin_reg || !core_rst_n;
@@ -232,8 +278,14 @@ module dgn_sample_fifo_formal #(
 `endif
 
 `ifdef SAMPLE_POINTERS
-  // no read or skip while empty, no write while full or in a core reset,
-  // pointers cleared only under the handshake
+  reg core_pin_at_fe_reg = 1'b0;
+
+  always @(posedge fe_clk) begin
+    core_pin_at_fe_reg <= core_pin_reg;
+  end
+
+  // no read or skip while empty, no write while full or after the first
+  // front-end edge of a core reset, pointers cleared only under the handshake
   always @* begin
     if (core_clk && core_rst_n) assert (!(pop && u_fifo.empty));
     if (core_clk) assert (!(u_fifo.skip_step && u_fifo.empty));
@@ -242,7 +294,7 @@ module dgn_sample_fifo_formal #(
 
   always @* begin
     if (fe_clk && fe_rst_n) assert (!(written && u_fifo.full));
-    if (fe_clk) assert (!(written && !core_pin_reg));
+    if (fe_clk) assert (!(written && !core_pin_reg && !core_pin_at_fe_reg));
     if (fe_clk) assert (!((u_fifo.fe_state_new == FE_ACKED) && !u_fifo.core_request_seen));
   end
 `endif

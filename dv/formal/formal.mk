@@ -12,6 +12,7 @@ FORMAL_PROOFS := \
   sample_fifo:pointers \
   sample_fifo:reach_flush \
   sample_fifo:reach_order \
+  sample_fifo:hazard \
   out_path:prove \
   out_path:cover \
   lane:slots \

@@ -66,8 +66,9 @@ if {[llength $fe_inputs] > 0} {
   set_input_delay -clock fe_clk -min [expr 0.05 * $fe_period] $fe_inputs
 }
 
-# The raw resets and tic_in enter through synchronizers, so their paths
-# are false. They keep their delays so that every port has both limits.
+# core_rst_raw_n clears a reset synchronizer whose output only one flop
+# takes, and fe_rst_raw_n and tic_in enter two-flop synchronizers, so their
+# paths are false. They keep their delays so that every port has both limits.
 if {[llength $asynchronous_inputs] > 0} {
   set_false_path -from $asynchronous_inputs
 }
