@@ -402,17 +402,17 @@ and the reset is no longer seen.
 A core reset alone starts no flush, because a handshake costs about five
 fe_clk edges after the reset ends and the interface allows three. The
 front end sees the raw core reset through a reset synchronizer and one
-more flop, so a write is still possible on the first fe_clk edge after
-the pin falls, and writes resume on the fourth edge after it rises. The
-read side also takes the core reset through a flop of its own. Neither side lets an asynchronous clear
-reach a pointer or its enable, because a clear that falls in the setup
-window of the pointer's edge could update the binary copy and not the
-Gray one. The core's synchronizers and flush state run on through its
-reset. At the end of the reset the core takes the write pointer it sees
-and steps its read pointer up to it, one entry a clock, before reads
-open, so what was written before the reset is skipped and the front end
-only ever sees the read pointer count. A sample written as the reset
-falls is skipped with the rest if the pin stays low for two fe_clk
+more flop, so a write is still possible on the first fe_clk edge after the
+pin falls, and writes resume on the fourth edge after it rises. The read
+side also takes the core reset through a flop of its own. Neither side
+lets an asynchronous clear reach a pointer or its enable, because a clear
+that falls in the setup window of the pointer's edge could update the
+binary copy and not the Gray one. The core's synchronizers and flush state
+run on through its reset. At the end of the reset the core takes the write
+pointer it sees and steps its read pointer up to it, one entry a clock,
+before reads open, so what was written before the reset is skipped and the
+front end only ever sees the read pointer count. A sample written as the
+reset falls is skipped with the rest if the pin stays low for two fe_clk
 cycles, which the interface requires. The flush starts again in a core
 reset only when the front-end reset is seen too, as at power-up.
 
