@@ -76,8 +76,9 @@ module dgn_sample_front_checker #(
       write_enable |-> fe_state == FE_RUN && !core_raw_seen && !core_request_seen)
   else $error("sample fifo written while held");
 
+  // the first edge after the core reset pin falls may still write
   a_no_write_in_core_reset :
-  assert property (@(posedge fe_clk) !core_rst_raw_n |-> !write_enable)
+  assert property (@(posedge fe_clk) !core_rst_raw_n ##1 !core_rst_raw_n |-> !write_enable)
   else $error("sample fifo written while the core reset pin is low");
 
   a_drop_counted :
@@ -99,8 +100,10 @@ module dgn_sample_front_checker #(
   assert property (@(posedge core_clk) skip_step |-> !empty)
   else $error("sample fifo skipped past the write pointer after a core reset");
 
+  // checked from the second edge, since the FIFO's flop of the core reset
+  // holds its power-up value until the first
   a_read_zeroed_under_ack :
-  assert property (@(posedge core_clk) read_zero |-> fe_ack_seen)
+  assert property (@(posedge core_clk) ##1 read_zero |-> fe_ack_seen)
   else $error("read pointer cleared without the front end's acknowledge");
 
   // A peer reset stops reads until the front end has raised and dropped
@@ -148,19 +151,16 @@ module dgn_sample_front_checker #(
   assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_valid |-> $past(pop))
   else $error("frame without a popped sample");
 
-  // frame counters, rederived from the code length of the previous frame
+  // frame counters, rederived with the code length as each frame was formed
   logic                       frame_seen;
-  logic                       wrap_due;
   logic [`DGN_POSITION_W-1:0] last_position;
   logic [  `DGN_PERIOD_W-1:0] last_period;
 
   always_ff @(posedge core_clk) begin
     if (!core_rst_n) begin
       frame_seen <= 1'b0;
-      wrap_due   <= 1'b0;
     end else if (frame_valid) begin
       frame_seen    <= 1'b1;
-      wrap_due      <= {1'b0, frame_position} + 1 >= {1'b0, $past(code_length), 2'b00};
       last_position <= frame_position;
       last_period   <= frame_period;
     end
@@ -173,16 +173,17 @@ module dgn_sample_front_checker #(
 
   a_frame_counters :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      frame_valid && frame_seen |-> (wrap_due ?
+      frame_valid && frame_seen |->
+      ({1'b0, last_position} + 1 >= {1'b0, $past(code_length), 2'b00} ?
           frame_position == '0 && frame_period == last_period + 1'b1 :
           frame_position == last_position + 1'b1 && frame_period == last_period))
   else
     $error(
         "frame position %0d period %0d do not follow %0d %0d",
-        frame_position,
-        frame_period,
-        last_position,
-        last_period
+        $sampled(frame_position),
+        $sampled(frame_period),
+        $sampled(last_position),
+        $sampled(last_period)
     );
 
   // configuration answers, a histogram read waits up to three clocks for
@@ -338,7 +339,7 @@ bind dgn_sample_front dgn_sample_front_checker u_sample_front_checker (
     .fe_state          (u_fifo.fe_state_reg),
     .fe_state_new      (u_fifo.fe_state_new),
     .core_request_seen (u_fifo.core_request_seen),
-    .core_raw_seen     (u_fifo.core_raw_seen),
+    .core_raw_seen     (u_fifo.core_raw_seen_reg),
     .pop               (u_fifo.pop),
     .empty             (u_fifo.empty),
     .skip_step         (u_fifo.skip_step),
