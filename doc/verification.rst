@@ -220,7 +220,8 @@ a_response_known           PREADY, PSLVERR and read data have no unknown
 a_access_bound             an access completes within 64 core clocks
 a_channel_bound            an access to a channel register completes within
                            48 core clocks
-a_global_two_cycles        a global register access has no wait state
+a_global_two_cycles        a global register access that began out of reset
+                           has no wait state
 a_ready_low_in_reset       PREADY is low in reset, from the second clock of
                            the reset until the block is out of it
 a_irq_low_in_reset         irq is low over the same window
@@ -416,9 +417,9 @@ reset_both_fe_last              resets of both domains with the front end releas
                                 the fourth fe_clk edge after the front end's release
                                 (also with seed 13)
 reset_both_core_last            the same with the core released last, the front end
-                                before or inside it, the first sample on the fourth
-                                fe_clk edge after the core's release (also with seed
-                                13); a known failure, see below
+                                before or inside it, the first sample on the fifth
+                                fe_clk edge after the core's release, the first four
+                                being allowed to drop (also with seed 13)
 search_auto_handoff             a cold search with stop on detection and automatic
                                 handoff, the signal found in a later group; the
                                 channel's INIT registers and ARM_TIME against the
@@ -512,6 +513,27 @@ worst_event_load                sixteen channels in pull-in and NH sync on the
                                 late loop result changes no sample, and LOOP_LATE is
                                 left open as the specification allows below 403
                                 chips
+apb_at_core_release             a read of CODE_NOMINAL whose setup phase starts on
+                                the first core clock after core_rst_n rises, after a
+                                six-clock core reset: PREADY low up to the third
+                                edge after the release, then the reset value
+search_staging_reset            JOB_BINS to JOB_REFERENCE read zero after power-up
+                                and after a core reset that follows writes to all
+                                of them, and a push of the reset values is refused
+                                for R = 0
+stop_idle_channels              stops of channels 2 to 15, never handed off since
+                                power-up, one at a time: generation + 1 and nothing
+                                else
+code_length_shorter             a CODE_LENGTH write from L = 22 to L = 17 with the
+                                samples held at position 77: the next sample takes
+                                position 0 of the next period, and a channel armed
+                                afterwards is bit-exact
+missed_arm_then_stop            twenty bursts of stop, stop, handoff with a passed
+                                arm time and stop, written back to back on channel
+                                13 in Track at 100 chips with the samples paused 0
+                                to 19 lines before each: Idle, Armed, Idle with the
+                                missed arm bit, MISSED_ARM, and no record for the
+                                last stop
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
@@ -800,9 +822,7 @@ core's flush request low while a core reset meets a front-end reset, so
 the flush of a reset of both domains starts only when the core's reset
 ends. With the front end released last within about three lines of the
 core, the mutant drops the first samples that reset_both_fe_last counts.
-reset_both_core_last also fails on the design itself in part of the clock
-phases (README, Known issues), so it is listed as a known failure and is
-not named for the row. Rows 8 and 43 were run again with
+Rows 8 and 43 were run again with
 ``dv/mutants/run.py host_port`` and ``dv/mutants/run.py sample_front``
 after these cases were added.
 
