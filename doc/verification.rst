@@ -512,6 +512,28 @@ worst_event_load                sixteen channels in pull-in and NH sync on the
                                 late loop result changes no sample, and LOOP_LATE is
                                 left open as the specification allows below 403
                                 chips
+lock_loss_fallback_record       a channel in Track on a 300-chip code with the
+                                code-only fallback locks, then loses its signal and
+                                its lock after two misses; the fallback's status
+                                record is the only one after the locked record
+fallback_drops_period           the same with a correlation and a status record of
+                                every period; the period under way when the
+                                fallback is decided gives no record and no loop job
+mode_change_stale_job           a mode change 16 lines after an epoch whose loop
+                                job is still running, on a 300-chip code with a
+                                second-order code loop; the job is discarded, so
+                                the mode change record keeps the rates before it
+                                and the later rates leave it out
+pullin_last_job_late            four channels on a 32-chip code arm on one sample,
+                                so their last pull-in jobs queue at one epoch; the
+                                first NH sync Costas job of each uses the whole
+                                period, with no DUMP_OVERRUN or LOOP_LATE
+nh_inversion_data_try           four channels on one signal, a 128-chip code and
+                                secondary codes of 5 (data) and 4 (pilot) chips,
+                                one of them armed half a cycle off so that its
+                                pilot is accepted inverted inside the data's first
+                                try; a TIC shows every channel on the signal's
+                                data index
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
