@@ -595,9 +595,13 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
        because the loop processor checks a job against the generation set
        by its own INIT and RESUME jobs.
      - medium
-     - None in the sequencer; the loop processor could compare each job
-       with the generation flops, which the engine already reads.
-     - none
+     - The loop processor compares each loop job with the sequencer's
+       generation flops of its channel, which the engine already reads. The
+       integrators and the lock row are written after a commit step, and a
+       job whose channel has moved before that step writes no state row
+       and sends no outputs.
+     - mode_change_stale_job, loop_seed1 and loop_seed2 (generation moves
+       while jobs wait or run)
    * - R8
      - A host access in the middle of a stream would leave the stream
        without its next word.
