@@ -253,6 +253,17 @@ class Dgn:
                                                    self.code_setup()))
             self._engine_actions()
 
+    def jobs_ended(self):
+        """The samples are held until the loop jobs of every dump so far have ended.
+
+        A fallback decided by the job of a channel's latest epoch then takes effect before
+        the channel's next period begins, so that period's dumps are kept. The scenario
+        must hold the samples for longer than the design takes for the dump and its job.
+        """
+        self.flush()
+        for channel in self.channels:
+            channel.jobs_ended()
+
     def reacquisition_start(self, channel, period):
         """The channel's next reacquisition job takes its first capture in the given period.
 

@@ -198,6 +198,12 @@ class Channel:
         self.mode = config.track_mode
         return self._enter(TRACK, None, *self.pending_rates(), irq)
 
+    def jobs_ended(self):
+        """The samples are held behind the latest epoch until its job has ended, so a
+        fallback that the job decided comes before the next period, whose dumps are kept."""
+        if self.lane is not None and self.skip_period and not self.lane.period_open:
+            self.skip_period = False
+
     def rate_write(self, code_rate):
         """RATE_CODE; the written rates are the latest, so the next status record shows them."""
         if self.lane is not None:
@@ -282,7 +288,8 @@ class Channel:
     def _fallback(self, period, irq=0):
         """Loss of lock or failed synchronization at the job of a dump.
 
-        The job ends after the next period has begun, so that period's dumps are dropped.
+        The job is taken to end after the next period has begun, so that period's dumps
+        are dropped unless jobs_ended() is called before it begins.
         """
         fallback = PullinConfig(self.regs[PULLIN_CONFIG]).fallback
         if fallback == FALLBACK_REACQUIRE and self.state == NH_SYNC:

@@ -308,6 +308,62 @@ def test_fallback_drops_the_period_under_way():
     assert periods[2][0] == decided + 2
 
 
+def _fallback_periods(extra, held):
+    """Correlation periods by generation of a channel that loses lock at the epoch of
+    period 4, with `extra` samples of period 5 processed before jobs_ended() when held."""
+    dgn = new_block()
+    setup_code(dgn, length=16)
+    channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2, misses=1))
+    channel_write(dgn, 0, regs.PULLIN_CONFIG,
+                  make_pullin_config(fallback=regs.FALLBACK_CODE_ONLY))
+    start_channel(dgn, 0, make_config(tp=1, loop=True, records=True), arm_time=lead_in(dgn))
+    push(dgn, 3 * PERIOD, i=0, q=3)
+    push(dgn, PERIOD, i=3, q=0)
+    push(dgn, LOOK_AHEAD + extra, i=0, q=3)
+    if held:
+        dgn.jobs_ended()
+    push(dgn, 4 * PERIOD - LOOK_AHEAD - extra, i=0, q=3)
+    records = [r for r in dgn.records() if r.source == 0]
+    fallback = [r for r in by_type(records, regs.RECORD_STATUS) if r.words[0] >> 4 & 0xF == 2]
+    assert [r.words[0] >> 16 for r in fallback[:1]] == [4]
+    periods = {}
+    for record in by_type(records, regs.RECORD_CORRELATION):
+        periods.setdefault(record.words[1] >> 8 & 0xF, []).append(record.words[0] >> 16)
+    return periods
+
+
+def test_fallback_before_the_next_period_keeps_it():
+    # held behind the deciding epoch, the next period begins after the fallback
+    periods = _fallback_periods(0, held=True)
+    assert periods[1][-1] == 4
+    assert periods[2][:3] == [5, 6, 7]
+
+    # one processed sample of period 5 puts the fallback inside it, as without the hold
+    for extra, held in ((1, True), (0, False)):
+        periods = _fallback_periods(extra, held)
+        assert periods[1][-1] == 4
+        assert periods[2][:2] == [6, 7]
+
+
+def test_mode_change_before_the_next_period_keeps_it():
+    for extra, first in ((0, 3), (1, 4)):
+        dgn = new_block()
+        setup_code(dgn, length=16)
+        start_channel(dgn, 0, make_config(tp=1, records=True), arm_time=lead_in(dgn))
+        # the epoch of period 2 is the latest processed sample when extra is 0
+        push(dgn, 2 * PERIOD + LOOK_AHEAD + extra)
+        dgn.flush()
+        assert dgn.channels[0].lane.since_epoch == extra
+        assert not channel_write(dgn, 0, regs.COMMAND, regs.COMMAND_MODE)
+        push(dgn, 3 * PERIOD)
+        correlation = [r for r in by_type(dgn.records(), regs.RECORD_CORRELATION)
+                       if r.source == 0]
+        generations = [r.words[1] >> 8 & 0xF for r in correlation]
+        periods = [r.words[0] >> 16 for r in correlation]
+        assert periods[generations.index(2) - 1] == 2
+        assert periods[generations.index(2)] == first
+
+
 def _in_flight_scene(extra, job_samples):
     """A tracking channel whose epoch at sample 254 is processed, then `extra` samples more,
     then a mode change; returns the channel and its state before that epoch's job."""
