@@ -556,6 +556,15 @@ nh_inversion_data_try           four channels on one signal, a 128-chip code and
                                 pilot is accepted inverted inside the data's first
                                 try; a TIC shows every channel on the signal's
                                 data index
+mode_change_before_period       a mode change of a channel in Track on a 300-chip
+                                code, with a correlation and a status record of
+                                every period, while the samples are held behind an
+                                epoch for a quarter period, so the next period
+                                begins after the change and gives the first records
+                                of the new generation
+fallback_before_period          the same with a code-only fallback on a lock loss,
+                                decided by the job of an epoch behind which the
+                                samples are held
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
