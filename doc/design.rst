@@ -646,7 +646,7 @@ Words    Fields                      Writer
          seen, pending loop job and
          its type, move due,
          pending HALF_DUMP, SPACING
-         or STOP
+         or STOP, epoch seen
 19       [15:0] jobs since the       processor
          periodic record, [31:16]
          soft symbol records in
@@ -675,6 +675,9 @@ Words    Fields                      Writer
          DGN_SUM_* order
 44-47    first-half prompts PI, PQ,  processor
          DI, DQ
+48       [31:16] period and [15:0]   processor
+         position of the latest
+         full dump's epoch
 64-103   pilot hypotheses j = 0 to   processor
          19, row 32 + j = {energy,
          sum}
@@ -692,6 +695,8 @@ read, except words 16 to 19 (status, active CONFIG, positions and counts),
 which the prologue of every event reads. A sweep after reset clears rows 8
 and 9 of every channel, one row a clock, and ends 32 clocks after reset,
 before the first event is taken. A CHANNEL_STATUS read waits for the sweep.
+Word 48 can be read before its first write, and its value is then
+ignored because the epoch seen bit is clear.
 
 Hypothesis sums hold no start value. A hypothesis's first close (k below
 L) writes a zero sum and a zero energy instead of adding, so entering NH
@@ -845,6 +850,19 @@ marked taken at the next dump, and the move to Track is noted at the dump
 where both components are taken, after its Costas job. Entering Pull-in with both
 pull-in counts at 0 writes the Pull-in and the NH sync records at once and
 leaves the half dumps off.
+
+A fallback or mode change drops the dumps of the period under way only
+when that period has begun. Every full dump writes the period and
+position of its epoch to word 48 and sets the epoch seen bit, and the
+fallback or mode change reads the word and compares it with the frame
+bus. The period has begun when the frame has moved past that epoch, or
+when the channel has had no full dump since it started. The skip bit is
+then set, and it drops the next full dump of the new generation and any
+half dump before it. Otherwise the period after the epoch begins under
+the new generation and its dump is the first of the new state. Note
+that the frame bus shows a sample from the start of its frame, a few
+clocks before the lane processes it, so a fallback or mode change handled
+in those clocks drops the period.
 
 Streams
 ~~~~~~~

@@ -7,6 +7,7 @@ module dgn_chan_seq #(
     input wire                         clk,
     input wire                         rst_n,
     input wire [`DGN_PERIOD_LOW_W-1:0] s_frame_period,
+    input wire [  `DGN_POSITION_W-1:0] s_frame_position,
 
     input wire [       `DGN_SEC_W-1:0] sec_data,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
@@ -387,6 +388,7 @@ module dgn_chan_seq #(
       .clk                (clk),
       .rst_n              (rst_n),
       .frame_period       (s_frame_period),
+      .frame_position     (s_frame_position),
       .sec_data           (sec_data),
       .sec_data_length    (sec_data_length),
       .sec_pilot          (sec_pilot),

@@ -31,6 +31,7 @@
 `define SEQ_W_ENERGIES 7'd28
 `define SEQ_W_SUMS 7'd32
 `define SEQ_W_HALF 7'd44
+`define SEQ_W_EPOCH 7'd48
 
 // rows
 `define SEQ_ROW_W 6
@@ -60,6 +61,7 @@
 `define SEQ_POS_HALF_PENDING 23
 `define SEQ_POS_SPACING_PENDING 24
 `define SEQ_POS_STOP_PENDING 25
+`define SEQ_POS_EPOCH_SEEN 26
 
 `define SEQ_MOVE_NONE 2'd0
 `define SEQ_MOVE_NH_SYNC 2'd1

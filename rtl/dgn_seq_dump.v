@@ -11,6 +11,7 @@ module dgn_seq_dump #(
     output wire [   `SEQ_CONTEXT_W-1:0] work_next,
     output wire [   `SEQ_CONTROL_W-1:0] control,
     input  wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
+    input  wire [  `DGN_POSITION_W-1:0] frame_position,
     input  wire [       `DGN_SEC_W-1:0] sec_data,
     input  wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input  wire [       `DGN_SEC_W-1:0] sec_pilot,
@@ -168,7 +169,13 @@ module dgn_seq_dump #(
       S_DUMP_CHECK: begin
         step_next  = S_WRITE_BACK;
         index_next = 5'd0;
-        if (!dump_half) positions_next[`SEQ_POS_HALF_SEEN] = 1'b0;
+
+        // epoch of the latest full dump
+        if (!dump_half) begin
+          positions_next[`SEQ_POS_HALF_SEEN] = 1'b0;
+          positions_next[`SEQ_POS_EPOCH_SEEN] = 1'b1;
+          write_word(`SEQ_W_EPOCH, {dump_period, dump_position});
+        end
 
         // the lane stops its half dumps only when the result of the last pull-in job reaches
         // it, so a half dump taken while that move is noted, or in NH sync, is kept and added

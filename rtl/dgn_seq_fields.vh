@@ -145,6 +145,11 @@ wire [5:0] hypothesis_first = component_reg ? `SEQ_ROW_DATA_FIRST : `SEQ_ROW_PIL
 wire [31:0] prompt = dump_sum;
 wire [4:0] phase_wrapped = (phase_reg == code_length - 5'd1) ? 5'd0 : phase_reg + 5'd1;
 
+// the period after the latest epoch has begun once the frame has moved past that epoch,
+// whose word was read in the step before
+wire period_begun = !positions_reg[`SEQ_POS_EPOCH_SEEN] ||
+    (word != {frame_period, frame_position});
+
 // shift and clamp of a closed window
 wire signed [31:0] close_shifted = $signed(close_sum_reg) >>> sync_shift;
 wire close_high = (close_shifted > 32'sd32767);

@@ -12,6 +12,7 @@ module dgn_seq_flow #(
     output wire [   `SEQ_CONTEXT_W-1:0] work_next,
     output wire [   `SEQ_CONTROL_W-1:0] control,
     input  wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
+    input  wire [  `DGN_POSITION_W-1:0] frame_position,
     input  wire [       `DGN_SEC_W-1:0] sec_data,
     input  wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input  wire [       `DGN_SEC_W-1:0] sec_pilot,
@@ -206,7 +207,12 @@ module dgn_seq_flow #(
               step_next = S_ARM_CONFIG;
             end
             `DGN_COMMAND_STOP: step_next = S_STOP;
-            `DGN_COMMAND_MODE: step_next = running ? S_MODE : S_FINISH;
+            `DGN_COMMAND_MODE: begin
+              if (running) begin
+                read_word(`SEQ_W_EPOCH);
+                step_next = S_MODE;
+              end
+            end
             default: step_next = S_FINISH;
           endcase
         end
@@ -308,6 +314,7 @@ module dgn_seq_flow #(
       end
 
       S_MODE: begin
+        positions_next[`SEQ_POS_SKIP] = period_begun;
         read_word(`SEQ_W_CONFIG);
         step_next = S_MODE_CONFIG;
       end
@@ -318,7 +325,8 @@ module dgn_seq_flow #(
         advance_generation(next_generation);
         drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         positions_next = 32'd0;
-        positions_next[`SEQ_POS_SKIP] = 1'b1;
+        positions_next[`SEQ_POS_SKIP] = positions_reg[`SEQ_POS_SKIP];
+        positions_next[`SEQ_POS_EPOCH_SEEN] = positions_reg[`SEQ_POS_EPOCH_SEEN];
         counts_next[31:16] = 16'd0;
         read_word(`SEQ_W_LATEST_CARRIER);
         step_next = S_MODE_RATES;

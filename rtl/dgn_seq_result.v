@@ -11,6 +11,7 @@ module dgn_seq_result #(
     output wire [   `SEQ_CONTEXT_W-1:0] work_next,
     output wire [   `SEQ_CONTROL_W-1:0] control,
     input  wire [`DGN_PERIOD_LOW_W-1:0] frame_period,
+    input  wire [  `DGN_POSITION_W-1:0] frame_position,
     input  wire [       `DGN_SEC_W-1:0] sec_data,
     input  wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input  wire [       `DGN_SEC_W-1:0] sec_pilot,
@@ -118,13 +119,20 @@ module dgn_seq_result #(
             counts_next[31:16] = 16'd0;
             status_record(event_channel, S_WRITE_BACK, 1'b1);
           end
-          `SEQ_MOVE_FALLBACK: step_next = S_FALLBACK;
+          `SEQ_MOVE_FALLBACK: begin
+            read_word(`SEQ_W_EPOCH);
+            step_next = S_FALLBACK;
+          end
           default: begin
             // a loss of lock is shown by the fallback's own record
             if ((state == `DGN_STATE_TRACK) && result_lock_change) begin
               lock_event_next = 1'b1;
-              if (result_lock) status_record(event_channel, S_WRITE_BACK, 1'b0);
-              else step_next = S_FALLBACK;
+              if (result_lock) begin
+                status_record(event_channel, S_WRITE_BACK, 1'b0);
+              end else begin
+                read_word(`SEQ_W_EPOCH);
+                step_next = S_FALLBACK;
+              end
             end
           end
         endcase
@@ -132,6 +140,7 @@ module dgn_seq_result #(
 
       // fallback on loss of lock or failed synchronization
       S_FALLBACK: begin
+        positions_next[`SEQ_POS_SKIP] = period_begun;
         read_word(`SEQ_W_PULLIN_CONFIG);
         step_next = S_FALLBACK_CONFIG;
       end
@@ -144,7 +153,8 @@ module dgn_seq_result #(
         advance_generation(next_generation);
         drop_lock(status_reg[`SEQ_STATUS_LOCK]);
         positions_next = 32'd0;
-        positions_next[`SEQ_POS_SKIP] = 1'b1;
+        positions_next[`SEQ_POS_SKIP] = positions_reg[`SEQ_POS_SKIP];
+        positions_next[`SEQ_POS_EPOCH_SEEN] = positions_reg[`SEQ_POS_EPOCH_SEEN];
         counts_next[31:16] = 16'd0;
         flag_next = 1'b0;
         step_next = S_FALLBACK_OP;

@@ -305,6 +305,7 @@ module dgn_top #(
       .clk                  (core_clk),
       .rst_n                (core_rst_sync_n),
       .s_frame_period       (frame_period[`DGN_PERIOD_LOW_W-1:0]),
+      .s_frame_position     (frame_position),
       .sec_data             (sec_data),
       .sec_data_length      (sec_data_length),
       .sec_pilot            (sec_pilot),

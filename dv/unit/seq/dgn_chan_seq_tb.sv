@@ -27,6 +27,7 @@ module dgn_chan_seq_tb;
 
   // dut ports
   logic [`DGN_PERIOD_LOW_W-1:0] frame_period = '0;
+  logic [`DGN_POSITION_W-1:0] frame_position;
   logic cfg_valid = 1'b0;
   logic cfg_write = 1'b0;
   logic [`DGN_ADDR_W-1:0] cfg_addr = '0;
@@ -107,6 +108,7 @@ module dgn_chan_seq_tb;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s_frame_period        (frame_period),
+      .s_frame_position      (frame_position),
       .sec_data              (SecData),
       .sec_data_length       (5'd10),
       .sec_pilot             (SecPilot),
@@ -212,10 +214,11 @@ module dgn_chan_seq_tb;
     if (error) fail($sformatf("write of channel %0d offset %0h refused", channel, offset));
   endtask
 
-  // frame period count
+  // frame time
   int epoch_time = 0;
   int period_clocks = 40 * CodeLength;
   int period_count = 0;
+  assign frame_position = 16'(epoch_time / 10);
 
   // lanes: one dump bank per channel, delivered in order
   logic running[Channels];
