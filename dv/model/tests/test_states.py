@@ -286,7 +286,7 @@ def test_mode_change_sends_the_new_spacing_to_the_lane():
     assert correlations[4, 16] != correlations[4, 4]
 
 
-def test_fallback_drops_the_period_under_way():
+def _channel_losing_lock():
     dgn = new_block()
     setup_code(dgn, length=16)
     channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2, misses=1))
@@ -295,14 +295,24 @@ def test_fallback_drops_the_period_under_way():
     start_channel(dgn, 0, make_config(tp=1, loop=True, records=True), arm_time=lead_in(dgn))
     push(dgn, 3 * PERIOD, i=0, q=3)
     push(dgn, PERIOD, i=3, q=0)
-    push(dgn, 3 * PERIOD, i=0, q=3)
+    return dgn
+
+
+def _generation_periods(dgn):
     records = [r for r in dgn.records() if r.source == 0]
     fallback = [r for r in by_type(records, regs.RECORD_STATUS) if r.words[0] >> 4 & 0xF == 2]
-    assert len(fallback) == 1
-    decided = fallback[0].words[0] >> 16
     periods = {}
     for record in by_type(records, regs.RECORD_CORRELATION):
         periods.setdefault(record.words[1] >> 8 & 0xF, []).append(record.words[0] >> 16)
+    return fallback, periods
+
+
+def test_fallback_drops_the_period_under_way():
+    dgn = _channel_losing_lock()
+    push(dgn, 3 * PERIOD, i=0, q=3)
+    fallback, periods = _generation_periods(dgn)
+    assert len(fallback) == 1
+    decided = fallback[0].words[0] >> 16
     # the period ending at decided + 1 was under way and gives nothing
     assert periods[1][-1] == decided
     assert periods[2][0] == decided + 2
@@ -311,24 +321,13 @@ def test_fallback_drops_the_period_under_way():
 def _fallback_periods(extra, held):
     """Correlation periods by generation of a channel that loses lock at the epoch of
     period 4, with `extra` samples of period 5 processed before jobs_ended() when held."""
-    dgn = new_block()
-    setup_code(dgn, length=16)
-    channel_write(dgn, 0, regs.LOCK_CONFIG, make_lock_config(threshold=2048, hits=2, misses=1))
-    channel_write(dgn, 0, regs.PULLIN_CONFIG,
-                  make_pullin_config(fallback=regs.FALLBACK_CODE_ONLY))
-    start_channel(dgn, 0, make_config(tp=1, loop=True, records=True), arm_time=lead_in(dgn))
-    push(dgn, 3 * PERIOD, i=0, q=3)
-    push(dgn, PERIOD, i=3, q=0)
+    dgn = _channel_losing_lock()
     push(dgn, LOOK_AHEAD + extra, i=0, q=3)
     if held:
         dgn.jobs_ended()
     push(dgn, 4 * PERIOD - LOOK_AHEAD - extra, i=0, q=3)
-    records = [r for r in dgn.records() if r.source == 0]
-    fallback = [r for r in by_type(records, regs.RECORD_STATUS) if r.words[0] >> 4 & 0xF == 2]
+    fallback, periods = _generation_periods(dgn)
     assert [r.words[0] >> 16 for r in fallback[:1]] == [4]
-    periods = {}
-    for record in by_type(records, regs.RECORD_CORRELATION):
-        periods.setdefault(record.words[1] >> 8 & 0xF, []).append(record.words[0] >> 16)
     return periods
 
 

@@ -507,14 +507,16 @@ class Case:
             % (len(self.lines), self.allow_drops, self.reader_mode, self.seed))
 
 
-def random_signal(rng, length=1023, short_cycle=1000, doppler=None):
+def random_signal(rng, length=1023, short_cycle=1000, doppler=None, doppler_limit=4000,
+                  symbol_count=8):
     from dgnmodel.signal import Signal
     return Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
                   length=length, short_cycle=short_cycle, code_phase=rng.uniform(0, length),
-                  doppler=rng.uniform(-4000, 4000) if doppler is None else doppler,
+                  doppler=rng.uniform(-doppler_limit, doppler_limit) if doppler is None
+                  else doppler,
                   carrier_phase=rng.random(), data_index=rng.randrange(10),
                   pilot_index=rng.randrange(20),
-                  symbols=[rng.choice((-1, 1)) for _ in range(8)])
+                  symbols=[rng.choice((-1, 1)) for _ in range(symbol_count)])
 
 
 def command(case, channel, code, outcome=False):
@@ -557,6 +559,34 @@ def hand_off(case, channel, satellite, earliest, config, status_interval=0, coef
                             coefficients, block_offset, doppler_error)
     command(case, channel, HANDOFF)
     return start
+
+
+def short_code_signal(case, length, short_cycle):
+    case.idle(30)
+    case.setup_codes(length=length, short_cycle=short_cycle)
+    return random_signal(case.rng, length, short_cycle, doppler_limit=300, symbol_count=80)
+
+
+def track_until_locked(case, channel, satellite, samples, cn0, records, status_interval=0):
+    from dgnmodel.signal import carrier_rate_word
+    case.write_channel(channel, CARRIER_AIDING, carrier_rate_word(satellite.doppler),
+                       expect_error=False)
+    case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
+    setup = loop_gains(samples, tp=1, pll_hz=50.0) + (
+        (PULLIN_CONFIG, pullin_value(0, 0, fallback=FALLBACK_CODE_ONLY)),
+        (LOCK_CONFIG, lock_value(2048, 2, 2)),
+    )
+    config = config_value(spacing=8, tp=1, records=records, loop=1, carrier_aided=1)
+    hand_off(case, channel, satellite, samples + 500, config, status_interval=status_interval,
+             coefficients=setup)
+
+    model = case.model.channels[channel]
+    for _ in range(40):
+        case.run_periods(1, [satellite], cn0)
+        if case.state(channel) == TRACK and model.lock.locked:
+            break
+    assert model.lock.locked, "the channel never locks"
+    case.quiet_point(channel, [satellite], cn0)
 
 
 IRQ_ALL = 0x3FFF

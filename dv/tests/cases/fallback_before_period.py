@@ -1,8 +1,5 @@
-from common import (AIDING_COMMIT, CARRIER_AIDING, CHANNEL_STATUS, CORRELATION,
-                    FALLBACK_CODE_ONLY, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE, IRQ_STATUS,
-                    LOCK_CONFIG, PULLIN_CONFIG, STATUS, TRACK, Case, config_value, hand_off,
-                    lock_value, loop_gains, pullin_value)
-from dgnmodel.signal import Signal, carrier_rate_word
+from common import (CHANNEL_STATUS, CORRELATION, IRQ_LOCK_CHANGE, IRQ_STATE_CHANGE,
+                    IRQ_STATUS, STATUS, TRACK, Case, short_code_signal, track_until_locked)
 
 LENGTH = 300
 SAMPLES = 4 * LENGTH
@@ -16,34 +13,11 @@ LOOK_AHEAD = 4
 JOB_LINES = SAMPLES // 4
 
 case = Case(seed=41)
-rng = case.rng
-case.idle(30)
-case.setup_codes(length=LENGTH, short_cycle=290)
-satellite = Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
-                   length=LENGTH, short_cycle=290, code_phase=rng.uniform(0, LENGTH),
-                   doppler=rng.uniform(-300, 300), carrier_phase=rng.random(),
-                   data_index=rng.randrange(10), pilot_index=rng.randrange(20),
-                   symbols=[rng.choice((-1, 1)) for _ in range(80)])
+satellite = short_code_signal(case, LENGTH, 290)
 model = case.model.channels[CHANNEL]
 
 # records of every period, lock after two hits and loss after two misses
-case.write_channel(CHANNEL, CARRIER_AIDING, carrier_rate_word(satellite.doppler),
-                   expect_error=False)
-case.write_channel(CHANNEL, AIDING_COMMIT, 0, expect_error=False)
-setup = loop_gains(SAMPLES, tp=1, pll_hz=50.0) + (
-    (PULLIN_CONFIG, pullin_value(0, 0, fallback=FALLBACK_CODE_ONLY)),
-    (LOCK_CONFIG, lock_value(2048, 2, 2)),
-)
-config = config_value(spacing=8, tp=1, records=1, loop=1, carrier_aided=1)
-hand_off(case, CHANNEL, satellite, SAMPLES + 500, config, status_interval=1,
-         coefficients=setup)
-
-for _ in range(40):
-    case.run_periods(1, [satellite], CN0)
-    if case.state(CHANNEL) == TRACK and model.lock.locked:
-        break
-assert model.lock.locked, "the channel never locks"
-case.quiet_point(CHANNEL, [satellite], CN0)
+track_until_locked(case, CHANNEL, satellite, SAMPLES, CN0, records=1, status_interval=1)
 case.write(IRQ_STATUS, IRQ_LOCK_CHANGE | IRQ_STATE_CHANGE, expect_error=False)
 generation = model.generation
 

@@ -1,6 +1,5 @@
 from common import (CHANNEL_STATUS, CONFIG, CORRELATION, MODE_CHANGE, STATUS, TRACK, Case,
-                    command, config_value, hand_off, loop_gains)
-from dgnmodel.signal import Signal
+                    command, config_value, hand_off, loop_gains, short_code_signal)
 
 LENGTH = 300
 SAMPLES = 4 * LENGTH
@@ -15,14 +14,7 @@ JOB_LINES = SAMPLES // 4
 COMMAND_LINES = 120
 
 case = Case(seed=37)
-rng = case.rng
-case.idle(30)
-case.setup_codes(length=LENGTH, short_cycle=290)
-satellite = Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
-                   length=LENGTH, short_cycle=290, code_phase=rng.uniform(0, LENGTH),
-                   doppler=rng.uniform(-300, 300), carrier_phase=rng.random(),
-                   data_index=rng.randrange(10), pilot_index=rng.randrange(20),
-                   symbols=[rng.choice((-1, 1)) for _ in range(80)])
+satellite = short_code_signal(case, LENGTH, 290)
 model = case.model.channels[CHANNEL]
 
 # track with closed loops, a correlation and a status record every period

@@ -1,6 +1,6 @@
 from common import (CHANNEL_STATUS, CN0_CONFIG, CODE_COEF1, CONFIG, MODE_CHANGE, STATUS, TRACK,
-                    Case, cn0_value, command, config_value, hand_off, loop_gains)
-from dgnmodel.signal import Signal
+                    Case, cn0_value, command, config_value, hand_off, loop_gains,
+                    short_code_signal)
 
 LENGTH = 300
 SAMPLES = 4 * LENGTH
@@ -12,14 +12,7 @@ STATUS_MASK = 0x3FF7
 COMMAND_LINES = 16
 
 case = Case(seed=31)
-rng = case.rng
-case.idle(30)
-case.setup_codes(length=LENGTH, short_cycle=290)
-satellite = Signal((0x1FFF, rng.randrange(1, 0x2000)), (0x1FFF, rng.randrange(1, 0x2000)),
-                   length=LENGTH, short_cycle=290, code_phase=rng.uniform(0, LENGTH),
-                   doppler=rng.uniform(-300, 300), carrier_phase=rng.random(),
-                   data_index=rng.randrange(10), pilot_index=rng.randrange(20),
-                   symbols=[rng.choice((-1, 1)) for _ in range(80)])
+satellite = short_code_signal(case, LENGTH, 290)
 model = case.model.channels[CHANNEL]
 
 config = config_value(spacing=8, tp=1, records=0, loop=1, carrier_aided=1, code_order2=1)

@@ -30,14 +30,18 @@ def push_reset_values():
     case.write(IRQ_STATUS, JOB_REFUSED)
 
 
+def check_after_reset():
+    check_staging()
+    case.setup_codes(length=LENGTH, short_cycle=60)
+    noise(2 * SAMPLES)
+    push_reset_values()
+    noise(4 * SAMPLES)
+    case.read(engine.JOB_STATUS)
+
+
 # power-up
 case.idle(30)
-check_staging()
-case.setup_codes(length=LENGTH, short_cycle=60)
-noise(2 * SAMPLES)
-push_reset_values()
-noise(4 * SAMPLES)
-case.read(engine.JOB_STATUS)
+check_after_reset()
 
 # a core reset after every staging register was written
 for address, data in engine.job_writes(first_bin=-300, bin_count=3, bin_step=500,
@@ -50,11 +54,6 @@ for address, data in engine.job_writes(first_bin=-300, bin_count=3, bin_step=500
 check_staging()
 case.idle(100)
 case.core_reset(40)
-check_staging()
-case.setup_codes(length=LENGTH, short_cycle=60)
-noise(2 * SAMPLES)
-push_reset_values()
-noise(4 * SAMPLES)
-case.read(engine.JOB_STATUS)
+check_after_reset()
 case.read_channel(6, CHANNEL_STATUS)
 case.finish(minimum_records=0)
