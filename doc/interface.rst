@@ -82,34 +82,32 @@ rising edge of its clock after the pin is released. A port accepts no
 transfer while the logic behind it is in reset. fe_rst_n must stay low for
 at least eight fe_clk cycles, which the flush of the sample FIFO needs.
 core_rst_n must stay low for at least two fe_clk cycles, so that a sample
-that arrives as it falls is still dropped. At
-power-up both resets must be asserted together, and core_rst_n must stay
-low until fe_rst_n has been low for eight fe_clk cycles, so that the
-flush handshake starts from a known state.
-Samples presented in the first four fe_clk cycles after a core reset
-ends may be dropped. A TIC is ignored when the front end is in reset at
-any of edges n-1 to n+2, that is while fe_rst_n is low and at the first
-two edges after its release.
+that arrives as it falls is still dropped. At power-up both resets must be
+asserted together, and core_rst_n must stay low until fe_rst_n has been
+low for eight fe_clk cycles, so that the flush handshake starts from a
+known state. Samples presented in the first four fe_clk cycles after a
+core reset ends may be dropped. A TIC is ignored when the front end is in
+reset at any of edges n-1 to n+2, that is while fe_rst_n is low and at
+the first two edges after its release.
 
 ==============  ============================================================
 Reset           Outcome
 ==============  ============================================================
 core_rst_n      Every register, record and counter is cleared. s_apb_pready
                 is low from the second core_clk edge after core_rst_n falls
-                until the core leaves reset. Samples
-                arriving during a core reset are dropped and are not counted.
-                The first APB access after the reset ends completes normally.
+                until the core leaves reset. An access whose setup phase
+                comes before the core leaves reset is held and completes
+                once it has. Samples arriving during a core reset are
+                dropped and are not counted.
 fe_rst_n        Samples presented during the reset are dropped. Samples that
                 were in flight in the crossing are flushed and never
                 processed, at most the eight newest taken before the reset.
                 Samples are taken again from the fourth fe_clk edge after
                 fe_rst_n is released. Samples already past the crossing,
-                such as those
-                in the blanker's look-ahead, are kept and processed in order
-                once later samples follow. The core keeps every channel,
-                count and register,
-                no channel is advanced, and the SAMPLE_GAP status bit is set.
-                Processing resumes with the first sample after the reset ends.
+                such as those in the blanker's look-ahead, are kept and
+                processed in order once later samples follow. The core
+                keeps every channel, count and register, no channel is
+                advanced, and the SAMPLE_GAP status bit is set.
 Both            As a core reset.
 ==============  ============================================================
 
