@@ -97,8 +97,9 @@ core_rst_n      Every register, record and counter is cleared. s_apb_pready
                 is low from the second core_clk edge after core_rst_n falls
                 until the core leaves reset. An access whose setup phase
                 comes before the core leaves reset is held and completes
-                once it has. Samples arriving during a core reset are
-                dropped and are not counted.
+                once it has, and the first access after the reset ends
+                completes normally. Samples arriving during a core reset
+                are dropped and are not counted.
 fe_rst_n        Samples presented during the reset are dropped. Samples that
                 were in flight in the crossing are flushed and never
                 processed, at most the eight newest taken before the reset.
