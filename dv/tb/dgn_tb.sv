@@ -727,6 +727,14 @@ module dgn_tb;
     for (int slot = 0; slot < 2 * CHANNEL_SOURCES; slot++) seen_data[slot].delete();
   endfunction
 
+  function automatic void check_read(input host_op_t op, input string what,
+                                      input logic [31:0] data, input logic error);
+    if (error !== 1'b0) fail($sformatf("%s gave PSLVERR %b", what, error));
+    else if (((data ^ op.data) & op.mask) != 0)
+      fail($sformatf("%s gave %08h, expected %08h under mask %08h", what, data,
+                     op.data & op.mask, op.mask));
+  endfunction
+
   task automatic run_host();
     logic  [31:0] data;
     logic         error;
@@ -745,17 +753,7 @@ module dgn_tb;
         end
         OP_READ: begin
           bus_read(1'b1, op.address, data, error);
-          if (error !== 1'b0)
-            fail($sformatf("%s: read %03h gave PSLVERR %b", where, op.address, error));
-          else if (((data ^ op.data) & op.mask) != 0)
-            fail($sformatf(
-                 "%s: read %03h gave %08h, expected %08h under mask %08h",
-                 where,
-                 op.address,
-                 data,
-                 op.data & op.mask,
-                 op.mask
-                 ));
+          check_read(op, $sformatf("%s: read %03h", where, op.address), data, error);
         end
         OP_READ_ERROR: begin
           bus_read(1'b1, op.address, data, error);
@@ -777,18 +775,8 @@ module dgn_tb;
           bus_acquire(1'b1);
           core_reset_read(op.count, op.address, data, error);
           bus_busy = 0;
-          if (error !== 1'b0)
-            fail($sformatf("%s: read %03h at the reset release gave PSLVERR %b", where,
-                           op.address, error));
-          else if (((data ^ op.data) & op.mask) != 0)
-            fail($sformatf(
-                 "%s: read %03h at the reset release gave %08h, expected %08h under mask %08h",
-                 where,
-                 op.address,
-                 data,
-                 op.data & op.mask,
-                 op.mask
-                 ));
+          check_read(op, $sformatf("%s: read %03h at the reset release", where, op.address),
+                     data, error);
         end
         OP_POLL: begin
           // reads until the value shows, each read starting within the given clocks
