@@ -27,9 +27,10 @@ ci: lint
 
 ci-stages: coverage test mutants elab
 
-# the proofs run side by side
+# the proofs near their time limit run alone, then the others side by side
 formal-all:
-	$(MAKE) -j $(JOBS) formal
+	$(MAKE) $(FORMAL_ALONE_TARGETS); alone=$$?; \
+	$(MAKE) -j $(JOBS) formal-shared && exit $$alone
 
 lint: lint-verilator lint-slang
 
