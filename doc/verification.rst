@@ -899,15 +899,15 @@ block never calls is excluded in that block only. The simulation models of
 the RAM macros are excluded, because synthesis keeps the macros as black
 boxes.
 
-A run of make ci in a fresh clone of this revision gave the figures
-below, with every case of the suite run and only the two listed known
-failures failing.
+A run of make ci in a fresh clone of this revision's RTL and cases gave
+the figures below, over all 84 cases of the coverage run, every one
+passing, with no known failure listed.
 
 ==========  ===================  =========
 Kind        Hit of counted       Coverage
 ==========  ===================  =========
-line        1,361 of 1,381       98.6%
-branch      1,436 of 1,490       96.4%
+line        1,383 of 1,403       98.6%
+branch      1,456 of 1,508       96.6%
 ==========  ===================  =========
 
 The misses below were read from an earlier run on the sequencer as first
@@ -937,11 +937,13 @@ c_drop (dgn_sample_front_checker).
 CI run
 ------
 
-``make ci`` runs ``make lint`` first, then the proofs alone (``make
+``make ci`` runs ``make lint`` first, then the proofs (``make
 formal-all``), and then ``make coverage``, ``make test``, ``make mutants``
 and ``make elab`` side by side under one make with ``-j JOBS`` and ``-k``.
-The proofs run alone because sched:reach_stop, which takes about 170 s on
-a quiet machine, ran past its 300 s limit beside the coverage build. Each runner takes a job slot
+sched:reach_stop, which takes about 170 s on a quiet machine, ran past its
+300 s limit beside the coverage build, and again beside the other proofs
+on eight cores, so make formal-all runs it alone first and the other
+proofs side by side after it. Each runner takes a job slot
 from that make's jobserver for every case, proof or mutant row it starts
 (dv/jobserver.py), and each proof is a make target of its own, so no more
 than JOBS items run at once and a stage with idle slots lends them to the
