@@ -27,10 +27,9 @@ ci: lint
 
 ci-stages: coverage test mutants elab
 
-# the proofs near their time limit run alone, then the others side by side
+# the proofs run side by side
 formal-all:
-	$(MAKE) $(FORMAL_ALONE_TARGETS); alone=$$?; \
-	$(MAKE) -j $(JOBS) formal-shared && exit $$alone
+	$(MAKE) -j $(JOBS) formal
 
 lint: lint-verilator lint-slang
 

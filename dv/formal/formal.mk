@@ -31,19 +31,10 @@ FORMAL_PROOFS := \
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_PROOFS)))
 
-# proofs that come close to their time limit when they share the machine,
-# run alone ahead of the others by make ci
-FORMAL_ALONE         := sched:reach_stop
-FORMAL_ALONE_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_ALONE)))
-FORMAL_SHARED        := $(filter-out $(FORMAL_ALONE_TARGETS),$(FORMAL_TARGETS))
-
-.PHONY: formal formal-shared $(FORMAL_TARGETS)
+.PHONY: formal $(FORMAL_TARGETS)
 
 formal: $(FORMAL_TARGETS)
 	@echo "formal: all $(words $(FORMAL_TARGETS)) proofs passed"
-
-formal-shared: $(FORMAL_SHARED)
-	@echo "formal: the $(words $(FORMAL_SHARED)) shared proofs passed"
 
 # sby exits non-zero unless the task ends as expected, so a failed,
 # undecided or timed-out proof stops make here
