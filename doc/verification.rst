@@ -940,10 +940,11 @@ CI run
 ``make ci`` runs ``make lint`` first, then the proofs (``make
 formal-all``), and then ``make coverage``, ``make test``, ``make mutants``
 and ``make elab`` side by side under one make with ``-j JOBS`` and ``-k``.
-sched:reach_stop, which takes about 170 s on a quiet machine, ran past its
-300 s limit beside the coverage build, and again beside the other proofs
-on eight cores, so make formal-all runs it alone first and the other
-proofs side by side after it. Each runner takes a job slot
+The proofs run alone because sched:reach_stop, which took about 170 s on
+a quiet machine, ran past its 300 s limit beside the coverage build. A
+proof that does not end as expected fails make formal unless
+dv/formal/known_failures.txt lists it with its reason, and then it is
+reported as a known failure. Each runner takes a job slot
 from that make's jobserver for every case, proof or mutant row it starts
 (dv/jobserver.py), and each proof is a make target of its own, so no more
 than JOBS items run at once and a stage with idle slots lends them to the
