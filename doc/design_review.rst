@@ -26,8 +26,7 @@ First review
        set-up) <= 40L; drains overlap the next replay; a replay that cannot
        finish is skipped and counted.
      - search_target (1,207 chips, R = 19, 400 periods, no skip),
-       search_refused (listed as a known failure for the time of the
-       refusal), engine unit testbench (a job at the budget and one over
+       search_refused, engine unit testbench (a job at the budget and one over
        it, with skips counted)
    * - 2
      - A loop job, dump or search result of a channel that is handed off
@@ -243,8 +242,7 @@ as built.
      - high
      - Not present in the sequencer as built, where results are taken
        by their own unit. The case was added for the design as built.
-     - arm_during_jobs (listed as a known failure for another reason, see
-       the README)
+     - arm_during_jobs
    * - R4
      - A RATE, SECONDARY or STOP for lane slot 0 can land between the
        row's read and its write-back in the frame of the channel's epoch,
