@@ -796,7 +796,8 @@ A lock change, like a state change, writes a status record and sets
 LOCK_CHANGE, except that a loss of lock in Track writes only the record
 of the fallback that it takes. A handoff or a stop clears the lock
 without LOCK_CHANGE, so the Armed and Idle records show lock 0. A mode
-change clears it as a fallback does and sets LOCK_CHANGE.
+change clears it as a fallback does, and sets LOCK_CHANGE when the channel
+was locked.
 
 Fallback and mode change
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -810,7 +811,8 @@ CUSUM and the lock (a lock lost this way sets LOCK_CHANGE without a
 record of its own), keeps the loop integrators and the lane's phases, and
 writes a status record with the new state. A fallback or mode change
 takes effect from the first period that begins after it, and dumps of
-the period under way are dropped. A COMMAND of 3 (mode change) makes a
+the period under way are dropped. A fallback to a stop ends the channel
+as a stop does. A COMMAND of 3 (mode change) makes a
 running channel read CONFIG again, as at a handoff, and move as a
 fallback does: to pull-in when START_PULLIN is set, and otherwise to
 Track in the new TRACK_MODE with its secondary indices as they are. A
