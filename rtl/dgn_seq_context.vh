@@ -32,6 +32,7 @@
 `define SEQ_W_SUMS 7'd32
 `define SEQ_W_HALF 7'd44
 `define SEQ_W_EPOCH 7'd48
+`define SEQ_W_CHANGE 7'd49
 
 // rows
 `define SEQ_ROW_W 6

@@ -177,14 +177,16 @@ module dgn_seq_dump #(
           write_word(`SEQ_W_EPOCH, {dump_period, dump_position});
         end
 
-        // the lane stops its half dumps only when the result of the last pull-in job reaches
-        // it, so a half dump taken while that move is noted, or in NH sync, is kept and added
-        // to the full dump of its period
-        if ((event_generation == generation) && running &&
+        // dumps of a skipped period are dropped whatever their generation, and a full one
+        // goes on to compare its epoch with the change frame
+        if (positions_reg[`SEQ_POS_SKIP]) begin
+          if (!dump_half) step_next = S_DUMP_CHANGE;
+        end else if ((event_generation == generation) && running &&
             ((positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE) || dump_half)) begin
-          if (positions_reg[`SEQ_POS_SKIP]) begin
-            if (!dump_half) positions_next[`SEQ_POS_SKIP] = 1'b0;
-          end else if (dump_half) begin
+          // the lane stops its half dumps only when the result of the last pull-in job
+          // reaches it, so a half dump taken while that move is noted, or in NH sync, is kept
+          // and added to the full dump of its period
+          if (dump_half) begin
             if ((state == `DGN_STATE_PULLIN) || (state == `DGN_STATE_NH_SYNC)) step_next = S_HALF;
           end else begin
             case (state)

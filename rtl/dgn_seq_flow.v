@@ -315,6 +315,7 @@ module dgn_seq_flow #(
 
       S_MODE: begin
         positions_next[`SEQ_POS_SKIP] = period_begun;
+        write_word(`SEQ_W_CHANGE, {frame_period, frame_position});
         read_word(`SEQ_W_CONFIG);
         step_next = S_MODE_CONFIG;
       end

@@ -141,6 +141,7 @@ module dgn_seq_result #(
       // fallback on loss of lock or failed synchronization
       S_FALLBACK: begin
         positions_next[`SEQ_POS_SKIP] = period_begun;
+        write_word(`SEQ_W_CHANGE, {frame_period, frame_position});
         read_word(`SEQ_W_PULLIN_CONFIG);
         step_next = S_FALLBACK_CONFIG;
       end
@@ -317,6 +318,23 @@ module dgn_seq_result #(
               event_channel, positions_reg[`SEQ_POS_JOB_TYPE], current_generation, job_flags, 16'd0
               ), S_DUMP);
         endcase
+      end
+
+      // end of a skipped period
+      S_DUMP_CHANGE: begin
+        read_word(`SEQ_W_CHANGE);
+        step_next = S_DUMP_ORDER;
+      end
+
+      // The row read holds the change frame in its high word and this dump's epoch, written
+      // by S_DUMP_CHECK, in its low word, so the compare takes no new adder input. An epoch
+      // at or after the change frame closes the last period begun by the change.
+      S_DUMP_ORDER: begin
+        add_a = row[31:0];
+        add_b = word;
+        add_subtract = 1'b1;
+        if (!add_sum[31]) positions_next[`SEQ_POS_SKIP] = 1'b0;
+        step_next = S_WRITE_BACK;
       end
 
       // a pending loop job sent once the loop processor has room, before the next dump

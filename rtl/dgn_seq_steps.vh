@@ -94,4 +94,6 @@ localparam [6:0] S_NH_SKIP = 7'd92;
 localparam [6:0] S_DUMP_SAVE = 7'd93;
 localparam [6:0] S_RETRY = 7'd94;
 localparam [6:0] S_RETRY_SEND = 7'd95;
+localparam [6:0] S_DUMP_CHANGE = 7'd97;
+localparam [6:0] S_DUMP_ORDER = 7'd98;
 // verilator lint_on UNUSEDPARAM
