@@ -678,6 +678,11 @@ Words    Fields                      Writer
 48       [31:16] period and [15:0]   processor
          position of the latest
          full dump's epoch
+49       [31:16] period and [15:0]   processor
+         position of the frame bus
+         at the latest fallback or
+         mode change, the change
+         frame
 64-103   pilot hypotheses j = 0 to   processor
          19, row 32 + j = {energy,
          sum}
@@ -853,16 +858,27 @@ leaves the half dumps off.
 
 A fallback or mode change drops the dumps of the period under way only
 when that period has begun. Every full dump writes the period and
-position of its epoch to word 48 and sets the epoch seen bit, and the
+position of its epoch to word 48 and sets the epoch seen bit. The
 fallback or mode change reads the word and compares it with the frame
-bus. The period has begun when the frame has moved past that epoch, or
-when the channel has had no full dump since it started. The skip bit is
-then set, and it drops the next full dump of the new generation and any
-half dump before it. Otherwise the period after the epoch begins under
-the new generation and its dump is the first of the new state. Note
-that the frame bus shows a sample from the start of its frame, a few
-clocks before the lane processes it, so a fallback or mode change handled
-in those clocks drops the period.
+bus, and it writes the frame bus to word 49 as the change frame. It sets
+the skip bit when the frame has moved past the epoch in word 48, or when
+the channel has had no full dump since it started. Word 48 is a period
+old while the dump of the latest epoch is still in the lane or waits in
+the arbiter behind other channels' dumps, and the bit is then set even
+though the next period may not have begun. The change frame decides
+which dumps the bit drops.
+
+While the skip bit is set, every dump of the channel is dropped, whatever
+its generation. A full dump then reads word 49 and subtracts the change
+frame from its epoch in the processor's adder, which takes two more
+clocks. The difference is taken modulo 2^32, and the epoch is at or
+after the change frame when its bit 31 is clear. Such an epoch ends the
+last period that began by the change, so its dump clears the skip bit
+and the dump of the next period is the first of the new state. An
+earlier epoch leaves the bit set, and so does a half dump. Note that the
+frame bus shows a sample from the start of its frame, a few clocks
+before the lane processes it, so a fallback or mode change handled in
+those clocks drops the period.
 
 Streams
 ~~~~~~~
