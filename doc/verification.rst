@@ -565,6 +565,12 @@ mode_change_before_period       a mode change of a channel in Track on a 300-chi
 fallback_before_period          the same with a code-only fallback on a lock loss,
                                 decided by the job of an epoch behind which the
                                 samples are held
+fallback_behind_epoch           sixteen channels on a 100-chip code armed on one
+                                sample, where the code-only fallback of the channel
+                                whose loop job ends last is carried out in a hold
+                                behind the next epoch while that epoch's dumps
+                                queue, so the period after that epoch gives the
+                                first records of the new generation
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
