@@ -589,6 +589,87 @@ def track_until_locked(case, channel, satellite, samples, cn0, records, status_i
     case.quiet_point(channel, [satellite], cn0)
 
 
+# mode changes behind an epoch
+LOOK_AHEAD = 4
+# a line is driven half an fe_clk period, five core clocks, before the edge that takes it
+DRIVE_CLOCKS = 5
+# lines held after a mode change, past the 1,000 clocks its outcome may take
+COMMAND_LINES = 120
+
+
+def uniform_until(case, index):
+    """Samples drawn uniformly from the whole 4-bit range on every line up to the one of
+    the sample of the given index."""
+    count = case.line_of(index) - case.line
+    case.samples([case.rng.randint(-8, 7) for _ in range(count)],
+                 [case.rng.randint(-8, 7) for _ in range(count)])
+
+
+def start_in_step(case, channels, arm_period, arm_position, config):
+    """Hands channels off at the nominal code rate and chip fraction 0, so that channels
+    with one arm time share every epoch. Carrier rates, LFSR states and secondary indices
+    are drawn at random."""
+    rng = case.rng
+    for channel in channels:
+        writes = (
+            (ARM_TIME, arm_period << 16 | arm_position),
+            (INIT_CARRIER_RATE, rng.randint(-60000, 60000) & MASK32),
+            (INIT_CODE_RATE, 0x4000_0000),
+            (INIT_CODE_PHASE, 0),
+            (INIT_DATA_STATES, rng.randrange(1, 0x2000) | rng.randrange(1, 0x2000) << 16),
+            (INIT_PILOT_STATES, rng.randrange(1, 0x2000) | rng.randrange(1, 0x2000) << 16),
+            (INIT_SECONDARY, rng.randrange(10) | rng.randrange(20) << 8),
+            (CONFIG, config),
+            (STATUS_INTERVAL, 0),
+        )
+        for offset, value in writes:
+            case.write_channel(channel, offset, value, expect_error=False)
+        command(case, channel, HANDOFF)
+
+
+def mode_change_behind_epoch(case, channel, config, delay):
+    """Holds the samples behind the channel's next epoch with the blanker's look-ahead
+    filled, and writes a mode change to the given CONFIG `delay` core clocks after the
+    last of them is taken. Returns the index of the first expected record after the
+    write of CONFIG, the epoch's sample index and the generation before the change."""
+    model = case.model.channels[channel]
+    case.write_channel(channel, CONFIG, config, expect_error=False)
+    first = len(case.expected)
+    epoch = case.next_epoch(channel)
+    uniform_until(case, epoch + 1 + LOOK_AHEAD)
+    case.sync()
+    assert model.lane.since_epoch == 0
+    generation = model.generation
+
+    case.wait(DRIVE_CLOCKS + delay)
+    command(case, channel, MODE_CHANGE, outcome=True)
+    case.idle(COMMAND_LINES)
+    assert model.generation == (generation + 1) & 0xF and model.state == TRACK
+    return first, epoch, generation
+
+
+def first_period_after(case, channel, change):
+    """Checks that the period after the epoch gives the first correlation record of the
+    new generation, and marks the record of the epoch's own period optional, because its
+    dump may still be on its way when the change is carried out."""
+    first, epoch, generation = change
+    case.sync()
+    samples = case.period_samples
+    mine = [record for record in case.expected[first:]
+            if record[0] == CORRELATION and record[1] == channel]
+    old = [record for record in mine if record[2][1] >> 8 & 0xF == generation]
+    new = [record for record in mine if record[2][1] >> 8 & 0xF == (generation + 1) & 0xF]
+    assert [record[2][0] for record in old] == [
+        (epoch // samples & 0xFFFF) << 16 | epoch % samples]
+    assert new and new[0][2][0] >> 16 == (epoch // samples + 1) & 0xFFFF
+    assert len(old) + len(new) == len(mine)
+    case.optional(old)
+
+    changes = [record[2][0] & 0xFF for record in case.expected[first:]
+               if record[0] == STATUS and record[1] == channel]
+    assert changes == [TRACK | ((generation + 1) & 0xF) << 4]
+
+
 IRQ_ALL = 0x3FFF
 
 
