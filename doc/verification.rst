@@ -565,6 +565,16 @@ mode_change_before_period       a mode change of a channel in Track on a 300-chi
 fallback_before_period          the same with a code-only fallback on a lock loss,
                                 decided by the job of an epoch behind which the
                                 samples are held
+mode_change_behind_epoch        sixteen open-loop channels in Track on a 116-chip
+                                code with a uniform random input, armed on one
+                                sample, and a mode change of channel 14 written two
+                                clocks after the samples stop behind their first
+                                epoch, while the sixteen dumps are on their way.
+                                The next period gives the first record of the new
+                                generation
+mode_change_epoch_sweep         the same on a 104-chip code with one mode change
+                                at each of 21 epochs, written 0 to 40 clocks after
+                                the look-ahead samples, on every channel in turn
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
