@@ -63,6 +63,10 @@ module dgn_chan_seq #(
     input  wire [       `DGN_CN0_W-1:0] s_result_cn0,
 
     output wire [LANES*LANE_CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    output wire                                      command_held,
+    output wire [                `DGN_CHANNEL_W-1:0] command_channel,
+    input  wire                                      commit_valid,
+    input  wire [                `DGN_CHANNEL_W-1:0] commit_channel,
 
     output wire                   m_reacq_valid,
     input  wire                   m_reacq_ready,
@@ -142,15 +146,18 @@ module dgn_chan_seq #(
     end
   end
 
-  // host work waiting, a command only with room at its lane and the loop processor
+  // Host work waiting, with room at its lane. A channel's command waits while the loop
+  // processor is at or past the commit step of a job of that channel, so the job's state
+  // writes and its result share one generation. The channel's rate write may go meanwhile.
+  reg     [CHANNELS-1:0] command_ready;
   reg     [CHANNELS-1:0] host_ready;
   integer                c;
 
   always @(*) begin
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] &&
-          ((commands_written[c*2+:2] != taken_reg[c*2+:2]) ||
-           rate_pending_reg[c]);
+      command_ready[c] = (commands_written[c*2+:2] != taken_reg[c*2+:2]) &&
+          !(commit_valid && (commit_channel == c[`DGN_CHANNEL_W-1:0]));
+      host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] && (command_ready[c] || rate_pending_reg[c]);
     end
   end
 
@@ -205,8 +212,7 @@ module dgn_chan_seq #(
         if (host_ready[candidate]) begin
           found = 1'b1;
           take_channel = candidate[`DGN_CHANNEL_W-1:0];
-          take_kind = (commands_written[candidate*2+:2] != taken_reg[candidate*2+:2]) ?
-              KIND_COMMAND : KIND_RATE;
+          take_kind = command_ready[candidate] ? KIND_COMMAND : KIND_RATE;
         end
       end
     end
@@ -345,7 +351,7 @@ module dgn_chan_seq #(
       .s_handoff_pilot_states(s_handoff_pilot_states),
       .generation            (generation_reg),
       .commands_taken        (taken_reg),
-      .command_busy          (held_reg && (kind_reg == KIND_COMMAND)),
+      .command_busy          (command_held),
       .busy_channel          (channel_reg),
       .stream_lock           (stream_lock),
       .proc_read             (proc_read),
@@ -468,6 +474,8 @@ module dgn_chan_seq #(
   end
 
   assign channel_generation = generation_reg;
+  assign command_held = held_reg && (kind_reg == KIND_COMMAND);
+  assign command_channel = channel_reg;
 
   // output streams
 

@@ -13,6 +13,10 @@ module dgn_loop_control #(
     input  wire                           job_slot,
     output wire                           job_done,
     input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input  wire                           command_held,
+    input  wire [     `DGN_CHANNEL_W-1:0] command_channel,
+    output wire                           commit_valid,
+    output wire [     `DGN_CHANNEL_W-1:0] commit_channel,
 
     output wire              ram_request,
     output wire              ram_priority,
@@ -135,8 +139,10 @@ module dgn_loop_control #(
 
   // A loop job whose channel has moved to a newer generation writes no state row from then on.
   // The commit step fixes the outcome, so the integrators, the lock row, the rate write and the
-  // result that follow it all go out or none does. The job still runs to its end, so no product
-  // or CORDIC step is cut short.
+  // result that follow it all go out or none does. It waits while the sequencer holds a command
+  // of the channel, and from then on to the job's end the sequencer takes none, so only the
+  // fallback of the job's own result moves the generation after a commit. The job still runs
+  // to its end, so no product or CORDIC step is cut short.
   wire [GEN_W-1:0] channel_now = channel_generation[channel_reg*GEN_W+:GEN_W];
   wire moved = is_loop && (moved_reg || (!committed_reg && (channel_now != generation_reg)));
   wire step_write = mem == `DGN_LOOP_MEM_WRITE;
@@ -159,6 +165,7 @@ module dgn_loop_control #(
       `DGN_LOOP_COND_ACC_TOP: cond = acc_low[31];
       `DGN_LOOP_COND_CORDIC_IDLE: cond = !cordic_busy;
       `DGN_LOOP_COND_SENT: cond = sent_reg;
+      `DGN_LOOP_COND_COMMAND_CLEAR: cond = !(command_held && (command_channel == channel_reg));
       default: cond = loop_reg == 5'd0;
     endcase
   end
@@ -309,6 +316,7 @@ module dgn_loop_control #(
     end else begin
       moved_reg <= moved;
       if (proceed && misc == `DGN_LOOP_MISC_COMMIT) committed_reg <= 1'b1;
+      if (job_done) committed_reg <= 1'b0;
     end
   end
 
@@ -353,6 +361,10 @@ module dgn_loop_control #(
   assign generation            = generation_reg;
   assign job_done              = proceed && (flow == `DGN_LOOP_FLOW_END);
   assign running               = pc_reg != `DGN_LOOP_PC_IDLE;
+
+  // Only loop jobs have a commit step and a moved flag, so the window needs no job type.
+  assign commit_valid          = !moved_reg && (committed_reg || misc == `DGN_LOOP_MISC_COMMIT);
+  assign commit_channel        = channel_reg;
 
   assign m_rate_slot           = channel_reg[`DGN_SLOT_W-1:0];
   assign m_rate_generation     = generation_reg;

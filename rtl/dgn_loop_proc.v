@@ -9,6 +9,8 @@ module dgn_loop_proc #(
     input wire                           rst_n,
     input wire [        `DGN_RATE_W-1:0] code_nominal,
     input wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input wire                           command_held,
+    input wire [     `DGN_CHANNEL_W-1:0] command_channel,
 
     input  wire                   s_cfg_valid,
     input  wire                   s_cfg_write,
@@ -40,7 +42,10 @@ module dgn_loop_proc #(
     output wire [`DGN_PERIOD_LOW_W-1:0] m_result_period,
     output wire                         m_result_lock,
     output wire                         m_result_lock_change,
-    output wire [       `DGN_CN0_W-1:0] m_result_cn0
+    output wire [       `DGN_CN0_W-1:0] m_result_cn0,
+
+    output wire                      commit_valid,
+    output wire [`DGN_CHANNEL_W-1:0] commit_channel
 );
 
   localparam ADDR_W = `DGN_CHANNEL_W + 5;
@@ -145,6 +150,10 @@ module dgn_loop_proc #(
       .job_slot             (job_slot),
       .job_done             (job_done),
       .channel_generation   (channel_generation),
+      .command_held         (command_held),
+      .command_channel      (command_channel),
+      .commit_valid         (commit_valid),
+      .commit_channel       (commit_channel),
       .ram_request          (ram_request),
       .ram_priority         (ram_priority),
       .ram_write            (ram_write),

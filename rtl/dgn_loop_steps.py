@@ -25,7 +25,8 @@ FIELDS = [
 CODES = {
     "FLOW": ["NEXT", "JUMP", "IF", "UNLESS", "WAIT", "DISPATCH", "END"],
     "COND": ["QUEUED", "TEST", "FLL", "TRACK", "DUAL", "CODE_ONLY", "ORDER3", "CODE_ORDER2",
-             "AIDED", "ACC_NEGATIVE", "ACC_TOP", "CORDIC_IDLE", "SENT", "LOOP_DONE"],
+             "AIDED", "ACC_NEGATIVE", "ACC_TOP", "CORDIC_IDLE", "SENT", "COMMAND_CLEAR",
+             "LOOP_DONE"],
     "MEM": ["NONE", "READ", "WRITE"],
     "KIND": ["ROW", "JOB", "TEMP", "COEF"],
     "WSRC": ["ACC", "ACC_SAT", "ACC_HIGH", "GP", "LOCK", "GENERATION", "ZERO", "ACC_CLAMP"],
@@ -482,10 +483,13 @@ def build():
     p.step(read=row("LOCK_CONFIG"))
     p.step(misc="LOCK_UPDATE")
 
-    # the lock row and the new integrators are written together, or not at all when the
-    # channel's generation has moved, then the rates go out
+    # The lock row and the new integrators are written together, or not at all when the
+    # channel's generation has moved, then the rates go out. The commit waits while the
+    # sequencer carries out a command of the channel, and the sequencer takes no command of
+    # the channel from then on until the job ends.
     p.label("commit")
-    p.step(misc="COMMIT", flow="UNLESS", cond="TRACK", to="commit_carrier")
+    p.step(misc="COMMIT", flow="WAIT", cond="COMMAND_CLEAR")
+    p.step(flow="UNLESS", cond="TRACK", to="commit_carrier")
     p.step(write=(row("LOCK"), "LOCK"))
     p.label("commit_carrier")
     p.step(flow="IF", cond="CODE_ONLY", to="commit_code")

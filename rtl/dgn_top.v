@@ -163,6 +163,12 @@ module dgn_top #(
   wire                               result_lock_change;
   wire [             `DGN_CN0_W-1:0] result_cn0;
 
+  // commands against the commit of a loop job
+  wire                               command_held;
+  wire [         `DGN_CHANNEL_W-1:0] command_channel;
+  wire                               commit_valid;
+  wire [         `DGN_CHANNEL_W-1:0] commit_channel;
+
   // records
   wire                               seq_rec_valid;
   wire                               seq_rec_ready;
@@ -353,6 +359,10 @@ module dgn_top #(
       .s_result_lock_change (result_lock_change),
       .s_result_cn0         (result_cn0),
       .channel_generation   (channel_generation),
+      .command_held         (command_held),
+      .command_channel      (command_channel),
+      .commit_valid         (commit_valid),
+      .commit_channel       (commit_channel),
       .m_reacq_valid        (reacq_valid),
       .m_reacq_ready        (reacq_ready),
       .m_reacq_data         (reacq_data),
@@ -384,6 +394,8 @@ module dgn_top #(
       .rst_n                (core_rst_sync_n),
       .code_nominal         (code_nominal),
       .channel_generation   (channel_generation),
+      .command_held         (command_held),
+      .command_channel      (command_channel),
       .s_cfg_valid          (cfg_loop_valid),
       .s_cfg_write          (cfg_write),
       .s_cfg_addr           (cfg_addr),
@@ -411,7 +423,9 @@ module dgn_top #(
       .m_result_period      (result_period),
       .m_result_lock        (result_lock),
       .m_result_lock_change (result_lock_change),
-      .m_result_cn0         (result_cn0)
+      .m_result_cn0         (result_cn0),
+      .commit_valid         (commit_valid),
+      .commit_channel       (commit_channel)
   );
 
   dgn_acq_engine #(
