@@ -65,10 +65,19 @@ module dgn_chan_seq_checker #(
     input logic [`DGN_CHANNEL_W-1:0] take_channel,
     input logic take_half,
     input logic [LANES*LANE_CHANNELS-1:0] job_pending,
-    input logic done
+    input logic done,
+
+    input logic held,
+    input logic [2:0] held_kind,
+    input logic [`DGN_CHANNEL_W-1:0] held_channel,
+    input logic command_held,
+    input logic [`DGN_CHANNEL_W-1:0] command_channel,
+    input logic commit_valid,
+    input logic [`DGN_CHANNEL_W-1:0] commit_channel
 );
 
   localparam int CHANNELS = LANES * LANE_CHANNELS;
+  localparam logic [2:0] KIND_COMMAND = 3'd1;
   localparam logic [2:0] KIND_RESULT = 3'd3;
   localparam logic [2:0] KIND_DUMP = 3'd4;
 
@@ -136,6 +145,37 @@ module dgn_chan_seq_checker #(
   assert property (take && (take_kind == KIND_DUMP) && take_half |-> !job_pending[take_channel])
   else
     $error("dgn_chan_seq: half dump of channel %0d taken with its loop job pending", take_channel);
+
+  // A command of a channel is not taken while the loop processor is at or past the commit
+  // step of a job of that channel, so past the commit only the job's own result moves the
+  // channel. A command held when the window opens keeps the job at its commit step.
+  a_command_outside_commit :
+  assert property (take && (take_kind == KIND_COMMAND) |->
+                   !(commit_valid && (commit_channel == take_channel)))
+  else $error("dgn_chan_seq: command of channel %0d taken past its loop job's commit", take_channel);
+
+  a_command_held_flags :
+  assert property (command_held == (held && (held_kind == KIND_COMMAND)) &&
+                   (!command_held || (command_channel == held_channel)));
+
+  wire commit_fixed = commit_valid && !(command_held && (command_channel == commit_channel));
+  wire own_result = held && (held_kind == KIND_RESULT) && (held_channel == commit_channel);
+  logic fixed_reg;
+  logic [`DGN_CHANNEL_W-1:0] fixed_channel_reg;
+  logic [`DGN_GEN_W-1:0] fixed_generation_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fixed_reg <= 1'b0;
+    else fixed_reg <= commit_fixed && !own_result;
+    fixed_channel_reg <= commit_channel;
+    fixed_generation_reg <= generation_of(int'(commit_channel));
+  end
+
+  a_generation_after_commit :
+  assert property (fixed_reg |-> generation_of(int'(fixed_channel_reg)) == fixed_generation_reg)
+  else
+    $error("dgn_chan_seq: channel %0d moved past its loop job's commit outside the job's result",
+           fixed_channel_reg);
 
   // output streams: valid held until taken, one lane at a time, the header only on ready
   a_ctl_one_lane :
@@ -462,5 +502,12 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .take_channel         (take_channel),
     .take_half            (s_dump_half[take_lane]),
     .job_pending          (job_pending_reg),
-    .done                 (event_done)
+    .done                 (event_done),
+    .held                 (held_reg),
+    .held_kind            (kind_reg),
+    .held_channel         (channel_reg),
+    .command_held         (command_held),
+    .command_channel      (command_channel),
+    .commit_valid         (commit_valid),
+    .commit_channel       (commit_channel)
 );

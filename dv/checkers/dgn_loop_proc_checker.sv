@@ -1,4 +1,5 @@
 `include "dgn_defs.vh"
+`include "dgn_loop_steps.vh"
 
 module dgn_loop_proc_checker #(
     parameter CHANNELS   = `DGN_CHANNELS,
@@ -43,7 +44,14 @@ module dgn_loop_proc_checker #(
     input logic [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
 
     input logic job_running,
-    input logic job_idle
+    input logic job_idle,
+
+    input logic [`DGN_LOOP_STEP_W-1:0] step,
+    input logic                        proceed,
+    input logic                        command_held,
+    input logic [  `DGN_CHANNEL_W-1:0] command_channel,
+    input logic                        commit_valid,
+    input logic [  `DGN_CHANNEL_W-1:0] commit_channel
 );
 
   localparam PTR_W = $clog2(PENDING);
@@ -291,6 +299,16 @@ module dgn_loop_proc_checker #(
   outputs_before_idle :
   assert property (job_idle |-> (!waiting || head_dropped) && !in_job);
 
+  // the commit step waits out a command of the job's channel, and opens the window
+  wire commit_step = step[`DGN_LOOP_MISC] == `DGN_LOOP_MISC_COMMIT;
+
+  commit_after_command :
+  assert property (proceed && commit_step |-> !(command_held && command_channel == commit_channel))
+  else $error("dgn_loop_proc: commit of channel %0d during its command", commit_channel);
+
+  commit_window_in_job :
+  assert property (commit_valid |-> job_running);
+
   // time budgets, not counting clocks stalled downstream
   logic [$clog2(JOB_CLOCKS+1):0] job_clocks;
   logic [$clog2(CFG_CLOCKS+1):0] cfg_clocks;
@@ -349,5 +367,11 @@ bind dgn_loop_proc dgn_loop_proc_checker #(
     .m_result_cn0         (m_result_cn0),
     .channel_generation   (channel_generation),
     .job_running          (job_running),
-    .job_idle             (job_idle)
+    .job_idle             (job_idle),
+    .step                 (step),
+    .proceed              (proceed),
+    .command_held         (command_held),
+    .command_channel      (command_channel),
+    .commit_valid         (commit_valid),
+    .commit_channel       (commit_channel)
 );
