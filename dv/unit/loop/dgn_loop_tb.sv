@@ -85,6 +85,8 @@ module dgn_loop_tb;
       .rst_n                (rst_n),
       .code_nominal         (code_nominal),
       .channel_generation   (channel_generation),
+      .command_held         (1'b0),
+      .command_channel      ('0),
       .s_cfg_valid          (s_cfg_valid),
       .s_cfg_write          (s_cfg_write),
       .s_cfg_addr           (s_cfg_addr),
@@ -112,7 +114,9 @@ module dgn_loop_tb;
       .m_result_period      (m_result_period),
       .m_result_lock        (m_result_lock),
       .m_result_lock_change (m_result_lock_change),
-      .m_result_cn0         (m_result_cn0)
+      .m_result_cn0         (m_result_cn0),
+      .commit_valid         (),
+      .commit_channel       ()
   );
 
   int errors = 0;

@@ -10,6 +10,8 @@ module dgn_chan_seq_tb;
   localparam int Channels = Lanes * LaneChannels;
   localparam int CodeLength = 1023;
   localparam int JobClocks = 1000;
+  // clocks of a modelled loop job from its commit step to its result
+  localparam int CommitClocks = 40;
   localparam int CfgLimit = 48;
   localparam int Periods = 6;
   // one job held at a time, as the loop processor's receiver does
@@ -88,6 +90,9 @@ module dgn_chan_seq_tb;
   logic [31:0] reacq_words[$];
 
   logic [Channels*`DGN_GEN_W-1:0] channel_generation;
+  logic command_held;
+  logic [`DGN_CHANNEL_W-1:0] command_channel;
+  logic commit_valid;
   logic reacq_valid;
   logic [`DGN_WORD_W-1:0] reacq_data;
   logic reacq_last;
@@ -156,6 +161,10 @@ module dgn_chan_seq_tb;
       .s_result_lock_change  (result_lock_change),
       .s_result_cn0          (16'd0),
       .channel_generation    (channel_generation),
+      .command_held          (command_held),
+      .command_channel       (command_channel),
+      .commit_valid          (commit_valid),
+      .commit_channel        (result_channel),
       .m_reacq_valid         (reacq_valid),
       .m_reacq_ready         (1'b1),
       .m_reacq_data          (reacq_data),
@@ -501,8 +510,19 @@ module dgn_chan_seq_tb;
   int busy = 0;
   int fll_jobs = 0;
   int costas_jobs = 0;
+  logic job_moved = 1'b0;
+  int commit_waits = 0;
+  int moved_jobs = 0;
 
   assign job_ready = (jobs.size() + ((busy > 0) || result_valid ? 1 : 0)) < JobQueue;
+
+  // A job waits at its commit step while a command of its channel is held, and a generation
+  // move up to that step drops it without a result, as in the loop processor.
+  wire at_commit = busy == CommitClocks;
+  wire commit_blocked = at_commit && command_held && (command_channel == result_channel);
+  wire job_generation_moved =
+      channel_generation[result_channel*`DGN_GEN_W+:`DGN_GEN_W] != result_generation;
+  assign commit_valid = ((busy != 0) && (busy <= CommitClocks) && !job_moved) || result_valid;
 
   always @(posedge clk) begin
     if (job_valid && job_ready) begin
@@ -517,10 +537,13 @@ module dgn_chan_seq_tb;
     end
     if (result_valid && result_ready) result_valid <= 1'b0;
     if (busy > 1) begin
-      busy <= busy - 1;
+      if (busy >= CommitClocks && job_generation_moved) job_moved <= 1'b1;
+      if (commit_blocked) commit_waits++;
+      else busy <= busy - 1;
     end else if (busy == 1) begin
       busy <= 0;
-      result_valid <= 1'b1;
+      if (job_moved) moved_jobs++;
+      else result_valid <= 1'b1;
     end else if (!result_valid && jobs.size() != 0) begin
       logic [31:0] job[17];
       logic [31:0] header;
@@ -544,6 +567,7 @@ module dgn_chan_seq_tb;
           (header[`DGN_JOB_HDR_TYPE] == `DGN_JOB_COSTAS)) begin
         expected[channel].delete();
         busy <= JobClocks;
+        job_moved <= 1'b0;
         result_channel <= 4'(channel);
         result_generation <= header[`DGN_JOB_HDR_GENERATION];
         result_carrier <= 32'd1000 + channel;
@@ -586,6 +610,7 @@ module dgn_chan_seq_tb;
           end
         end
         busy <= JobClocks;
+        job_moved <= 1'b0;
         result_channel <= 4'(channel);
         result_generation <= header[`DGN_JOB_HDR_GENERATION];
         result_carrier <= 32'd1000 + channel;
@@ -862,13 +887,61 @@ module dgn_chan_seq_tb;
                dumps[c] - dumps_before);
     end
 
+    // mode changes against the commit of a loop job of the channel
+    begin
+      int c;
+      int offset;
+      int moved_before;
+      logic [`DGN_GEN_W-1:0] gen;
+      logic result_seen;
+      c = 12;
+      watch_channel = c;
+      lock_channel = -1;
+      cfg_write_word(c, `DGN_CH_CONFIG, 32'h0020_0108);
+      cfg_write_word(c, `DGN_CH_INIT_CARRIER, 32'd1000 + c);
+      cfg_write_word(c, `DGN_CH_INIT_CODE_RATE, 32'h4000_0000);
+      cfg_write_word(c, `DGN_CH_COMMAND, 32'd1);
+      repeat (3) begin
+        wait (epoch_time == period_clocks / 2);
+        wait (epoch_time == 10);
+      end
+
+      // written past the commit: the job's result is taken before the generation moves
+      @(posedge clk iff ((busy == CommitClocks / 2) && (int'(result_channel) == c)));
+      gen = channel_generation[c*`DGN_GEN_W+:`DGN_GEN_W];
+      cfg_write_word(c, `DGN_CH_COMMAND, 32'd3);
+      result_seen = 1'b0;
+      do begin
+        @(posedge clk);
+        if (result_valid && result_ready && (int'(result_channel) == c)) result_seen = 1'b1;
+      end while (channel_generation[c*`DGN_GEN_W+:`DGN_GEN_W] == gen);
+      if (!result_seen) fail("mode change carried out past the commit of a job of its channel");
+
+      // written just before the commit: the job waits for the command and is dropped whole
+      moved_before = moved_jobs;
+      offset = 1;
+      while ((moved_jobs == moved_before) && (offset < 40)) begin
+        wait (epoch_time == 10);
+        @(posedge clk iff ((busy == CommitClocks + offset) && (int'(result_channel) == c)));
+        cfg_write_word(c, `DGN_CH_COMMAND, 32'd3);
+        wait (busy == 0);
+        offset++;
+      end
+      if (moved_jobs == moved_before) fail("no loop job waited at its commit for a command");
+      if (commit_waits == 0) fail("no clock of a loop job waiting at its commit");
+      $display("seq: phase 5 mode changes at the commit, the job dropped %0d clocks before it",
+               offset - 1);
+    end
+
+    $display("seq: %0d clocks of loop jobs waiting at their commit, %0d jobs dropped as moved",
+             commit_waits, moved_jobs);
     $display("seq: %0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $display("seq: %0d errors", errors);
     $finish;
   end
 
   initial begin
-    #(2 * (Periods + 4) * 40 * CodeLength + 2 * 250 * 40 * 256);
+    #(2 * (Periods + 4) * 40 * CodeLength + 2 * (250 + 50) * 40 * 256);
     fail("time-out");
     $display("seq: 0 passed, 1 failed");
     $finish;
