@@ -202,8 +202,24 @@ the end, and when they differ it writes no state row and gives no rate
 write or result. The new integrators and the lock row are written only
 after the commit step, so a job whose channel moves to a newer generation
 while it waits or runs leaves the state as it found it, apart from the
-CUSUM and moment rows that the following RESUME or INIT clears. The loop
-processor writes each job into its own memory as the words arrive and
+CUSUM and moment rows that the following RESUME or INIT clears.
+
+A job and a command of its channel never meet across the commit step.
+From the clock a TRACK-class job stands at its commit step until it
+ends, the loop processor names the job's channel on commit_valid and
+commit_channel, unless the job has already seen its channel move. The
+sequencer takes no command of that channel meanwhile, though it still
+takes the channel's rate write, results, dumps and lane events. The
+commit step in turn waits while the sequencer holds a command of the
+job's channel (command_held and command_channel). A command taken before
+the job reached its commit step is therefore carried out first, and when
+it moves the generation the job is dropped whole. A command that comes
+later follows the job's result. The sequencer moves a generation only in
+a command or in the fallback of a loop result, so after the commit only
+the fallback of the job's own result can move the channel. All four
+signals are decoded from flops.
+
+The loop processor writes each job into its own memory as the words arrive and
 runs a channel's jobs in arrival order. Each TRACK-class job ends with one rate write and then one
 result carrying the new rates, the job's period, the lock state, whether
 the job changed it, and the latest C/N0. A job reads both active aiding
@@ -594,7 +610,8 @@ Kind        Source
 ==========  =================================================================
 lane event  START, MISSED or LATE of either lane, lane 0 first
 command     a channel with a COMMAND not yet carried out, in rotation after
-            the channel served last
+            the channel served last, unless the loop processor is at or
+            past the commit step of a job of that channel
 rate        a channel with a RATE_CODE write not yet applied, in rotation
 result      a loop result (parallel port)
 job         a channel with a loop job left pending, once the loop processor
@@ -603,6 +620,12 @@ job         a channel with a loop job left pending, once the loop processor
 dump        a half or full dump of either lane (parallel port), the lanes
             in rotation
 ==========  =================================================================
+
+A command held back by a commit waits for the rest of the job and then
+for the result's microsequence. The rest of the job is about 22 clocks
+after the commit step, plus the waits for the lane's ready and for the
+sequencer to take the result, so the command's outcome still shows well
+within 1,000 clocks.
 
 The dump, result and lane event ports are held by their sender
 until the microsequence ends, so the payload is read straight from the
@@ -1115,24 +1138,27 @@ the clocks taken by the testbench's host accesses during the jobs. A job
 must stay below 1,000 clocks, so sixteen jobs fit one 1,023-chip test
 period. Counted along the table, the longest TRACK job (dual mode,
 third-order carrier, second-order code, carrier aiding, a C/N0 estimate
-and 31 shifts in each logarithm) takes 549 clocks, and each job received
+and 31 shifts in each logarithm) takes 550 clocks, and each job received
 meanwhile and each host access can hold it for the clocks in which they
-have the memory port.
+have the memory port. A command of the job's channel that the sequencer
+holds when the job reaches its commit step holds the job there until the
+command has been carried out.
 
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   485
+TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   486
             mode the data atan and the CUSUM, carrier filter (two or three
             long products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, code rate, lock
             test, moments, every N jobs the C/N0 estimate (square root and
-            two logarithms), commit (lock row and integrators), rates
-            reloaded, rate write, result
-FLL         as TRACK with the two half-period prompt sets, their dot and      229
+            two logarithms), commit (waiting out a command of the
+            channel), lock row and integrators, rates reloaded, rate
+            write, result
+FLL         as TRACK with the two half-period prompt sets, their dot and      230
             cross products and a second atan2 in place of the pilot atan2,
             first-order filter, no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               191
+COSTAS      as TRACK with the folded pilot atan and the pull-in               192
             coefficients, no lock test
 INIT        header, aiding pair, start integrators, code aiding product,      38
             state rows cleared, generation
