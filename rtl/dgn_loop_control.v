@@ -115,6 +115,7 @@ module dgn_loop_control #(
   reg change_reg;
   reg moved_reg;
   reg committed_reg;
+  reg command_clear_reg;
 
   // memory address of the step
   reg [ROW_W-1:0] row;
@@ -165,7 +166,7 @@ module dgn_loop_control #(
       `DGN_LOOP_COND_ACC_TOP: cond = acc_low[31];
       `DGN_LOOP_COND_CORDIC_IDLE: cond = !cordic_busy;
       `DGN_LOOP_COND_SENT: cond = sent_reg;
-      `DGN_LOOP_COND_COMMAND_CLEAR: cond = !(command_held && (command_channel == channel_reg));
+      `DGN_LOOP_COND_COMMAND_CLEAR: cond = command_clear_reg;
       default: cond = loop_reg == 5'd0;
     endcase
   end
@@ -318,6 +319,16 @@ module dgn_loop_control #(
       if (proceed && misc == `DGN_LOOP_MISC_COMMIT) committed_reg <= 1'b1;
       if (job_done) committed_reg <= 1'b0;
     end
+  end
+
+  // The commit step reads the sequencer's held command through a flop, off the path through
+  // the table. The flop is set only by a clock already spent at the commit step, so the step
+  // waits at least two clocks and so sees a command taken in the clock before it began. The
+  // window blocks every later command of the channel.
+  always @(posedge clk) begin
+    if (!rst_n) command_clear_reg <= 1'b0;
+    else command_clear_reg <= (misc == `DGN_LOOP_MISC_COMMIT) &&
+        !(command_held && (command_channel == channel_reg));
   end
 
   always @(posedge clk) begin
