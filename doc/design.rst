@@ -211,13 +211,15 @@ commit_channel, unless the job has already seen its channel move. The
 sequencer takes no command of that channel meanwhile, though it still
 takes the channel's rate write, results, dumps and lane events. The
 commit step in turn waits while the sequencer holds a command of the
-job's channel (command_held and command_channel). A command taken before
-the job reached its commit step is therefore carried out first, and when
-it moves the generation the job is dropped whole. A command that comes
-later follows the job's result. The sequencer moves a generation only in
-a command or in the fallback of a loop result, so after the commit only
-the fallback of the job's own result can move the channel. All four
-signals are decoded from flops.
+job's channel (command_held and command_channel). It reads them through
+a flop that only a clock already spent at the step can set, so it takes
+at least two clocks and still sees a command taken in the clock before
+it began. A command taken before the job reached its commit step is
+therefore carried out first, and when it moves the generation the job is
+dropped whole. A command that comes later follows the job's result. The
+sequencer moves a generation only in a command or in the fallback of a
+loop result, so after the commit only the fallback of the job's own
+result can move the channel. All four signals are decoded from flops.
 
 The loop processor writes each job into its own memory as the words arrive and
 runs a channel's jobs in arrival order. Each TRACK-class job ends with one rate write and then one
@@ -1138,7 +1140,7 @@ the clocks taken by the testbench's host accesses during the jobs. A job
 must stay below 1,000 clocks, so sixteen jobs fit one 1,023-chip test
 period. Counted along the table, the longest TRACK job (dual mode,
 third-order carrier, second-order code, carrier aiding, a C/N0 estimate
-and 31 shifts in each logarithm) takes 550 clocks, and each job received
+and 31 shifts in each logarithm) takes 551 clocks, and each job received
 meanwhile and each host access can hold it for the clocks in which they
 have the memory port. A command of the job's channel that the sequencer
 holds when the job reaches its commit step holds the job there until the
@@ -1147,7 +1149,7 @@ command has been carried out.
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   486
+TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   487
             mode the data atan and the CUSUM, carrier filter (two or three
             long products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, code rate, lock
@@ -1155,10 +1157,10 @@ TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   48
             two logarithms), commit (waiting out a command of the
             channel), lock row and integrators, rates reloaded, rate
             write, result
-FLL         as TRACK with the two half-period prompt sets, their dot and      230
+FLL         as TRACK with the two half-period prompt sets, their dot and      231
             cross products and a second atan2 in place of the pilot atan2,
             first-order filter, no lock test
-COSTAS      as TRACK with the folded pilot atan and the pull-in               192
+COSTAS      as TRACK with the folded pilot atan and the pull-in               193
             coefficients, no lock test
 INIT        header, aiding pair, start integrators, code aiding product,      38
             state rows cleared, generation
