@@ -208,8 +208,9 @@ A job and a command of its channel never meet across the commit step.
 From the clock a TRACK-class job stands at its commit step until it
 ends, the loop processor names the job's channel on commit_valid and
 commit_channel, unless the job has already seen its channel move. The
-sequencer takes no command of that channel meanwhile, though it still
-takes the channel's rate write, results, dumps and lane events. The
+sequencer takes no command of that channel meanwhile, nor a rate write
+of the channel queued behind that command, though it still takes
+results, dumps, lane events and other channels' work. The
 commit step in turn waits while the sequencer holds a command of the
 job's channel (command_held and command_channel). It reads them through
 a flop that only a clock already spent at the step can set, so it takes

@@ -148,16 +148,20 @@ module dgn_chan_seq #(
 
   // Host work waiting, with room at its lane. A channel's command waits while the loop
   // processor is at or past the commit step of a job of that channel, so the job's state
-  // writes and its result share one generation. The channel's rate write may go meanwhile.
+  // writes and its result share one generation. Its rate write waits behind the command, as
+  // it does when both are ready.
+  reg     [CHANNELS-1:0] command_pending;
   reg     [CHANNELS-1:0] command_ready;
   reg     [CHANNELS-1:0] host_ready;
   integer                c;
 
   always @(*) begin
     for (c = 0; c < CHANNELS; c = c + 1) begin
-      command_ready[c] = (commands_written[c*2+:2] != taken_reg[c*2+:2]) &&
+      command_pending[c] = commands_written[c*2+:2] != taken_reg[c*2+:2];
+      command_ready[c] = command_pending[c] &&
           !(commit_valid && (commit_channel == c[`DGN_CHANNEL_W-1:0]));
-      host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] && (command_ready[c] || rate_pending_reg[c]);
+      host_ready[c] = ctl_room_reg[c/LANE_CHANNELS] &&
+          (command_ready[c] || (rate_pending_reg[c] && !command_pending[c]));
     end
   end
 
