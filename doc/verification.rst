@@ -52,6 +52,18 @@ expected record whose line starts with ``?`` is optional, for a record whose
 arrival the specification leaves open. It may be missing without a failure,
 and with ``allow_drops=1`` RECORD_DROPS may count it or not.
 
+Where the specification allows two outcomes and the design's speed picks
+one, a line may start with ``A:g`` or ``B:g``, which puts its record in
+branch A or B of group g, a decimal number. Each branch is one span of
+lines, and such a record cannot be optional. The first record that matches
+the head of one branch and not the other decides the group, the other
+branch's records are dropped from every queue and the log names the branch
+taken. A record that matches the heads of both takes both and leaves the
+group open, and one that matches neither fails the case. A group still open
+at the end takes the branch with fewer records left, which then count as
+missing. Case.join_branches in common.py writes a group from two copies of
+a case that took the two outcomes.
+
 ============  ================================================================
 Operation     Meaning
 ============  ================================================================

@@ -126,6 +126,9 @@ module dgn_tb;
   seen_t              seen_status          [CHANNEL_SOURCES] [$];
   seen_t              seen_data            [2 * CHANNEL_SOURCES] [$];
 
+  // branch taken by each group of alternative records, absent while undecided
+  int                 branch_taken         [int];
+
   always @(posedge core_clk) core_clocks <= core_clocks + 1;
 
   // reporting
@@ -292,6 +295,9 @@ module dgn_tb;
     int        line;
     int        slash;
     int        generation[CHANNEL_SOURCES];
+    int        group_generation[CHANNEL_SOURCES];
+    int        open_group;
+    int        open_branch;
     string     text;
     string     words  [$];
     string     value;
@@ -302,6 +308,8 @@ module dgn_tb;
       return;
     end
     line = 0;
+    open_group = -1;
+    open_branch = 0;
     foreach (generation[channel]) generation[channel] = -1;
     while ($fgets(
         text, file
@@ -310,9 +318,26 @@ module dgn_tb;
       split_words(text, words);
       if (words.size() == 0 || words[0].getc(0) == "#") continue;
 
-      // a leading ? marks a record whose arrival the specification leaves open
+      // a leading A:g or B:g puts the record in branch A or B of group g
       record = new;
+      if (words[0].len() > 2 && words[0].getc(1) == ":" &&
+          (words[0].getc(0) == "A" || words[0].getc(0) == "B")) begin
+        value = words[0].substr(2, words[0].len() - 1);
+        if (!is_decimal(value) || words.size() < 2) begin
+          setup_error($sformatf("expect.txt line %0d: bad branch '%s'", line, words[0]));
+          return;
+        end
+        record.group  = value.atoi();
+        record.branch = words[0].getc(0) == "B";
+        void'(words.pop_front());
+      end
+
+      // a leading ? marks a record whose arrival the specification leaves open
       if (words[0].getc(0) == "?") begin
+        if (record.group >= 0) begin
+          setup_error($sformatf("expect.txt line %0d: a record of a branch is optional", line));
+          return;
+        end
         record.optional = 1;
         words[0] = words[0].substr(1, words[0].len() - 1);
       end
@@ -358,7 +383,15 @@ module dgn_tb;
       end
 
       // A symbol record has no generation field, so it takes that of the channel's
-      // record before it in the file.
+      // record before it in the file. Each branch of a group starts from the
+      // generations that the records before the group left.
+      if (record.group >= 0 && record.group != open_group) begin
+        open_group = record.group;
+        group_generation = generation;
+      end else if (record.group >= 0 && record.branch != open_branch) begin
+        generation = group_generation;
+      end
+      if (record.group >= 0) open_branch = record.branch;
       record.generation = -1;
       if (record.source < CHANNEL_SOURCES) begin
         if (record.record_type == RECORD_STATUS && record.masks[0][7:4] == 4'hf)
@@ -547,6 +580,92 @@ module dgn_tb;
     end
   endfunction
 
+  // alternative records
+
+  function automatic bit undecided(input dgn_record record);
+    return record.group >= 0 && !branch_taken.exists(record.group);
+  endfunction
+
+  // the first record of a queue that the given branch of a group leaves in it
+  function automatic int branch_head(input int key, input int group, input int branch);
+    for (int index = 0; index < expected[key].size(); index++) begin
+      if (expected[key][index].group != group || expected[key][index].branch == branch)
+        return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic void take_branch(input int group, input int branch, input string where);
+    branch_taken[group] = branch;
+    $display("dgn_tb: group %0d takes branch %s at %s", group, branch ? "B" : "A", where);
+    for (int key = 0; key < KEYS; key++) begin
+      for (int index = expected[key].size() - 1; index >= 0; index--) begin
+        if (expected[key][index].group == group && expected[key][index].branch != branch)
+          expected[key].delete(index);
+      end
+    end
+  endfunction
+
+  // A record whose queue starts in an open group is compared with the first record of
+  // each branch. Matching one decides the group. Matching two records of the group takes
+  // both and keeps it open. Returns 1 when the record has been scored here.
+  function automatic bit follow_branches(input int key, input dgn_record got);
+    int group;
+    int other;
+    int head [2];
+    bit match[2];
+    group = expected[key][0].group;
+    for (int branch = 0; branch < 2; branch++) begin
+      head[branch]  = branch_head(key, group, branch);
+      match[branch] = head[branch] >= 0 && got.compare(expected[key][head[branch]]) == "";
+    end
+    other = head[0] == 0 ? head[1] : head[0];
+    if (match[0] && match[1] && other >= 0 && expected[key][other].group == group) begin
+      check_channel_order(got, expected[key][0]);
+      expected[key].delete(other);
+      void'(expected[key].pop_front());
+      return 1;
+    end
+    if (match[0] || match[1]) begin
+      take_branch(group, (match[0] && match[1]) ? expected[key][0].branch : int'(match[1]),
+                  $sformatf("record %0d", received_total));
+      return 0;
+    end
+    fail($sformatf(
+         "record %0d (sequence %0d) matches neither branch of group %0d",
+         received_total,
+         got.sequence_number,
+         group
+         ));
+    $display("dgn_tb:   got      %s:%s", got.header_text(), got.words_text());
+    for (int branch = 0; branch < 2; branch++) begin
+      if (head[branch] >= 0)
+        $display("dgn_tb:   branch %s, expect.txt line %0d: %s", branch ? "B" : "A",
+                 expected[key][head[branch]].line, got.compare(expected[key][head[branch]]));
+    end
+    void'(expected[key].pop_front());
+    return 1;
+  endfunction
+
+  // a group still open at the end takes the branch with fewer records left
+  function automatic void settle_branches();
+    int group;
+    int left[2];
+    forever begin
+      group = -1;
+      left  = '{0, 0};
+      for (int key = 0; key < KEYS; key++) begin
+        for (int index = 0; index < expected[key].size(); index++) begin
+          if (undecided(expected[key][index]) && group < 0) group = expected[key][index].group;
+          if (undecided(expected[key][index]) && expected[key][index].group == group)
+            left[expected[key][index].branch]++;
+        end
+      end
+      if (group < 0) break;
+      take_branch(group, int'(left[1] < left[0]), "the end of the run");
+    end
+  endfunction
+
   function automatic void score(input dgn_record got);
     int    key;
     int    match;
@@ -554,8 +673,12 @@ module dgn_tb;
     key = got.key();
     received_total++;
     if (!allow_drops) begin
-      while (expected[key].size() != 0 && expected[key][0].optional &&
-             got.compare(expected[key][0]) != "") void'(expected[key].pop_front());
+      forever begin
+        while (expected[key].size() != 0 && expected[key][0].optional &&
+               got.compare(expected[key][0]) != "") void'(expected[key].pop_front());
+        if (expected[key].size() == 0 || !undecided(expected[key][0])) break;
+        if (follow_branches(key, got)) return;
+      end
     end
     if (expected[key].size() == 0) begin
       fail($sformatf(
@@ -585,9 +708,14 @@ module dgn_tb;
       void'(expected[key].pop_front());
       return;
     end
-    match = -1;
-    for (int index = 0; index < expected[key].size(); index++) begin
-      if (match < 0 && got.compare(expected[key][index]) == "") match = index;
+    forever begin
+      match = -1;
+      for (int index = 0; index < expected[key].size(); index++) begin
+        if (match < 0 && got.compare(expected[key][index]) == "") match = index;
+      end
+      if (match < 0 || !undecided(expected[key][match])) break;
+      take_branch(expected[key][match].group, expected[key][match].branch,
+                  $sformatf("record %0d", received_total));
     end
     if (match < 0) begin
       fail($sformatf(
@@ -855,6 +983,7 @@ module dgn_tb;
     while (!reader_idle) @(posedge core_clk);
 
     bus_read(1'b1, `DGN_REG_RECORD_DROPS, drops, error);
+    settle_branches();
     remaining = 0;
     for (int key = 0; key < KEYS; key++) begin
       foreach (expected[key][index]) begin

@@ -17,6 +17,8 @@ package dgn_tb_pkg;
     int unsigned        line;
     int                 generation;
     bit                 optional;
+    int                 group = -1;
+    int                 branch;
     logic        [31:0] words           [$];
     logic        [31:0] masks           [$];
 

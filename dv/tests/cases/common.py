@@ -419,6 +419,31 @@ class Case:
         for record in records:
             if len(record) == 4:
                 record.append(True)
+            else:
+                record[4] = True
+
+    def join_branches(self, other, start, group):
+        """Closes a fork at expected record `start`. other is a copy of this case that took
+        another outcome under the same samples and host operations, and the records of
+        each from `start` on become one branch of the group, this case's A and other's B."""
+        self.sync()
+        other.sync()
+        for name in ("lines", "operations", "signal_time", "tic_wanted", "commanded",
+                     "reader_on"):
+            if getattr(self, name) != getattr(other, name):
+                raise AssertionError("the branches of group %d differ in %s" % (group, name))
+        if self.rng.getstate() != other.rng.getstate():
+            raise AssertionError("the branches of group %d drew different samples" % group)
+        if self.expected[:start] != other.expected[:start]:
+            raise AssertionError("the branches of group %d differ before the fork" % group)
+        branches = []
+        for label, case in (("A", self), ("B", other)):
+            for record in case.expected[start:]:
+                if len(record) > 4 and record[4]:
+                    raise AssertionError("branch %s of group %d holds an optional record"
+                                         % (label, group))
+                branches.append(record[:4] + [False, "%s:%d" % (label, group)])
+        self.expected[start:] = branches
 
     @staticmethod
     def _format(record):
@@ -430,7 +455,11 @@ class Case:
             else:
                 text.append("%08x/%08x" % (word & mask, mask))
         line = "%x %x %x %s" % (record_type, source, len(words), " ".join(text))
-        return "?" + line if len(record) > 4 and record[4] else line
+        if len(record) > 4 and record[4]:
+            line = "?" + line
+        if len(record) > 5:
+            line = record[5] + " " + line
+        return line
 
     # sample placement
 
