@@ -577,6 +577,16 @@ mode_change_before_period       a mode change of a channel in Track on a 300-chi
 fallback_before_period          the same with a code-only fallback on a lock loss,
                                 decided by the job of an epoch behind which the
                                 samples are held
+mode_change_commit_sweep        a mode change of a channel in Track on a 100 to
+                                110-chip code with uniform random samples, a
+                                second-order code loop, C/N0 over two jobs and a
+                                status record from every job. The samples are held
+                                behind an epoch whose TRACK job closes an estimate,
+                                and the command is written 460 to 620 core clocks
+                                after that epoch's sample was taken, one clock more
+                                for each of 161 fresh handoffs. Each delay is a
+                                group whose branches are the job standing whole and
+                                the job discarded whole
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
