@@ -52,6 +52,18 @@ expected record whose line starts with ``?`` is optional, for a record whose
 arrival the specification leaves open. It may be missing without a failure,
 and with ``allow_drops=1`` RECORD_DROPS may count it or not.
 
+Where the specification allows two outcomes and the design's speed picks
+one, a line may start with ``A:g`` or ``B:g``, which puts its record in
+branch A or B of group g, a decimal number. Each branch is one span of
+lines, and such a record cannot be optional. The first record that matches
+the head of one branch and not the other decides the group, the other
+branch's records are dropped from every queue and the log names the branch
+taken. A record that matches the heads of both takes both and leaves the
+group open, and one that matches neither fails the case. A group still open
+at the end takes the branch with fewer records left, which then count as
+missing. Case.join_branches in common.py writes a group from two copies of
+a case that took the two outcomes.
+
 ============  ================================================================
 Operation     Meaning
 ============  ================================================================
@@ -581,6 +593,16 @@ mode_change_behind_epoch        sixteen open-loop channels in Track on a 116-chi
 mode_change_epoch_sweep         the same on a 104-chip code with one mode change
                                 at each of 21 epochs, written 0 to 40 clocks after
                                 the look-ahead samples, on every channel in turn
+mode_change_commit_sweep        a mode change of a channel in Track on a 100 to
+                                110-chip code with uniform random samples, a
+                                second-order code loop, C/N0 over two jobs and a
+                                status record from every job. The samples are held
+                                behind an epoch whose TRACK job closes an estimate,
+                                and the command is written 460 to 620 core clocks
+                                after that epoch's sample was taken, one clock more
+                                for each of 161 fresh handoffs. Each delay is a
+                                group whose branches are the job standing whole and
+                                the job discarded whole
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
