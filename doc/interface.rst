@@ -520,6 +520,11 @@ Handoff or stop while a dump, loop job or      The in-flight item carries the ol
 search job of the channel is in flight         generation and is discarded. No record of
                                                the old generation is emitted after the
                                                handoff's Armed status record.
+A command and a loop job of the same channel   The job either stands in full, its periodic
+                                               record ahead of the command's outcome, or
+                                               is discarded whole, leaving no loop state,
+                                               rate or result. Which of the two happens is
+                                               free.
 Handoff while the channel runs                 The channel stops first, then arms, with
                                                one Armed status record.
 Automatic handoff and a host command to the    Each is a handoff or stop, carried out in
