@@ -210,6 +210,13 @@ module dgn_chan_seq #(
         take_channel = lane_channel(i[0], s_event_channel[i*`DGN_SLOT_W+:`DGN_SLOT_W]);
       end
     end
+    // A command held back by a loop job's commit waits for that job's result, so a result
+    // whose channel has a command waiting goes ahead of host work.
+    if (!found && s_result_valid && command_pending[s_result_channel]) begin
+      found = 1'b1;
+      take_kind = KIND_RESULT;
+      take_channel = s_result_channel;
+    end
     if (!found) begin
       for (i = CHANNELS; i >= 1; i = i - 1) begin
         candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
