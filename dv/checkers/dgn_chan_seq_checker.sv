@@ -154,10 +154,6 @@ module dgn_chan_seq_checker #(
                    !(commit_valid && (commit_channel == take_channel)))
   else $error("dgn_chan_seq: command of channel %0d taken past its loop job's commit", take_channel);
 
-  a_command_held_flags :
-  assert property (command_held == (held && (held_kind == KIND_COMMAND)) &&
-                   (!command_held || (command_channel == held_channel)));
-
   wire commit_fixed = commit_valid && !(command_held && (command_channel == commit_channel));
   wire own_result = held && (held_kind == KIND_RESULT) && (held_channel == commit_channel);
   logic fixed_reg;

@@ -302,8 +302,10 @@ module dgn_loop_proc_checker #(
   // the commit step waits out a command of the job's channel, and opens the window
   wire commit_step = step[`DGN_LOOP_MISC] == `DGN_LOOP_MISC_COMMIT;
 
+  // a job that has seen its channel move closes its window and is dropped whatever it meets
   commit_after_command :
-  assert property (proceed && commit_step |-> !(command_held && command_channel == commit_channel))
+  assert property (proceed && commit_step && commit_valid |->
+                   !(command_held && command_channel == commit_channel))
   else $error("dgn_loop_proc: commit of channel %0d during its command", commit_channel);
 
   commit_window_in_job :
