@@ -210,14 +210,16 @@ ends, the loop processor names the job's channel on commit_valid and
 commit_channel, unless the job has already seen its channel move. The
 sequencer takes no command of that channel meanwhile, nor a rate write
 of the channel queued behind that command, though it still takes
-results, dumps, lane events and other channels' work. The
-commit step in turn waits while the sequencer holds a command of the
-job's channel (command_held and command_channel). It reads them through
-a flop that only a clock already spent at the step can set, so it takes
-at least two clocks and still sees a command taken in the clock before
-it began. A command taken before the job reached its commit step is
-therefore carried out first, and when it moves the generation the job is
-dropped whole. A command that comes later follows the job's result. The
+results, dumps, lane events and other channels' work. The commit step in
+turn waits while the sequencer holds a command of the job's channel
+(command_held and command_channel). It reads them through a flop that
+only a clock already spent at the step can set, so it takes at least two
+clocks and still sees a command taken in the clock before it began. A
+command taken before the job reached its commit step is therefore
+carried out first, and when it moves the generation the job is dropped
+whole. Its window is then closed, so a second command of the channel can
+be taken while it still stands at the commit step, which it passes
+without effect. A command that comes later follows the job's result. The
 sequencer moves a generation only in a command or in the fallback of a
 loop result, so after the commit only the fallback of the job's own
 result can move the channel. All four signals are decoded from flops.
@@ -616,7 +618,8 @@ command     a channel with a COMMAND not yet carried out, in rotation after
             the channel served last, unless the loop processor is at or
             past the commit step of a job of that channel
 rate        a channel with a RATE_CODE write not yet applied, in rotation
-result      a loop result (parallel port)
+result      a loop result (parallel port), ahead of commands and rate
+            writes when a command of its channel is waiting
 job         a channel with a loop job left pending, once the loop processor
             has room, in rotation, except that a channel whose half dump
             waits at a lane goes first
@@ -626,9 +629,10 @@ dump        a half or full dump of either lane (parallel port), the lanes
 
 A command held back by a commit waits for the rest of the job and then
 for the result's microsequence. The rest of the job is about 22 clocks
-after the commit step, plus the waits for the lane's ready and for the
-sequencer to take the result, so the command's outcome still shows well
-within 1,000 clocks.
+after the commit step plus the wait for the lane's ready, and the
+result is taken ahead of host work while a command of its channel
+waits, so the hold adds one result's microsequence and at most a lane
+event or another microsequence already under way.
 
 The dump, result and lane event ports are held by their sender
 until the microsequence ends, so the payload is read straight from the
