@@ -603,6 +603,10 @@ mode_change_commit_sweep        a mode change of a channel in Track on a 100 to
                                 for each of 161 fresh handoffs. Each delay is a
                                 group whose branches are the job standing whole and
                                 the job discarded whole
+mode_change_stop_commit         the same with a stop written right behind each mode
+                                change, every third clock from 470 to 557, so the
+                                stop can be taken while a job whose channel the mode
+                                change moved still stands at its commit step
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
