@@ -723,3 +723,48 @@ is part of the units as built.
      - rate_write_straddle (RATE_CODE writes swept over a frame around
        two channels' epochs, bit-exact to the model), lane slot
        testbench (streamed RATE straddling the epoch read)
+
+Review of the commit window and the change frame
+------------------------------------------------
+
+The commit window between the loop processor and the sequencer, and the
+change frame that ends a skipped period, were reviewed from their RTL
+against the rules of the specification by a reviewer who had no part in
+them. No fault was found in the change frame. Rows C1 to C3 are the
+findings on the commit window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - A mode change and a stop are written back to back. The mode change
+       moves the channel before its job's commit step, the window closes,
+       and the stop is taken while the job still stands at the step. The
+       loop checker's commit check fires although the job is dropped and
+       the records are right.
+     - medium
+     - The check holds only for a job whose window is open, and the design
+       document says that a moved job passes its commit step without
+       effect.
+     - mode_change_stop_commit
+   * - C2
+     - The sequencer checker compared command_held and command_channel with
+       the expressions they are assigned from, so it could not fail.
+     - low
+     - The check is gone.
+     - none needed
+   * - C3
+     - A command held back by the window waits for its job's result, which
+       ranked below every channel's commands and rate writes. A burst of
+       stops and handoffs to all channels holds that command about 1,600
+       clocks, past the 1,000 clocks of the specification.
+     - medium
+     - A result goes ahead of host work while a command of its channel
+       waits.
+     - none, worked out by hand only (Known issues)
