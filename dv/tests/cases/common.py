@@ -1,4 +1,5 @@
 import argparse
+import copy
 import random
 import sys
 from pathlib import Path
@@ -697,6 +698,112 @@ def first_period_after(case, channel, change):
     changes = [record[2][0] & 0xFF for record in case.expected[first:]
                if record[0] == STATUS and record[1] == channel]
     assert changes == [TRACK | ((generation + 1) & 0xF) << 4]
+
+
+# commands across the commit of a loop job
+LINE_CLOCKS = 10
+
+
+class CommitSweep:
+    """One channel in Track with closed loops, a second-order code loop, C/N0 over two
+    jobs and a status record from every job, handed off afresh for every delay. The
+    samples are held behind an epoch whose TRACK job closes an estimate, and the case's
+    commands, written `delay` core clocks after that epoch's sample was taken, meet the
+    job around its commit step. Each delay is a group whose branch A takes the whole job
+    and branch B none of it."""
+
+    CHANNEL = 9
+    # A delay counts from the fe_clk edge that takes the epoch sample, and the wait before
+    # the command starts as the last look-ahead sample is driven, 35 core clocks later.
+    WAIT_START = LOOK_AHEAD * LINE_CLOCKS - LINE_CLOCKS // 2
+    SEARCH_PERIODS = 40
+
+    def __init__(self, case):
+        self.length = case.rng.randint(100, 110)
+        case.idle(30)
+        case.setup_codes(length=self.length, short_cycle=self.length)
+        self.samples = 4 * self.length
+        self.nominal = random_signal(case.rng, self.length, self.length, doppler_limit=300)
+        self.config = config_value(spacing=8, tp=1, records=0, loop=1, code_order2=1)
+        self.setup = (
+            (CARRIER_COEF0, 1 << 26),
+            (CARRIER_COEF1, 1 << 24),
+            (CODE_COEF0, 1 << 20),
+            (CODE_COEF1, 1 << 18),
+            (CN0_CONFIG, cn0_value(2, 4, 0)),
+        )
+
+    @staticmethod
+    def uniform(case, count):
+        values = [case.rng.randrange(-8, 8) for _ in range(2 * count)]
+        case.samples(values[0::2], values[1::2])
+        case.signal_time += count
+
+    def run_to(self, case, line):
+        self.uniform(case, line - case.line)
+
+    def quiet_point(self, case):
+        self.run_to(case, case.line_of(case.next_epoch(self.CHANNEL)) + self.samples // 4)
+
+    def wait(self, case, delay):
+        case.wait(delay - self.WAIT_START)
+
+    def hold_behind_closing_epoch(self, case):
+        """Runs to a TRACK job that closes a C/N0 estimate into a new value, and holds the
+        samples behind its epoch."""
+        channel = case.model.channels[self.CHANNEL]
+        for _ in range(self.SEARCH_PERIODS):
+            self.quiet_point(case)
+            case.sync()
+            if channel.state != TRACK or channel.cn0.count != 1 or not channel.cn0.estimate:
+                continue
+            before = channel.cn0.estimate
+            epoch = case.next_epoch(self.CHANNEL)
+            self.run_to(case, case.line_of(epoch) + 1 + LOOK_AHEAD)
+            case.sync()
+            assert channel.lane.since_epoch == 0 and channel.cn0.count == 0
+            if channel.cn0.estimate != before:
+                return epoch
+        raise AssertionError("no job closed a new estimate in %d periods" % self.SEARCH_PERIODS)
+
+    def withdraw_job(self, case):
+        """The job of the held epoch never reaches the channel, nor does its periodic
+        record."""
+        channel = case.model.channels[self.CHANNEL]
+
+        # The model refuses to withdraw a job that wrote a record, so the record is taken
+        # back first. The mode change then finds the job within job_samples and undoes it.
+        record = case.expected.pop()
+        assert record[0] == STATUS and record[1] == self.CHANNEL
+        channel.in_flight_emitted = False
+        channel.job_samples = channel.lane.since_epoch
+
+    def run(self, case, delays, commands, compare=None):
+        """For every delay, commands(branch, delay) is written to both branches, and
+        compare(stood, dropped, periodic, generation), where given, checks the words of
+        the records from the job's periodic record on."""
+        for delay in delays:
+            start = hand_off(case, self.CHANNEL, self.nominal,
+                             case.signal_time + self.samples + 500, self.config,
+                             status_interval=1, coefficients=self.setup)
+            self.run_to(case, case.line_of(start.arm_sample) + self.samples)
+            epoch = self.hold_behind_closing_epoch(case)
+            generation = case.model.channels[self.CHANNEL].generation
+
+            job = len(case.expected) - 1
+            periodic = case.expected[job]
+            assert periodic[0] == STATUS and periodic[1] == self.CHANNEL
+            assert periodic[2][0] >> 16 == (epoch // self.samples) & 0xFFFF
+            assert periodic[2][0] & 0xFF == TRACK | generation << 4
+            discarded = copy.deepcopy(case)
+            self.withdraw_job(discarded)
+            for branch in (case, discarded):
+                commands(branch, delay)
+
+            if compare is not None:
+                compare([record[2] for record in case.expected[job:]],
+                        [record[2] for record in discarded.expected[job:]], periodic, generation)
+            case.join_branches(discarded, job, delay)
 
 
 IRQ_ALL = 0x3FFF
