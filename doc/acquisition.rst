@@ -301,8 +301,8 @@ Request arithmetic
 ~~~~~~~~~~~~~~~~~~
 
 Bin b has the frequency F = first + b step in hertz. For a request on the
-capture of period p, with t = (p - JOB_REFERENCE) modulo 2^32 and t D the
-exact product:
+capture of period p, with t = (p - the job's reference period) modulo
+2^32, the periods since that reference, and t D the exact product:
 
 ==================  ===============================================================
 Quantity            Value

@@ -1062,32 +1062,37 @@ blocks (first block, count) of the code period captured at two samples per
 chip. Each (bin, block) pair is replayed R times per period at most. Each
 group of R pairs is replayed on M consecutive captures, so every cell gets
 exactly M noncoherent terms. K > 1 periods are summed coherently per term
-in pilot reacquisition. A job is refused at its push when
-R (max(2L, D) + 63 + 64) exceeds 40 L, where D is the drain of one replay's
-64 cells, 264 clocks in either mode. A job's NH phase and first block hold
-at its reference period. When the job starts later, both are advanced by the periods that
-have passed, the code start by the bin's code Doppler and the NH phase by
-one per period. Within a replay the NH index steps at every crossing of
+in pilot reacquisition. A job is refused at its push when R (max(2L, D) +
+63 + 64) exceeds 40 L, where D is the drain of one replay's 64 cells, 264
+clocks in either mode. A job's NH phase and first block hold at its
+reference period. When the job starts later, both are advanced by the
+periods that have passed, the code start by the bin's code Doppler and the
+NH phase by one per period. JOB_REFERENCE must not be later than the
+period of the job's first capture. Because period counts wrap, this means
+that the first capture's period count less JOB_REFERENCE, modulo 2^32, is
+below 2^31. A job takes its first capture in a period that begins after
+the job starts. One more than a PERIOD_COUNT read before the push
+therefore meets this unless the first capture comes more than 2^31 periods
+after the read. Within a replay the NH index steps at every crossing of
 the capture boundary, so an offset that drifts across the boundary keeps
 the right secondary chip. The peak list and the noise floor leave out the
-offsets past the code end. In mode 0 the replay joins the tail of one
-code period to the head of the next, so a cell whose period spans a
-change of secondary chip or data symbol loses energy, all of it at
-mid-capture, and a signal can be missed at small M. Mode 1 with the NH
-phase has no such loss.
+offsets past the code end. In mode 0 the replay joins the tail of one code
+period to the head of the next, so a cell whose period spans a change of
+secondary chip or data symbol loses energy, all of it at mid-capture, and
+a signal can be missed at small M. Mode 1 with the NH phase has no such
+loss.
 
 A job's number is the count of pushes before its own that were not
-answered with an error, refused ones included, modulo 16, so the first
-job after a core reset is number 0. A job starts on the capture that
-follows its start. It is checked at its push and refused (JOB_REFUSED, no
-record) by the rules of the acquisition document's job checks, among them
-R of 0, above 19 or above the period budget, K above 1 in a
-dual-component search and a mode of 2 or 3. A cell enters the peak list only when
-its energy is strictly above JOB_THRESHOLD, and among equal energies the
-earlier cell stays. The job is detected when its peak list is not empty.
-Samples read after the capture wrap belong to the previous code period and
-take the previous secondary index. A cancelled job writes no record and
-sets no SEARCH_DONE. The queue holds up to 15 waiting jobs.
+answered with an error, refused ones included, modulo 16, so the first job
+after a core reset is number 0. A job is checked at its push and refused
+(JOB_REFUSED, no record) by the rules of the acquisition document's job
+checks, among them R of 0, above 19 or above the period budget, K above 1
+in a dual-component search and a mode of 2 or 3. A cell enters the peak
+list only when its energy is strictly above JOB_THRESHOLD, and among equal
+energies the earlier cell stays. The job is detected when its peak list is
+not empty. Samples read after the capture wrap belong to the previous code
+period and take the previous secondary index. A cancelled job writes no
+record and sets no SEARCH_DONE. The queue holds up to 15 waiting jobs.
 
 A job's cells are counted from its first cell, 64 times its first block.
 A cell 2L or more above the first cell is a duplicate and is left out of
