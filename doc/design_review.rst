@@ -121,18 +121,19 @@ Second review
      - high
      - Every job carries a reference period and is advanced by the periods
        elapsed when it starts.
-     - not yet run: the reference period is built and checked in the
-       engine testbench, but no top-level case queues a reacquisition
-       behind another job, because aided reacquisition is not built
+     - reacquire_behind_host (the channel's job waits behind a host job,
+       its code start moving less than a tenth of a half chip);
+       search_two_wraps (a start advanced 60 periods from its reference);
+       engine testbench
    * - 4
      - When the code start drifts across the capture boundary the NH wipe
        switches one chip late for most of the capture.
      - high
      - The code start is kept unwrapped and the NH index steps at every
        crossing of the boundary.
-     - not yet run: pilot-only jobs run in the engine testbench, but no
-       case drifts a code start across the boundary, and coherent
-       reacquisition (K > 1) is not built
+     - reacq_k100 (K = 100, the code start drifting across the capture
+       start); search_two_wraps (a secondary chip change at the second
+       wrap); engine testbench
    * - 5
      - A handoff that lands after its arm position starts a period late
        with the old secondary index.
@@ -441,7 +442,9 @@ built.
        being JOB_REFERENCE at the push for a host job and Q for a channel's
        reacquisition job.
      - search_refine_handoff (the refine job keeps the cold job's reference);
-       no case restages JOB_REFERENCE after a push
+       record_contention and record_rotation (JOB_REFERENCE restaged while
+       earlier jobs wait or run, none of which hands off); no case
+       restages JOB_REFERENCE behind a job that hands off
    * - H9
      - At L = 16 (B = 1) the reset REACQ_CONFIG (c = 2) walks block 0 twice,
        so peaks 1 and 2 are the same offset, the floor counts every cell
