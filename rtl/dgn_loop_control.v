@@ -67,7 +67,6 @@ module dgn_loop_control #(
 );
 
   localparam PC_W = `DGN_LOOP_PC_W;
-  localparam STEP_W = `DGN_LOOP_STEP_W;
   localparam DATA_W = `DGN_DATA_W;
   localparam GEN_W = `DGN_GEN_W;
   localparam CN0_W = `DGN_CN0_W;
@@ -196,8 +195,6 @@ module dgn_loop_control #(
     endcase
   end
 
-  // The table is read for the step that follows when this one proceeds, so the memory port's
-  // grant only picks between that word and the held one, off the path through the table.
   always @(*) begin
     case (flow)
       `DGN_LOOP_FLOW_JUMP: pc_next = target;
@@ -209,9 +206,10 @@ module dgn_loop_control #(
     endcase
   end
 
-  // the reset loads the idle step through the table
-  wire [  PC_W-1:0] pc_fetch = rst_n ? pc_next : `DGN_LOOP_PC_IDLE;
-  wire [STEP_W-1:0] step_next;
+  // The step register loads every clock from the table, so it needs no hold multiplexer. The
+  // grant picks the step number in front of the table instead.
+  wire [PC_W-1:0] pc_fetch = !rst_n ? `DGN_LOOP_PC_IDLE : proceed ? pc_next : pc_reg;
+  wire [`DGN_LOOP_STEP_W-1:0] step_next;
 
   dgn_loop_steps u_steps (
       .pc  (pc_fetch),
@@ -219,10 +217,8 @@ module dgn_loop_control #(
   );
 
   always @(posedge clk) begin
-    if (proceed || !rst_n) begin
-      pc_reg   <= pc_fetch;
-      step_reg <= step_next;
-    end
+    pc_reg   <= pc_fetch;
+    step_reg <= step_next;
   end
 
   // reads of the processor, and state rows that read as zero before the channel's first INIT
