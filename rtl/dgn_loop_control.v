@@ -95,7 +95,6 @@ module dgn_loop_control #(
   reg [`DGN_CHANNEL_W-1:0] channel_reg;
   reg [GEN_W-1:0] generation_reg;
   reg [`DGN_JOB_FLAGS_W-1:0] flags_reg;
-  reg [`DGN_PERIOD_LOW_W-1:0] period_reg;
   wire is_track = type_reg == `DGN_JOB_TRACK;
   wire is_fll = type_reg == `DGN_JOB_FLL;
   wire is_costas = type_reg == `DGN_JOB_COSTAS;
@@ -252,7 +251,6 @@ module dgn_loop_control #(
           channel_reg    <= data[`DGN_JOB_HDR_CHANNEL];
           generation_reg <= data[`DGN_JOB_HDR_GENERATION];
           flags_reg      <= data[`DGN_JOB_HDR_FLAGS];
-          period_reg     <= data[`DGN_JOB_HDR_PERIOD];
           change_reg     <= 1'b0;
         end
         `DGN_LOOP_MISC_TEST_STALE: test_reg <= data[GEN_W-1:0] != generation_reg;
@@ -377,14 +375,14 @@ module dgn_loop_control #(
   assign m_rate_generation     = generation_reg;
   assign m_rate_carrier        = e_value;
   assign m_rate_code           = acc_clamped;
-  assign m_rate_period         = period_reg;
+  assign m_rate_period         = data[`DGN_JOB_HDR_PERIOD];
 
   assign m_result_valid        = result_send && !moved_reg;
   assign m_result_channel      = channel_reg;
   assign m_result_generation   = generation_reg;
   assign m_result_carrier_rate = e_value;
   assign m_result_code_rate    = acc_clamped;
-  assign m_result_period       = period_reg;
+  assign m_result_period       = data[`DGN_JOB_HDR_PERIOD];
   assign m_result_lock         = is_track && locked_reg;
   assign m_result_lock_change  = is_track && change_reg;
   assign m_result_cn0          = cn0_reg;

@@ -507,7 +507,7 @@ def build():
     p.label("rates")
     p.step(read=temp("CR"))
     p.step(read=temp("CODE"), e="READ")
-    p.step(op=("LOAD", "READ_UNSIGNED"))
+    p.step(read=job("HEADER"), op=("LOAD", "READ_UNSIGNED"))
     p.step(misc="RATE_SEND", flow="WAIT", cond="SENT")
     p.step(misc="RESULT_SEND", flow="WAIT", cond="SENT")
     p.label("end")
