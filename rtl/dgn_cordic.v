@@ -8,14 +8,17 @@ module dgn_cordic #(
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  load_x,
+    input  wire                  load_root,
     input  wire                  start,
     input  wire                  linear,
     input  wire signed [X_W-1:0] x_in,
     input  wire signed [Y_W-1:0] y_in,
+    input  wire        [X_W-1:0] root_in,
     output wire                  busy,
     output wire                  busy_next,
     output wire                  rotate_up,
-    output wire        [Z_W-1:0] angle
+    output wire        [Z_W-1:0] angle,
+    output wire        [X_W-1:0] x
 );
 
   localparam STEP_W = 4;
@@ -89,18 +92,18 @@ module dgn_cordic #(
       .sum     (y_rotated)
   );
 
-  // x is loaded first, and a linear start with x = 0 does not run, leaving a zero ratio
+  // x is loaded first, and a linear start with x = 0 does not run, leaving a zero ratio. The
+  // square root keeps its remainder in x while the CORDIC is idle. y is read only while the
+  // CORDIC runs, so it loads every clock and needs no hold.
   always @(posedge clk) begin
     if (load_x) begin
       x_reg <= x_in;
+    end else if (load_root) begin
+      x_reg <= root_in;
     end else if (busy_reg && !linear_reg) begin
       x_reg <= x_rotated[X_W-1:0];
     end
-    if (start) begin
-      y_reg <= y_in;
-    end else if (busy_reg) begin
-      y_reg <= y_rotated;
-    end
+    y_reg <= start ? y_in : y_rotated;
   end
 
   always @(*) begin
@@ -137,5 +140,6 @@ module dgn_cordic #(
   assign busy_next = start ? !(linear && ~|x_reg) : busy_reg && (step_reg != LAST_STEP);
   assign rotate_up = up;
   assign angle     = angle_reg;
+  assign x         = x_reg;
 
 endmodule

@@ -132,11 +132,13 @@ module dgn_loop_datapath (
   reg y_negative_reg;
   reg [DATA_W-1:0] e_reg;
   reg signed [MUL_W-1:0] h_reg;
-  reg [ROOT_W-3:0] root_reg;
-  wire [ROOT_W-1:0] root_remainder = {root_reg, acc[ACC_W-1:ACC_W-2]};
+  wire [ROOT_W-3:0] root_held;
+  wire [ROOT_W-1:0] root_remainder = {root_held, acc[ACC_W-1:ACC_W-2]};
   wire [ROOT_W:0] root_difference = {1'b0, root_remainder} -
       {{(ROOT_W - DATA_W - 1) {1'b0}}, e_reg, 2'b01};
   wire root_fits = !root_difference[ROOT_W];
+  wire [ROOT_W-3:0] root_next = root_fits ? root_difference[ROOT_W-3:0] :
+      root_remainder[ROOT_W-3:0];
 
   always @(posedge clk) begin
     if (proceed) begin
@@ -155,9 +157,6 @@ module dgn_loop_datapath (
         `DGN_LOOP_HLOAD_COUNT: h_reg <= {{(MUL_W - 8) {1'b0}}, data_now[7:0]};
         default: ;
       endcase
-      if (misc == `DGN_LOOP_MISC_ROOT_CLEAR) root_reg <= {(ROOT_W - 2) {1'b0}};
-      if (misc == `DGN_LOOP_MISC_ROOT_STEP)
-        root_reg <= root_fits ? root_difference[ROOT_W-3:0] : root_remainder[ROOT_W-3:0];
     end
   end
 
@@ -331,14 +330,17 @@ module dgn_loop_datapath (
       .clk      (clk),
       .rst_n    (rst_n),
       .load_x   (proceed && (cordic_op == `DGN_LOOP_CORDIC_LOAD_X)),
+      .load_root(proceed && (misc == `DGN_LOOP_MISC_ROOT_STEP)),
       .start    (cordic_start),
       .linear   (cordic_linear),
       .x_in     (acc[CORDIC_X_W-1:0]),
       .y_in     (acc[CORDIC_Y_W-1:0]),
+      .root_in  (root_next),
       .busy     (cordic_busy),
       .busy_next(cordic_busy_next),
       .rotate_up(cordic_up),
-      .angle    (cordic_angle)
+      .angle    (cordic_angle),
+      .x        (root_held)
   );
 
   // memory write data

@@ -47,8 +47,8 @@ CODES = {
     "MISC": ["NONE", "HEADER", "TEST_STALE", "TEST_CN0_OFF", "TEST_POSITIVE", "TEST_DD_SMALL",
              "LOCK_READ", "LOCK_RESUME", "LOCK_INIT", "H_READ", "H_TOGGLE",
              "RATE_SEND", "RESULT_SEND", "HIT", "COUNT_UP",
-             "COUNT_CLEAR", "CN0_ZERO", "CN0_MAX", "CN0_ACC", "LOCK_UPDATE", "ROOT_CLEAR",
-             "ROOT_STEP", "STARTED", "COMMIT"],
+             "COUNT_CLEAR", "CN0_ZERO", "CN0_MAX", "CN0_ACC", "LOCK_UPDATE", "ROOT_STEP",
+             "STARTED", "COMMIT"],
 }
 
 # state rows of a channel, then the host registers at their window offsets
@@ -428,9 +428,10 @@ def build():
     p.step(write=(row("S2"), "ACC"), e="ACC", misc="COUNT_UP")
     p.step(flow="UNLESS", cond="TEST", to="lock")
 
-    # estimate: -D = N S4 - 2 S2^2 in 16-bit digits, then sqrt and the two logarithms
-    p.step(read=row("S4_HIGH"))
-    p.step(mul=("READ_HIGH", "H", "LOAD"))
+    # estimate: -D = N S4 - 2 S2^2 in 16-bit digits, then sqrt and the two logarithms. The
+    # square root's remainder is kept in the CORDIC's x, cleared here from a zero accumulator.
+    p.step(read=row("S4_HIGH"), op=("LOAD", "ZERO"))
+    p.step(mul=("READ_HIGH", "H", "LOAD"), cordic="LOAD_X")
     p.step(read=row("S2"), mul=("READ_LOW", "H", "LEFT_ADD"))
     p.step(mul=("READ_HIGH", "E_HIGH", "SUBTRACT"))
     p.step(mul=("READ_HIGH", "E_HIGH", "SUBTRACT"))
@@ -445,7 +446,7 @@ def build():
     p.step(mul=("READ_LOW", "E_LOW", "SUBTRACT"))
     p.step(mul=("READ_LOW", "E_LOW", "SUBTRACT"))
     p.step(flow="UNLESS", cond="ACC_NEGATIVE", to="estimate_zero", drain=True)
-    p.step(op=("REVERSE", "ZERO"), e="ZERO", misc="ROOT_CLEAR", loop_set=True)
+    p.step(op=("REVERSE", "ZERO"), e="ZERO", loop_set=True)
     p.label("root")
     p.step(op=("DOUBLE",), e="ROOT", misc="ROOT_STEP")
     p.step(op=("DOUBLE",), loop_step=True, flow="UNLESS", cond="LOOP_DONE", to="root")
