@@ -47,6 +47,8 @@ module dgn_meas_latch #(
   reg     [  `DGN_POSITION_W-1:0] position_next;
   reg     [`DGN_PERIOD_LOW_W-1:0] period_reg;
   reg     [`DGN_PERIOD_LOW_W-1:0] period_next;
+  reg                             skip_reg;
+  wire                            skip_next;
 
   // item of the lane being read
   wire                            item_valid;
@@ -65,6 +67,7 @@ module dgn_meas_latch #(
 
   wire    [            LANES-1:0] lane_selected;
   wire                            tic_start;
+  wire                            item_take;
   wire                            item_done;
   wire                            readout_done;
 
@@ -129,12 +132,16 @@ module dgn_meas_latch #(
   assign m_rec_valid = item_valid && item_active;
   assign m_rec_last = word_reg == FINAL_WORD;
 
-  // inactive items are taken at once, active ones with the final word
-  assign item_done = item_valid && (!item_active || (m_rec_ready && m_rec_last));
+  // inactive items are taken a clock after they are seen, active ones with
+  // the final word, so that ready comes from flops alone and no path runs
+  // from s_tic_valid to s_tic_ready
+  assign skip_next = item_valid && !item_active && !skip_reg;
+  assign item_take = reading_reg && (skip_reg || (m_rec_ready && m_rec_last));
+  assign item_done = item_valid && item_take;
   assign readout_done = item_done && item_last && (lane_reg == FINAL_LANE);
   assign tic_start = !reading_reg && s_frame_valid && s_frame_tic;
 
-  assign s_tic_ready = item_done ? lane_selected : {LANES{1'b0}};
+  assign s_tic_ready = item_take ? lane_selected : {LANES{1'b0}};
 
   always @(*) begin
     reading_next  = reading_reg;
@@ -171,12 +178,14 @@ module dgn_meas_latch #(
       word_reg     <= {WORD_W{1'b0}};
       position_reg <= {`DGN_POSITION_W{1'b0}};
       period_reg   <= {`DGN_PERIOD_LOW_W{1'b0}};
+      skip_reg     <= 1'b0;
     end else begin
       reading_reg  <= reading_next;
       lane_reg     <= lane_next;
       word_reg     <= word_next;
       position_reg <= position_next;
       period_reg   <= period_next;
+      skip_reg     <= skip_next;
     end
   end
 
