@@ -514,6 +514,25 @@ SAMPLE_POS and PERIOD_COUNT are read from the frame bus, which holds the
 latest frame's position and period until the next frame. PRDATA is zero
 outside the access cycle that completes a read.
 
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+A frame with the TIC tag starts a readout when none is in progress. The
+latch keeps the frame's position and the low half of its period, then
+reads the items of lane 0 and lane 1 in turn, each lane up to the item
+marked last. An active item is streamed to the record arbiter as an
+observables record, word by word from the fields that the lane holds, and
+the lane's item is taken with the final word. An inactive item is taken in
+the clock after it is presented and gives no record.
+
+s_tic_ready is formed from flops alone (the readout state, the word count
+and the arbiter's grant), because the unit constraints leave no time for a
+path from a unit input to a unit output. The active flag is therefore
+registered before an inactive item is taken, which adds one clock for
+every inactive channel of a TIC. tic_block stays high through the clock
+that writes the last observables word to the output FIFO, and TIC_LATCHED
+is set at the end of that clock.
+
 Output FIFO memory
 ~~~~~~~~~~~~~~~~~~
 
