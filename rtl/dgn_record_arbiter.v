@@ -45,7 +45,6 @@ module dgn_record_arbiter #(
   wire    [    SOURCES-1:0] later_requests;
   wire    [    SOURCES-1:0] candidates;
   wire    [    SOURCES-1:0] choice;
-  wire    [    SOURCES-1:0] select;
   reg     [`DGN_DATA_W-1:0] word;
   wire                      word_valid;
   wire                      word_last;
@@ -62,13 +61,10 @@ module dgn_record_arbiter #(
   assign candidates     = (later_requests != {SOURCES{1'b0}}) ? later_requests : s_rec_valid;
   assign choice         = candidates & (~candidates + 1'b1);
 
-  // the chosen source while idle, the granted one during its record
-  assign select         = (state_reg == STATE_IDLE) ? choice : grant_reg;
-
   always @(*) begin
     word = {`DGN_DATA_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
-      if (select[source]) begin
+      if (grant_reg[source]) begin
         word = word | s_rec_data[source*`DGN_DATA_W+:`DGN_DATA_W];
       end
     end
