@@ -548,13 +548,24 @@ one clock in four, so the prefetch keeps up with APB reads, which are at
 least two clocks apart. The memory is empty when its pointers, which carry
 a wrap bit, are equal, and the free space is the capacity minus the level.
 
-In the whole-block synthesis the host port takes 3,318 cells and four
-256x32 macros (1,376 um2), against a budget of 3,000 cells. About 550 of
-the record arbiter's 950 cells are the record word multiplexers of the
-sequencer and the engine, which synthesis merges into the arbiter's
-source select, and which go when those units read their records from
-memory. Synthesized alone with the unit constraints (syn/unit.sdc), the
-host port takes 2,952 cells.
+In the whole-block synthesis the host port takes 2,854 cells and four
+256x32 macros (1,376 um2), against a budget of 3,000 cells:
+
+==================================  =====  =====
+Part                                Cells  Flops
+==================================  =====  =====
+APB slave and global registers      1,062    276
+Interrupts and event counters         605    125
+Output FIFO                           532    103
+Record arbiter                        512     57
+Measurement latch                     120     38
+Between the parts                      23      1
+==================================  =====  =====
+
+Synthesis moves logic across the borders of the parts, so a part's figure
+can change by some tens of cells when only another part's RTL changes.
+Synthesized alone with the layout constraints
+(syn/layout/unit.sdc), the host port takes 2,927 cells.
 
 Memories
 --------
