@@ -607,6 +607,12 @@ mode_change_stop_commit         the same with a stop written right behind each m
                                 change, every third clock from 470 to 557, so the
                                 stop can be taken while a job whose channel the mode
                                 change moved still stands at its commit step
+tic_fifo_full                   sixteen channels and TICs with the reader off, so
+                                the sixteen observables records of a TIC meet a
+                                fifo with room for two, for none (two words free)
+                                and for exactly one. FIFO_LEVEL, RECORD_DROPS,
+                                FIFO_OVERFLOW and TIC_LATCHED are read after each,
+                                and the host reads every word back
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
