@@ -613,6 +613,15 @@ tic_fifo_full                   sixteen channels and TICs with the reader off, s
                                 and for exactly one. FIFO_LEVEL, RECORD_DROPS,
                                 FIFO_OVERFLOW and TIC_LATCHED are read after each,
                                 and the host reads every word back
+tic_lane_mix                    TICs on sixteen open-loop channels while subsets of
+                                them are stopped and handed off with the samples
+                                held: both lanes, lane 1 alone, channel 15 alone,
+                                channels 7 and 15, channel 0 alone, none, and the
+                                odd channels. A TIC on the last sample processed
+                                before a stop shows the channel, one on a sample
+                                held in the look-ahead during the stop does not,
+                                one on the arm sample shows the start values and
+                                one on the sample before it leaves the channel out
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
