@@ -622,6 +622,12 @@ tic_lane_mix                    TICs on sixteen open-loop channels while subsets
                                 held in the look-ahead during the stop does not,
                                 one on the arm sample shows the start values and
                                 one on the sample before it leaves the channel out
+search_peak_ties                three jobs with a bin step of zero, so that the bins
+                                of a group see equal energies: one group of two
+                                bins and two blocks, two groups of two bins, and
+                                the first again in the pilot-only mode with a
+                                threshold of zero. Equal energies are listed side by
+                                side with the lower bin first
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
