@@ -628,6 +628,12 @@ search_peak_ties                three jobs with a bin step of zero, so that the 
                                 the first again in the pilot-only mode with a
                                 threshold of zero. Equal energies are listed side by
                                 side with the lower bin first
+search_peak_threshold           JOB_THRESHOLD set to the second, the fourth and the
+                                highest energy of the same job run on a copy of the
+                                scenario, so a cell exactly at the threshold stays
+                                out: one peak, three peaks with the fourth zero,
+                                and with stop on detection a job that runs all
+                                three groups undetected with the noise floor alone
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
