@@ -634,6 +634,10 @@ search_peak_threshold           JOB_THRESHOLD set to the second, the fourth and 
                                 out: one peak, three peaks with the fourth zero,
                                 and with stop on detection a job that runs all
                                 three groups undetected with the noise floor alone
+search_peak_edges               five jobs whose best cell is the first or the last
+                                cell of blocks 5 and 6, the last cell below 2L or
+                                cell 0 of the whole code, and a cell past the code
+                                end of a job from block 30, reported less 2L
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
