@@ -638,6 +638,15 @@ search_peak_edges               five jobs whose best cell is the first or the la
                                 cell of blocks 5 and 6, the last cell below 2L or
                                 cell 0 of the whole code, and a cell past the code
                                 end of a job from block 30, reported less 2L
+channel_writes_busy             sixteen closed-loop channels in Track on a 450-chip
+                                code with one epoch sample and a status record from
+                                every job. Over the 6,000 clocks after the epoch,
+                                registers that a running channel does not read are
+                                written, read back and read on another channel
+                                back to back, within 48 clocks (LIMIT), with an
+                                illegal CONFIG refused. The last sixteen rounds
+                                stage every channel's next handoff this way, and
+                                the handoffs, carried out later, use those values
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
