@@ -647,6 +647,11 @@ channel_writes_busy             sixteen closed-loop channels in Track on a 450-c
                                 illegal CONFIG refused. The last sixteen rounds
                                 stage every channel's next handoff this way, and
                                 the handoffs, carried out later, use those values
+tic_spacing                     pairs of TICs 4 to 154 lines apart with sixteen,
+                                two (channels 7 and 15) and one channel active. Each
+                                pair is a group whose branches are the second TIC
+                                taken whole and ignored whole, and a single TIC at
+                                the end is taken without TIC_OVERRUN
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
