@@ -652,6 +652,12 @@ tic_spacing                     pairs of TICs 4 to 154 lines apart with sixteen,
                                 pair is a group whose branches are the second TIC
                                 taken whole and ignored whole, and a single TIC at
                                 the end is taken without TIC_OVERRUN
+search_floor_wide               a noise job over the whole code at M = 40 on
+                                uniform samples requantized to +-3, whose noise
+                                floor sums 2,046 cells past 34 bits, then a strong
+                                signal whose own cell saturates at 2^32 - 1: one
+                                peak above a threshold of 2^32 - 2, and none at
+                                2^32 - 1
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
