@@ -658,6 +658,12 @@ search_floor_wide               a noise job over the whole code at M = 40 on
                                 signal whose own cell saturates at 2^32 - 1: one
                                 peak above a threshold of 2^32 - 2, and none at
                                 2^32 - 1
+search_job_file                 one job running and fifteen waiting on a 64-chip
+                                code, each staged with every field drawn over its
+                                range within the job checks (both modes, K up to 4,
+                                scale shifts up to 14, stop on detection) and a
+                                reference up to 2^31 - 2^20 periods behind, every
+                                record bit-exact and the job numbers in order
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
