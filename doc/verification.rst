@@ -664,6 +664,13 @@ search_job_file                 one job running and fifteen waiting on a 64-chip
                                 scale shifts up to 14, stop on detection) and a
                                 reference up to 2^31 - 2^20 periods behind, every
                                 record bit-exact and the job numbers in order
+mode_cycle_orders               one channel with a third-order carrier filter, a
+                                second-order code filter, soft symbols, correlation
+                                records and a status record from every loop job,
+                                moved by mode changes through every pair of
+                                TRACK_MODE values at TP of 1, 2, 5 and 10, then
+                                through Pull-in (FLL, then Costas) and NH sync to
+                                Track in mode 1
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
