@@ -644,7 +644,8 @@ channel_writes_busy             sixteen closed-loop channels in Track on a 450-c
                                 registers that a running channel does not read are
                                 written, read back and read on another channel
                                 back to back, within 48 clocks (LIMIT), with an
-                                illegal CONFIG refused. The last sixteen rounds
+                                illegal CONFIG refused. Registers that every loop
+                                job reads are written again with their own values. The last sixteen rounds
                                 stage every channel's next handoff this way, and
                                 the handoffs, carried out later, use those values
 tic_spacing                     pairs of TICs 4 to 154 lines apart with sixteen,

@@ -1,9 +1,11 @@
-from common import (ARM_TIME, CARRIER_AIDING, CARRIER_COEF2, CHANNEL_STATUS, CODE_AIDING,
+from common import (ARM_TIME, CARRIER_AIDING, CARRIER_COEF0, CARRIER_COEF1, CARRIER_COEF2,
+                    CHANNEL_STATUS, CN0_CONFIG, CODE_AIDING, CODE_COEF0, CODE_COEF1,
                     CODE_COEF2, CONFIG, CUSUM_DRIFT, CUSUM_THRESHOLD, FLL_COEF, HANDOFF,
                     INIT_CARRIER_RATE, INIT_CODE_PHASE, INIT_CODE_RATE, INIT_DATA_STATES,
-                    INIT_PILOT_STATES, INIT_SECONDARY, PULLIN_COEF0, PULLIN_COEF1,
-                    PULLIN_CONFIG, RATE_CARRIER, STATUS, SYNC_CONFIG, SYNC_THRESHOLD, TRACK,
-                    Case, command, config_value, loop_gains, prepare_handoff)
+                    INIT_PILOT_STATES, INIT_SECONDARY, LOCK_CONFIG, PULLIN_COEF0, PULLIN_COEF1,
+                    PULLIN_CONFIG, RATE_CARRIER, STATUS, STATUS_INTERVAL, SYNC_CONFIG,
+                    SYNC_THRESHOLD, TRACK, Case, command, config_value, loop_gains,
+                    prepare_handoff)
 from dgnmodel.signal import Signal
 
 # 430 chips and more keep every loop result of sixteen channels on time
@@ -90,6 +92,10 @@ HANDOFF_ONLY = {
     INIT_SECONDARY: lambda: rng.randrange(10) | rng.randrange(20) << 8,
 }
 
+# registers that every loop job reads, written again with the value they hold
+READ_BY_JOBS = (CARRIER_COEF0, CARRIER_COEF1, CODE_COEF0, CODE_COEF1, STATUS_INTERVAL,
+                LOCK_CONFIG, CN0_CONFIG)
+
 final_earliest = None
 for index in range(ROUNDS):
     target = index % 16
@@ -120,6 +126,11 @@ for index in range(ROUNDS):
         written = {**UNUSED, **HANDOFF_ONLY}
     for register in rng.sample(sorted(written), 8):
         case.write_channel(target, register, written[register](), expect_error=False)
+        case.read_channel(target, register)
+        case.read_channel(neighbour, register)
+    for register in rng.sample(READ_BY_JOBS, 3):
+        case.write_channel(target, register, case.model.channels[target].regs[register],
+                           expect_error=False)
         case.read_channel(target, register)
         case.read_channel(neighbour, register)
     case.write_channel(target, CONFIG, legal_config() | 3 << 16, expect_error=True)
