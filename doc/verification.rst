@@ -672,6 +672,11 @@ mode_cycle_orders               one channel with a third-order carrier filter, a
                                 TRACK_MODE values at TP of 1, 2, 5 and 10, then
                                 through Pull-in (FLL, then Costas) and NH sync to
                                 Track in mode 1
+tic_merged                      two or three TIC pulses while no sample is presented,
+                                one of them rising two lines before the last sample
+                                and two of them 200 lines apart, each group taken as
+                                one TIC on the first sample after the pause without
+                                TIC_OVERRUN, also with no channel active
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
