@@ -315,10 +315,11 @@ class Channel:
         return emitted
 
     def start(self, period):
-        """The arm sample; returns (record, interrupt bits) pairs."""
+        """The arm sample; returns (record, interrupt bits) pairs. The record carries the
+        pending rates, which a RATE_CODE write while Armed sets."""
         if self.start_pullin:
-            return self._enter_pullin(period, self.init_carrier, self.init_code)
-        return self._enter(TRACK, period, self.init_carrier, self.init_code)
+            return self._enter_pullin(period, *self.pending_rates())
+        return self._enter(TRACK, period, *self.pending_rates())
 
     # lane events
 

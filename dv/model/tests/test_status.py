@@ -118,6 +118,29 @@ def test_stop_of_an_armed_channel_gives_idle_with_the_initial_rates():
     assert idle.words[1:3] == armed.words[1:3] == [0xFFFF_FFFE, 0x3FFF_0000]
 
 
+def test_rate_write_while_armed_is_carried_by_the_start_record():
+    for pullin in (False, True):
+        dgn = new_block()
+        setup_code(dgn, length=16)
+        channel = 2 + int(pullin)
+        assert not channel_write(dgn, channel, regs.PULLIN_CONFIG, 4)
+        start_channel(dgn, channel, make_config(tp=1, records=False, start_pullin=pullin),
+                      arm_time=lead_in(dgn), carrier_rate=-7, code_rate=0x4000_0003)
+        assert not channel_write(dgn, channel, regs.RATE_CARRIER, 0x0200_0000)
+        assert not channel_write(dgn, channel, regs.RATE_CODE, 0x4200_0000)
+        push(dgn, 10 + LOOK_AHEAD)
+        dgn.flush()
+        lane = dgn.channels[channel].lane
+        assert (lane.carrier_rate, lane.code_rate) == (-7, 0x4000_0003)
+        push(dgn, PERIOD)
+        dgn.flush()
+        assert (lane.carrier_rate, lane.code_rate) == (0x0200_0000, 0x4200_0000)
+        armed, start = status_records(dgn, channel)[:2]
+        assert state_of(start) == (regs.PULLIN if pullin else regs.TRACK)
+        assert armed.words[1:3] == [0xFFFF_FFF9, 0x4000_0003]
+        assert start.words[1:3] == [0x0200_0000, 0x4200_0000]
+
+
 def test_missed_arm_records_and_status_bit():
     dgn = new_block()
     setup_code(dgn, length=16)
