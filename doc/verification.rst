@@ -677,6 +677,13 @@ tic_merged                      two or three TIC pulses while no sample is prese
                                 and two of them 200 lines apart, each group taken as
                                 one TIC on the first sample after the pause without
                                 TIC_OVERRUN, also with no channel active
+rate_write_armed                RATE_CARRIER and RATE_CODE written while a channel
+                                is Armed: the Track or Pull-in record at the arm
+                                sample carries them and the first epoch applies
+                                them (TICs in the first two periods), the later of
+                                two writes wins, a stop gives an Idle record with
+                                them, and a new handoff starts from its own initial
+                                rates
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
