@@ -684,6 +684,11 @@ rate_write_armed                RATE_CARRIER and RATE_CODE written while a chann
                                 two writes wins, a stop gives an Idle record with
                                 them, and a new handoff starts from its own initial
                                 rates
+status_interval_change          STATUS_INTERVAL of three closed-loop channels on one
+                                epoch sample (Track at TP 1 and 2, and one in
+                                Pull-in and NH sync) rewritten at quiet points below
+                                and above the count under way, to 0, to 1 and to
+                                65,535, then a mode change in the middle of a count
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
