@@ -689,6 +689,10 @@ status_interval_change          STATUS_INTERVAL of three closed-loop channels on
                                 Pull-in and NH sync) rewritten at quiet points below
                                 and above the count under way, to 0, to 1 and to
                                 65,535, then a mode change in the middle of a count
+tic_pullin_dumps                channels 7, 8 and 15 in pull-in on a 128-chip code
+                                with a status record from every job, and one TIC a
+                                period on, one sample before and one sample after
+                                the half-dump sample and the epoch sample of each
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
