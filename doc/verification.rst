@@ -693,6 +693,11 @@ tic_pullin_dumps                channels 7, 8 and 15 in pull-in on a 128-chip co
                                 with a status record from every job, and one TIC a
                                 period on, one sample before and one sample after
                                 the half-dump sample and the epoch sample of each
+tic_stop_readout                a TIC on the last sample processed before the
+                                samples stop, with sixteen channels active, and
+                                stops of channels 15 and 7 written 13 to 44 lines
+                                later, while the TIC may still be read out, 32
+                                times. Every channel keeps its record
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
