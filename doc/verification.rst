@@ -698,6 +698,11 @@ tic_stop_readout                a TIC on the last sample processed before the
                                 stops of channels 15 and 7 written 13 to 44 lines
                                 later, while the TIC may still be read out, 32
                                 times. Every channel keeps its record
+cn0_config_change               CN0_CONFIG of a channel in Track, with a status
+                                record from every job, rewritten at quiet points: N
+                                cut below the count under way, N of 0, 1, 2 and 255,
+                                a wider shift with a negative offset, and the same
+                                value again while a count runs
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
