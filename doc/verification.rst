@@ -703,6 +703,13 @@ cn0_config_change               CN0_CONFIG of a channel in Track, with a status
                                 cut below the count under way, N of 0, 1, 2 and 255,
                                 a wider shift with a negative offset, and the same
                                 value again while a count runs
+lock_config_change              LOCK_CONFIG of a channel in Track rewritten at quiet
+                                points: a hit count of 40 set once the hit run has
+                                passed 63 with lock turned off locks at the next
+                                hit, and on noise alone a miss count of 5 set once
+                                the miss run has passed 12 with loss turned off
+                                drops the lock at the next miss, with the code-only
+                                fallback
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
