@@ -710,6 +710,12 @@ lock_config_change              LOCK_CONFIG of a channel in Track rewritten at q
                                 the miss run has passed 12 with loss turned off
                                 drops the lock at the next miss, with the code-only
                                 fallback
+coefficient_change              every filter, FLL, Costas and CUSUM coefficient of
+                                two channels on one epoch sample (one in TRACK_MODE
+                                1 with higher-order filters, one in pull-in through
+                                FLL and Costas) rewritten at quiet points within
+                                half and twice its start value, with a status
+                                record from every job
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
