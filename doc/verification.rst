@@ -716,6 +716,12 @@ coefficient_change              every filter, FLL, Costas and CUSUM coefficient 
                                 FLL and Costas) rewritten at quiet points within
                                 half and twice its start value, with a status
                                 record from every job
+zero_input_loops                a channel in each TRACK_MODE with higher-order
+                                filters and one in pull-in, fed samples of exactly
+                                zero for ten periods and again for three and a
+                                third, so the discriminators see sums of zero and
+                                the FLL count ends inside the stretch, with a status
+                                record from every job
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
