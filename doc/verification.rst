@@ -722,6 +722,12 @@ zero_input_loops                a channel in each TRACK_MODE with higher-order
                                 third, so the discriminators see sums of zero and
                                 the FLL count ends inside the stretch, with a status
                                 record from every job
+loop_rate_limits                four channels with zero coefficients whose aiding,
+                                committed at quiet points, drives the carrier rate
+                                into both limits of sat32 (with carrier aiding of the
+                                code rate at the top) and the code rate into both
+                                limits of its clamp, a status record from every job
+                                and TICs at the limiting rates
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
