@@ -607,6 +607,127 @@ mode_change_stop_commit         the same with a stop written right behind each m
                                 change, every third clock from 470 to 557, so the
                                 stop can be taken while a job whose channel the mode
                                 change moved still stands at its commit step
+tic_fifo_full                   sixteen channels and TICs with the reader off, so
+                                the sixteen observables records of a TIC meet a
+                                fifo with room for two, for none (two words free)
+                                and for exactly one. FIFO_LEVEL, RECORD_DROPS,
+                                FIFO_OVERFLOW and TIC_LATCHED are read after each,
+                                and the host reads every word back
+tic_lane_mix                    TICs on sixteen open-loop channels while subsets of
+                                them are stopped and handed off with the samples
+                                held: both lanes, lane 1 alone, channel 15 alone,
+                                channels 7 and 15, channel 0 alone, none, and the
+                                odd channels. A TIC on the last sample processed
+                                before a stop shows the channel, one on a sample
+                                held in the look-ahead during the stop does not,
+                                one on the arm sample shows the start values and
+                                one on the sample before it leaves the channel out
+search_peak_ties                three jobs with a bin step of zero, so that the bins
+                                of a group see equal energies: one group of two
+                                bins and two blocks, two groups of two bins, and
+                                the first again in the pilot-only mode with a
+                                threshold of zero. Equal energies are listed side by
+                                side with the lower bin first
+search_peak_threshold           JOB_THRESHOLD set to the second, the fourth and the
+                                highest energy of the same job run on a copy of the
+                                scenario, so a cell exactly at the threshold stays
+                                out: one peak, three peaks with the fourth zero,
+                                and with stop on detection a job that runs all
+                                three groups undetected with the noise floor alone
+search_peak_edges               five jobs whose best cell is the first or the last
+                                cell of blocks 5 and 6, the last cell below 2L or
+                                cell 0 of the whole code, and a cell past the code
+                                end of a job from block 30, reported less 2L
+channel_writes_busy             sixteen closed-loop channels in Track on a 450-chip
+                                code with one epoch sample and a status record from
+                                every job. Over the 6,000 clocks after the epoch,
+                                registers that a running channel does not read are
+                                written, read back and read on another channel
+                                back to back, within 48 clocks (LIMIT), with an
+                                illegal CONFIG refused. Registers that every loop
+                                job reads are written again with their own values. The last sixteen rounds
+                                stage every channel's next handoff this way, and
+                                the handoffs, carried out later, use those values
+tic_spacing                     pairs of TICs 4 to 154 lines apart with sixteen,
+                                two (channels 7 and 15) and one channel active. Each
+                                pair is a group whose branches are the second TIC
+                                taken whole and ignored whole, and a single TIC at
+                                the end is taken without TIC_OVERRUN
+search_floor_wide               a noise job over the whole code at M = 40 on
+                                uniform samples requantized to +-3, whose noise
+                                floor sums 2,046 cells past 34 bits, then a strong
+                                signal whose own cell saturates at 2^32 - 1: one
+                                peak above a threshold of 2^32 - 2, and none at
+                                2^32 - 1
+search_job_file                 one job running and fifteen waiting on a 64-chip
+                                code, each staged with every field drawn over its
+                                range within the job checks (both modes, K up to 4,
+                                scale shifts up to 14, stop on detection) and a
+                                reference up to 2^31 - 2^20 periods behind, every
+                                record bit-exact and the job numbers in order
+mode_cycle_orders               one channel with a third-order carrier filter, a
+                                second-order code filter, soft symbols, correlation
+                                records and a status record from every loop job,
+                                moved by mode changes through every pair of
+                                TRACK_MODE values at TP of 1, 2, 5 and 10, then
+                                through Pull-in (FLL, then Costas) and NH sync to
+                                Track in mode 1
+tic_merged                      two or three TIC pulses while no sample is presented,
+                                one of them rising two lines before the last sample
+                                and two of them 200 lines apart, each group taken as
+                                one TIC on the first sample after the pause without
+                                TIC_OVERRUN, also with no channel active
+rate_write_armed                RATE_CARRIER and RATE_CODE written while a channel
+                                is Armed: the Track or Pull-in record at the arm
+                                sample carries them and the first epoch applies
+                                them (TICs in the first two periods), the later of
+                                two writes wins, a stop gives an Idle record with
+                                them, and a new handoff starts from its own initial
+                                rates
+status_interval_change          STATUS_INTERVAL of three closed-loop channels on one
+                                epoch sample (Track at TP 1 and 2, and one in
+                                Pull-in and NH sync) rewritten at quiet points below
+                                and above the count under way, to 0, to 1 and to
+                                65,535, then a mode change in the middle of a count
+tic_pullin_dumps                channels 7, 8 and 15 in pull-in on a 128-chip code
+                                with a status record from every job, and one TIC a
+                                period on, one sample before and one sample after
+                                the half-dump sample and the epoch sample of each
+tic_stop_readout                a TIC on the last sample processed before the
+                                samples stop, with sixteen channels active, and
+                                stops of channels 15 and 7 written 13 to 44 lines
+                                later, while the TIC may still be read out, 32
+                                times. Every channel keeps its record
+cn0_config_change               CN0_CONFIG of a channel in Track, with a status
+                                record from every job, rewritten at quiet points: N
+                                cut below the count under way, N of 0, 1, 2 and 255,
+                                a wider shift with a negative offset, and the same
+                                value again while a count runs
+lock_config_change              LOCK_CONFIG of a channel in Track rewritten at quiet
+                                points: a hit count of 40 set once the hit run has
+                                passed 63 with lock turned off locks at the next
+                                hit, and on noise alone a miss count of 5 set once
+                                the miss run has passed 12 with loss turned off
+                                drops the lock at the next miss, with the code-only
+                                fallback
+coefficient_change              every filter, FLL, Costas and CUSUM coefficient of
+                                two channels on one epoch sample (one in TRACK_MODE
+                                1 with higher-order filters, one in pull-in through
+                                FLL and Costas) rewritten at quiet points within
+                                half and twice its start value, with a status
+                                record from every job
+zero_input_loops                a channel in each TRACK_MODE with higher-order
+                                filters and one in pull-in, fed samples of exactly
+                                zero for ten periods and again for three and a
+                                third, so the discriminators see sums of zero and
+                                the FLL count ends inside the stretch, with a status
+                                record from every job
+loop_rate_limits                four channels with zero coefficients whose aiding,
+                                committed at quiet points, drives the carrier rate
+                                into both limits of sat32 (with carrier aiding of the
+                                code rate at the top) and the code rate into both
+                                limits of its clamp, a status record from every job
+                                and TICs at the limiting rates
 ==============================  ====================================================
 
 The rows S1, S2, S3 and S5 of the design review of the serial sequencer are
