@@ -342,7 +342,9 @@ module dgn_lane_pipe (
   reg s2_overrun_reg;
   reg [`DGN_GEN_W-1:0] s2_generation_reg;
 
-  reg [SUMS_W-1:0] sums_reg;
+  // the sums are registered inverted, so that the flops' inverted outputs drive both
+  // memories without an inverter on each bit
+  reg [SUMS_W-1:0] sums_n_reg;
   reg [`DGN_PHASE_W-1:0] phase_reg;
   reg [`DGN_PHASE_W-1:0] phase_new_reg;
   reg [`DGN_CYCLES_W-1:0] cycles_reg;
@@ -394,7 +396,7 @@ module dgn_lane_pipe (
   end
 
   always @(posedge clk) begin
-    sums_reg             <= sums_new;
+    sums_n_reg           <= ~sums_new;
     phase_reg            <= phase;
     phase_new_reg        <= phase_sum[`DGN_PHASE_W-1:0];
     cycles_reg           <= cycles;
@@ -455,7 +457,7 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = pilot_states_new_reg;
     wr_data[`DGN_ROW_DATA_PREV] = data_prev_new_reg;
     wr_data[`DGN_ROW_PILOT_PREV] = pilot_prev_new_reg;
-    wr_data[`DGN_ROW_SUMS+:SUMS_W] = sums_reg;
+    wr_data[`DGN_ROW_SUMS+:SUMS_W] = ~sums_n_reg;
     wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s2_epoch_reg ? data_advance_reg : data_index_reg;
     wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s2_epoch_reg ? pilot_advance_reg : pilot_index_reg;
     wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbol_step ? symbols_up_reg : symbols_reg;
@@ -478,7 +480,7 @@ module dgn_lane_pipe (
   always @* begin
     bank_wr_data = {`DGN_BANK_W{1'b0}};
 
-    bank_wr_data[`DGN_BANK_SUMS+:SUMS_W] = sums_reg;
+    bank_wr_data[`DGN_BANK_SUMS+:SUMS_W] = ~sums_n_reg;
     bank_wr_data[`DGN_BANK_DATA_CHIP] = data_sec_reg;
     bank_wr_data[`DGN_BANK_PILOT_CHIP] = pilot_sec_reg;
     bank_wr_data[`DGN_BANK_DATA_INDEX+:INDEX_W] = data_index_reg;

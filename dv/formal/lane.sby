@@ -36,8 +36,8 @@ reach_hold: read_slang -I . -D LANE_HANDSHAKE -D LANE_REACH dgn_code_gen.v dgn_l
 phase: read_slang -I . -D LANE_PHASE dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
 reach_commit: read_slang -I . -D LANE_PHASE -D LANE_REACH dgn_code_gen.v dgn_lane_command.v dgn_lane_pipe.v dgn_lane_reader.v dgn_lane.v dgn_ram_1r1w.v dgn_lane_formal.sv --top dgn_lane_formal
 prep -top dgn_lane_formal
-phase: cutpoint dgn_lane_pipe/w:sums_reg
-reach_commit: cutpoint dgn_lane_pipe/w:sums_reg
+phase: cutpoint dgn_lane_pipe/w:sums_n_reg
+reach_commit: cutpoint dgn_lane_pipe/w:sums_n_reg
 
 [files]
 ../../rtl/dgn_defs.vh
