@@ -31,8 +31,7 @@ module dgn_lane_command #(
     output wire [      `DGN_SLOT_W-1:0] ctl_channel,
     input  wire [       `DGN_GEN_W-1:0] ctl_row_generation,
     input  wire [       `DGN_GEN_W-1:0] rate_row_generation,
-    input  wire [`DGN_PERIOD_LOW_W-1:0] ctl_row_epoch,
-    input  wire [`DGN_PERIOD_LOW_W-1:0] rate_row_epoch,
+    input  wire [`DGN_PERIOD_LOW_W-1:0] land_row_epoch,
 
     input wire                   read_next_busy,
     input wire [`DGN_SLOT_W-1:0] read_next_channel,
@@ -367,10 +366,11 @@ module dgn_lane_command #(
   assign secondary_channel = ctl_channel;
   assign secondary_mask = ctl_secondary_mask;
 
-  // events
-  wire rate_late = rate_write && (s_rate_period != rate_row_epoch);
-  wire ctl_late = (ctl_period != ctl_row_epoch);
-  wire secondary_late = secondary_valid && ctl_late;
+  // events, judged in the landing clock against the epoch of the row written
+  wire [PERIOD_W-1:0] land_period = land_rate_reg ? s_rate_period : ctl_period;
+  wire land_late = (land_period != land_row_epoch);
+  wire rate_late = rate_write && land_late;
+  wire secondary_late = secondary_valid && land_late;
 
   assign event_valid = (arm_write && arm_missed) || rate_late || secondary_late;
   assign event_type = (rate_late || secondary_late) ? `DGN_LANE_EVENT_LATE : `DGN_LANE_EVENT_MISSED;
@@ -390,8 +390,8 @@ module dgn_lane_command #(
       (data_given_up >= {1'b0, sec_data_length}) ? {INDEX_W{1'b0}} : data_given_up[INDEX_W-1:0];
   wire [INDEX_W-1:0] pilot_late_index =
       (pilot_given_up >= {1'b0, sec_pilot_length}) ? {INDEX_W{1'b0}} : pilot_given_up[INDEX_W-1:0];
-  wire [INDEX_W-1:0] data_take = ctl_late ? data_late_index : data_given;
-  wire [INDEX_W-1:0] pilot_take = ctl_late ? pilot_late_index : pilot_given;
+  wire [INDEX_W-1:0] data_take = land_late ? data_late_index : data_given;
+  wire [INDEX_W-1:0] pilot_take = land_late ? pilot_late_index : pilot_given;
 
   // row writes
   assign wr_en = land_reg;
