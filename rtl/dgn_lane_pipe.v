@@ -308,10 +308,9 @@ module dgn_lane_pipe (
 
   // the row keeps the carrier cycles one step behind, with that step beside them, so the
   // phase carry goes straight to a register instead of through a 32-bit increment
-  wire [`DGN_CYCLES_W-1:0] cycles_up = cycles_held + 1'b1;
-  wire [`DGN_CYCLES_W-1:0] cycles_down = cycles_held - 1'b1;
-  wire [`DGN_CYCLES_W-1:0] cycles = (cycles_held_step == 2'b01) ? cycles_up :
-      ((cycles_held_step == 2'b11) ? cycles_down : cycles_held);
+  // the step is 0, +1 or -1 (2'b11), so it is added sign-extended
+  wire [`DGN_CYCLES_W-1:0] cycles = cycles_held +
+      {{(`DGN_CYCLES_W - 1) {cycles_held_step[1]}}, cycles_held_step[0]};
 
   // epoch bookkeeping
   wire s1_dump_now = s1_active && (s1_epoch || s1_half);
