@@ -153,12 +153,10 @@ module dgn_lane #(
   // code limits, stable while channels run
   reg [CHIP_W-1:0] last_chip_reg;
   reg [CHIP_W-1:0] short_chip_reg;
-  reg [CHIP_W-1:0] half_chip_reg;
 
   always @(posedge clk) begin
     last_chip_reg  <= code_length - 1'b1;
     short_chip_reg <= short_cycle - 1'b1;
-    half_chip_reg  <= {1'b0, code_length[CHIP_W-1:1]} - 1'b1;
   end
 
   // channel flags beside the context rows
@@ -221,7 +219,7 @@ module dgn_lane #(
       .pilot_taps_b    (pilot_taps_b),
       .last_chip       (last_chip_reg),
       .short_chip      (short_chip_reg),
-      .half_chip       (half_chip_reg),
+      .half_length     ({1'b0, code_length[CHIP_W-1:1]}),
       .sec_data        (sec_data),
       .sec_data_length (sec_data_length),
       .sec_pilot       (sec_pilot),

@@ -26,7 +26,7 @@ module dgn_lane_pipe (
     input wire [      `DGN_LFSR_W-1:0] pilot_taps_b,
     input wire [      `DGN_CHIP_W-1:0] last_chip,
     input wire [      `DGN_CHIP_W-1:0] short_chip,
-    input wire [      `DGN_CHIP_W-1:0] half_chip,
+    input wire [      `DGN_CHIP_W-1:0] half_length,
     input wire [       `DGN_SEC_W-1:0] sec_data,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input wire [       `DGN_SEC_W-1:0] sec_pilot,
@@ -149,8 +149,10 @@ module dgn_lane_pipe (
   wire chip_carry = fraction_sum[`DGN_PHASE_W];
   wire chip_last = (chip == last_chip);
   wire chip_short = (chip == short_chip);
-  wire chip_half = (chip == half_chip);
   wire [CHIP_W-1:0] chip_up = chip + 1'b1;
+
+  // the half-period chip is the one before L/2, found from the increment
+  wire chip_half = (chip_up == half_length);
   wire [CHIP_W-1:0] chip_next = !chip_carry ? chip : (chip_last ? {CHIP_W{1'b0}} : chip_up);
   wire s1_epoch = chip_carry && chip_last;
   wire s1_half = chip_carry && chip_half && half_dump;
