@@ -467,9 +467,10 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = pending_carrier_reg;
     wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = code_rate_next_reg;
 
-    wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = chip_reg;
-    wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = fraction_reg;
-    wr_data[`DGN_ROW_TIC_PHASE+:`DGN_PHASE_W] = phase_reg;
+    // these three registers feed only the row, so their flops' inverted outputs are stored
+    wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = ~chip_reg;
+    wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = ~fraction_reg;
+    wr_data[`DGN_ROW_TIC_PHASE+:`DGN_PHASE_W] = ~phase_reg;
     wr_data[`DGN_ROW_TIC_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
     wr_data[`DGN_ROW_TIC_DATA_INDEX+:INDEX_W] = data_index_reg;
     wr_data[`DGN_ROW_TIC_PILOT_INDEX+:INDEX_W] = pilot_index_reg;

@@ -43,9 +43,9 @@ module dgn_lane_reader #(
     output reg  [     `DGN_SLOT_W-1:0] m_tic_channel,
     output reg                         m_tic_active,
     output wire                        m_tic_last,
-    output reg  [     `DGN_CHIP_W-1:0] m_tic_chip,
-    output reg  [    `DGN_PHASE_W-1:0] m_tic_fraction,
-    output reg  [    `DGN_PHASE_W-1:0] m_tic_phase,
+    output wire [     `DGN_CHIP_W-1:0] m_tic_chip,
+    output wire [    `DGN_PHASE_W-1:0] m_tic_fraction,
+    output wire [    `DGN_PHASE_W-1:0] m_tic_phase,
     output reg  [   `DGN_CYCLES_W-1:0] m_tic_cycles,
     output reg  [`DGN_SEC_INDEX_W-1:0] m_tic_data_index,
     output reg  [`DGN_SEC_INDEX_W-1:0] m_tic_pilot_index,
@@ -159,25 +159,34 @@ module dgn_lane_reader #(
     end
   end
 
+  // the row holds chip, fraction and phase inverted, and so do these registers
+  reg [ `DGN_CHIP_W-1:0] tic_chip_n_reg;
+  reg [`DGN_PHASE_W-1:0] tic_fraction_n_reg;
+  reg [`DGN_PHASE_W-1:0] tic_phase_n_reg;
+
+  assign m_tic_chip = ~tic_chip_n_reg;
+  assign m_tic_fraction = ~tic_fraction_n_reg;
+  assign m_tic_phase = ~tic_phase_n_reg;
+
   always @(posedge clk) begin
     if (tic_capture_reg) begin
-      m_tic_chip        <= rd_data[`DGN_ROW_TIC_CHIP-BASE+:`DGN_CHIP_W];
-      m_tic_fraction    <= rd_data[`DGN_ROW_TIC_FRACTION-BASE+:`DGN_PHASE_W];
-      m_tic_phase       <= rd_data[`DGN_ROW_TIC_PHASE-BASE+:`DGN_PHASE_W];
-      m_tic_cycles      <= rd_data[`DGN_ROW_TIC_CYCLES-BASE+:`DGN_CYCLES_W];
-      m_tic_data_index  <= rd_data[`DGN_ROW_TIC_DATA_INDEX-BASE+:INDEX_W];
-      m_tic_pilot_index <= rd_data[`DGN_ROW_TIC_PILOT_INDEX-BASE+:INDEX_W];
-      m_tic_symbols     <= rd_data[`DGN_ROW_TIC_SYMBOLS-BASE+:`DGN_SYMBOL_W];
-      m_tic_generation  <= rd_data[`DGN_ROW_TIC_GENERATION-BASE+:`DGN_GEN_W];
+      tic_chip_n_reg     <= rd_data[`DGN_ROW_TIC_CHIP-BASE+:`DGN_CHIP_W];
+      tic_fraction_n_reg <= rd_data[`DGN_ROW_TIC_FRACTION-BASE+:`DGN_PHASE_W];
+      tic_phase_n_reg    <= rd_data[`DGN_ROW_TIC_PHASE-BASE+:`DGN_PHASE_W];
+      m_tic_cycles       <= rd_data[`DGN_ROW_TIC_CYCLES-BASE+:`DGN_CYCLES_W];
+      m_tic_data_index   <= rd_data[`DGN_ROW_TIC_DATA_INDEX-BASE+:INDEX_W];
+      m_tic_pilot_index  <= rd_data[`DGN_ROW_TIC_PILOT_INDEX-BASE+:INDEX_W];
+      m_tic_symbols      <= rd_data[`DGN_ROW_TIC_SYMBOLS-BASE+:`DGN_SYMBOL_W];
+      m_tic_generation   <= rd_data[`DGN_ROW_TIC_GENERATION-BASE+:`DGN_GEN_W];
     end else if (tic_skip) begin
-      m_tic_chip        <= {`DGN_CHIP_W{1'b0}};
-      m_tic_fraction    <= {`DGN_PHASE_W{1'b0}};
-      m_tic_phase       <= {`DGN_PHASE_W{1'b0}};
-      m_tic_cycles      <= {`DGN_CYCLES_W{1'b0}};
-      m_tic_data_index  <= {INDEX_W{1'b0}};
-      m_tic_pilot_index <= {INDEX_W{1'b0}};
-      m_tic_symbols     <= {`DGN_SYMBOL_W{1'b0}};
-      m_tic_generation  <= {`DGN_GEN_W{1'b0}};
+      tic_chip_n_reg     <= {`DGN_CHIP_W{1'b1}};
+      tic_fraction_n_reg <= {`DGN_PHASE_W{1'b1}};
+      tic_phase_n_reg    <= {`DGN_PHASE_W{1'b1}};
+      m_tic_cycles       <= {`DGN_CYCLES_W{1'b0}};
+      m_tic_data_index   <= {INDEX_W{1'b0}};
+      m_tic_pilot_index  <= {INDEX_W{1'b0}};
+      m_tic_symbols      <= {`DGN_SYMBOL_W{1'b0}};
+      m_tic_generation   <= {`DGN_GEN_W{1'b0}};
     end
   end
 

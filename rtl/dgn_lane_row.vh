@@ -37,7 +37,7 @@
 `define DGN_ROW_TAKE_PILOT      (`DGN_ROW_TAKE_DATA + `DGN_SEC_INDEX_W)
 `define DGN_ROW_CONFIG_END      (`DGN_ROW_TAKE_PILOT + `DGN_SEC_INDEX_W)
 
-// tic fields
+// tic fields; chip, fraction and phase are held inverted
 `define DGN_ROW_TIC_CHIP        (`DGN_ROW_CONFIG_END)
 `define DGN_ROW_TIC_FRACTION    (`DGN_ROW_TIC_CHIP + `DGN_CHIP_W)
 `define DGN_ROW_TIC_PHASE       (`DGN_ROW_TIC_FRACTION + `DGN_PHASE_W)
