@@ -343,12 +343,12 @@ module dgn_lane_pipe (
   reg s2_overrun_reg;
   reg [`DGN_GEN_W-1:0] s2_generation_reg;
 
-  // the sums are registered inverted, so that the flops' inverted outputs drive both
-  // memories without an inverter on each bit
+  // the sums and cycles are registered inverted, so that the flops' inverted outputs drive
+  // the memories without an inverter on each bit
   reg [SUMS_W-1:0] sums_n_reg;
+  reg [`DGN_CYCLES_W-1:0] cycles_n_reg;
   reg [`DGN_PHASE_W-1:0] phase_reg;
   reg [`DGN_PHASE_W-1:0] phase_new_reg;
-  reg [`DGN_CYCLES_W-1:0] cycles_reg;
   reg [1:0] cycles_step_reg;
   reg [`DGN_PHASE_W-1:0] fraction_reg;
   reg [`DGN_PHASE_W-1:0] fraction_new_reg;
@@ -400,7 +400,7 @@ module dgn_lane_pipe (
     sums_n_reg           <= ~sums_new;
     phase_reg            <= phase;
     phase_new_reg        <= phase_sum[`DGN_PHASE_W-1:0];
-    cycles_reg           <= cycles;
+    cycles_n_reg         <= ~cycles;
     cycles_step_reg      <= phase_sum[`DGN_PHASE_W+1:`DGN_PHASE_W];
     fraction_reg         <= fraction;
     fraction_new_reg     <= fraction_sum[`DGN_PHASE_W-1:0];
@@ -450,7 +450,7 @@ module dgn_lane_pipe (
     wr_data = {ROW_W{1'b0}};
 
     wr_data[`DGN_ROW_PHASE+:`DGN_PHASE_W] = phase_new_reg;
-    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
+    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = ~cycles_n_reg;
     wr_data[`DGN_ROW_CYCLES_STEP+:2] = cycles_step_reg;
     wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = fraction_new_reg;
     wr_data[`DGN_ROW_CHIP+:CHIP_W] = chip_new_reg;
@@ -471,7 +471,7 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = ~chip_reg;
     wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = ~fraction_reg;
     wr_data[`DGN_ROW_TIC_PHASE+:`DGN_PHASE_W] = ~phase_reg;
-    wr_data[`DGN_ROW_TIC_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
+    wr_data[`DGN_ROW_TIC_CYCLES+:`DGN_CYCLES_W] = ~cycles_n_reg;
     wr_data[`DGN_ROW_TIC_DATA_INDEX+:INDEX_W] = data_index_reg;
     wr_data[`DGN_ROW_TIC_PILOT_INDEX+:INDEX_W] = pilot_index_reg;
     wr_data[`DGN_ROW_TIC_SYMBOLS+:`DGN_SYMBOL_W] = symbols_reg;
