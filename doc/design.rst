@@ -290,6 +290,12 @@ memory. To keep the phase carry out
 of a 32-bit increment, a row holds the carrier cycle count one sample
 behind together with that sample's step (0, +1 or -1).
 
+ASAP7 flops have only an inverted output. The pipeline therefore registers
+its sums and carrier cycles inverted, and the row holds the TIC chip,
+fraction and phase inverted, so that these registers drive the memories
+without an inverter on each bit. The TIC walker keeps the same three fields
+inverted and inverts them again at its port.
+
 Slot timing
 ~~~~~~~~~~~
 
@@ -328,7 +334,9 @@ One that names the previous epoch takes the late path, with a LATE event
 and the rate or index taken at the following epoch. STOP and ARM never
 land between a read and its write-back, because they clear enable first
 and finish only after the drain, by which time any dump of the row is
-pending and can be cancelled.
+pending and can be cancelled. The late check of a loop rate and that of a
+SECONDARY read the latest epoch of the row being written in the landing
+clock, so one read of the latest epochs serves both ports.
 
 Control words
 ~~~~~~~~~~~~~
@@ -398,19 +406,25 @@ only the bits that ARM and the pipeline share, the adders sit ahead of the
 stage-two registers, and the context memory has no output multiplexer.
 make synth on the whole block measured:
 
-======================================  ==============
+======================================  ======================
 Figure, per lane                        Lane 0 / 1
-======================================  ==============
-standard cells (budget 5,500)           6,170 / 6,252
+======================================  ======================
+standard cells (budget 5,500)           5,777 / 5,693
 macros (fakeregfile_32x46)              25 (18 + 7)
-worst lane path before buffering        -90 ps
-======================================  ==============
+worst lane path before buffering        above -136 ps
+======================================  ======================
 
-The lane misses its budget by the control word registers (210 flops and
-their load multiplexers, about 700 cells), which hold what the sender used
-to hold on the wide port. Synthesized alone with the unit constraints
-(syn/unit.sdc), the lane takes 6,514 cells, against 5,896 with the wide
-port.
+The worst lane path is not among the 1,000 worst endpoints of that run,
+which end at -136 ps. Synthesized alone with the unit constraints
+(syn/unit.sdc), the lane takes 5,992 cells and its worst path has 68 ps
+of slack before buffering.
+
+The lane misses its budget by two groups of held registers. The control
+word registers (210 flops) hold what the sender used to hold on the wide
+port. The latest epochs (128 flops) must stay in flops because a RATE or
+SECONDARY is judged against them in its landing clock, and the context
+rows have only 3 spare bits. Each held bit costs a flop, an inverter and a
+load multiplexer, so the two groups take about 1,000 cells.
 
 Sample front
 ------------
