@@ -404,7 +404,7 @@ Lane area
 The dump reader has no output buffer, the write-data multiplexer covers
 only the bits that ARM and the pipeline share, the adders sit ahead of the
 stage-two registers, and the context memory has no output multiplexer.
-make synth on the whole block measured:
+make synth on the whole block and the lane's own layout measured:
 
 ======================================  ======================
 Figure, per lane                        Lane 0 / 1
@@ -412,10 +412,12 @@ Figure, per lane                        Lane 0 / 1
 standard cells (budget 5,500)           5,777 / 5,693
 macros (fakeregfile_32x46)              25 (18 + 7)
 worst lane path before buffering        above -136 ps
+layout setup slack, slow corner         450 ps
 ======================================  ======================
 
 The worst lane path is not among the 1,000 worst endpoints of that run,
-which end at -136 ps. Synthesized alone with the unit constraints
+which end at -136 ps. The layout is that of the lane alone (make pnr),
+routed with no DRC violation and passing the equivalence check. Synthesized alone with the unit constraints
 (syn/unit.sdc), the lane takes 5,992 cells and its worst path has 68 ps
 of slack before buffering.
 
