@@ -26,7 +26,7 @@ module dgn_lane_pipe (
     input wire [      `DGN_LFSR_W-1:0] pilot_taps_b,
     input wire [      `DGN_CHIP_W-1:0] last_chip,
     input wire [      `DGN_CHIP_W-1:0] short_chip,
-    input wire [      `DGN_CHIP_W-1:0] half_chip,
+    input wire [      `DGN_CHIP_W-1:0] half_length,
     input wire [       `DGN_SEC_W-1:0] sec_data,
     input wire [`DGN_SEC_LENGTH_W-1:0] sec_data_length,
     input wire [       `DGN_SEC_W-1:0] sec_pilot,
@@ -149,8 +149,10 @@ module dgn_lane_pipe (
   wire chip_carry = fraction_sum[`DGN_PHASE_W];
   wire chip_last = (chip == last_chip);
   wire chip_short = (chip == short_chip);
-  wire chip_half = (chip == half_chip);
   wire [CHIP_W-1:0] chip_up = chip + 1'b1;
+
+  // the half-period chip is the one before L/2, found from the increment
+  wire chip_half = (chip_up == half_length);
   wire [CHIP_W-1:0] chip_next = !chip_carry ? chip : (chip_last ? {CHIP_W{1'b0}} : chip_up);
   wire s1_epoch = chip_carry && chip_last;
   wire s1_half = chip_carry && chip_half && half_dump;
@@ -308,10 +310,9 @@ module dgn_lane_pipe (
 
   // the row keeps the carrier cycles one step behind, with that step beside them, so the
   // phase carry goes straight to a register instead of through a 32-bit increment
-  wire [`DGN_CYCLES_W-1:0] cycles_up = cycles_held + 1'b1;
-  wire [`DGN_CYCLES_W-1:0] cycles_down = cycles_held - 1'b1;
-  wire [`DGN_CYCLES_W-1:0] cycles = (cycles_held_step == 2'b01) ? cycles_up :
-      ((cycles_held_step == 2'b11) ? cycles_down : cycles_held);
+  // the step is 0, +1 or -1 (2'b11), so it is added sign-extended
+  wire [`DGN_CYCLES_W-1:0] cycles = cycles_held +
+      {{(`DGN_CYCLES_W - 1) {cycles_held_step[1]}}, cycles_held_step[0]};
 
   // epoch bookkeeping
   wire s1_dump_now = s1_active && (s1_epoch || s1_half);
@@ -342,10 +343,12 @@ module dgn_lane_pipe (
   reg s2_overrun_reg;
   reg [`DGN_GEN_W-1:0] s2_generation_reg;
 
-  reg [SUMS_W-1:0] sums_reg;
+  // the sums and cycles are registered inverted, so that the flops' inverted outputs drive
+  // the memories without an inverter on each bit
+  reg [SUMS_W-1:0] sums_n_reg;
+  reg [`DGN_CYCLES_W-1:0] cycles_n_reg;
   reg [`DGN_PHASE_W-1:0] phase_reg;
   reg [`DGN_PHASE_W-1:0] phase_new_reg;
-  reg [`DGN_CYCLES_W-1:0] cycles_reg;
   reg [1:0] cycles_step_reg;
   reg [`DGN_PHASE_W-1:0] fraction_reg;
   reg [`DGN_PHASE_W-1:0] fraction_new_reg;
@@ -394,10 +397,10 @@ module dgn_lane_pipe (
   end
 
   always @(posedge clk) begin
-    sums_reg             <= sums_new;
+    sums_n_reg           <= ~sums_new;
     phase_reg            <= phase;
     phase_new_reg        <= phase_sum[`DGN_PHASE_W-1:0];
-    cycles_reg           <= cycles;
+    cycles_n_reg         <= ~cycles;
     cycles_step_reg      <= phase_sum[`DGN_PHASE_W+1:`DGN_PHASE_W];
     fraction_reg         <= fraction;
     fraction_new_reg     <= fraction_sum[`DGN_PHASE_W-1:0];
@@ -447,7 +450,7 @@ module dgn_lane_pipe (
     wr_data = {ROW_W{1'b0}};
 
     wr_data[`DGN_ROW_PHASE+:`DGN_PHASE_W] = phase_new_reg;
-    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
+    wr_data[`DGN_ROW_CYCLES+:`DGN_CYCLES_W] = ~cycles_n_reg;
     wr_data[`DGN_ROW_CYCLES_STEP+:2] = cycles_step_reg;
     wr_data[`DGN_ROW_FRACTION+:`DGN_PHASE_W] = fraction_new_reg;
     wr_data[`DGN_ROW_CHIP+:CHIP_W] = chip_new_reg;
@@ -455,7 +458,7 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_PILOT_STATES+:STATES_W] = pilot_states_new_reg;
     wr_data[`DGN_ROW_DATA_PREV] = data_prev_new_reg;
     wr_data[`DGN_ROW_PILOT_PREV] = pilot_prev_new_reg;
-    wr_data[`DGN_ROW_SUMS+:SUMS_W] = sums_reg;
+    wr_data[`DGN_ROW_SUMS+:SUMS_W] = ~sums_n_reg;
     wr_data[`DGN_ROW_DATA_INDEX+:INDEX_W] = s2_epoch_reg ? data_advance_reg : data_index_reg;
     wr_data[`DGN_ROW_PILOT_INDEX+:INDEX_W] = s2_epoch_reg ? pilot_advance_reg : pilot_index_reg;
     wr_data[`DGN_ROW_SYMBOLS+:`DGN_SYMBOL_W] = symbol_step ? symbols_up_reg : symbols_reg;
@@ -464,10 +467,11 @@ module dgn_lane_pipe (
     wr_data[`DGN_ROW_CARRIER_RATE+:RATE_W] = pending_carrier_reg;
     wr_data[`DGN_ROW_CODE_RATE+:RATE_W] = code_rate_next_reg;
 
-    wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = chip_reg;
-    wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = fraction_reg;
-    wr_data[`DGN_ROW_TIC_PHASE+:`DGN_PHASE_W] = phase_reg;
-    wr_data[`DGN_ROW_TIC_CYCLES+:`DGN_CYCLES_W] = cycles_reg;
+    // these three registers feed only the row, so their flops' inverted outputs are stored
+    wr_data[`DGN_ROW_TIC_CHIP+:CHIP_W] = ~chip_reg;
+    wr_data[`DGN_ROW_TIC_FRACTION+:`DGN_PHASE_W] = ~fraction_reg;
+    wr_data[`DGN_ROW_TIC_PHASE+:`DGN_PHASE_W] = ~phase_reg;
+    wr_data[`DGN_ROW_TIC_CYCLES+:`DGN_CYCLES_W] = ~cycles_n_reg;
     wr_data[`DGN_ROW_TIC_DATA_INDEX+:INDEX_W] = data_index_reg;
     wr_data[`DGN_ROW_TIC_PILOT_INDEX+:INDEX_W] = pilot_index_reg;
     wr_data[`DGN_ROW_TIC_SYMBOLS+:`DGN_SYMBOL_W] = symbols_reg;
@@ -478,7 +482,7 @@ module dgn_lane_pipe (
   always @* begin
     bank_wr_data = {`DGN_BANK_W{1'b0}};
 
-    bank_wr_data[`DGN_BANK_SUMS+:SUMS_W] = sums_reg;
+    bank_wr_data[`DGN_BANK_SUMS+:SUMS_W] = ~sums_n_reg;
     bank_wr_data[`DGN_BANK_DATA_CHIP] = data_sec_reg;
     bank_wr_data[`DGN_BANK_PILOT_CHIP] = pilot_sec_reg;
     bank_wr_data[`DGN_BANK_DATA_INDEX+:INDEX_W] = data_index_reg;
