@@ -35,11 +35,15 @@ module dgn_acq_peaks #(
 );
 
   localparam PEAKS = 4;
-  localparam COUNT_W = 24;
+
+  // offsets are kept below 2L, at most 32,766, and a job counts at most 255
+  // bins of 2L cells, below 2^23, because the duplicates are left out
+  localparam OFFSET_W = 15;
+  localparam PLACE_W = 8 + OFFSET_W;
+  localparam COUNT_W = 23;
   localparam [3:0] WORD_LAST = 4'd12;
 
   // job settings held for the record
-  reg [31:0] threshold_reg;
   reg stop_enable_reg;
   reg [3:0] number_reg;
   reg closed_reg;
@@ -50,15 +54,17 @@ module dgn_acq_peaks #(
   wire duplicate = (offset >= {1'b0, code_length, 1'b0});
   wire [16:0] offset_sum = {1'b0, offset} + {2'b00, offset_base};
   wire [16:0] offset_less = offset_sum - {2'b00, code_length, 1'b0};
-  wire [15:0] offset_code = offset_less[16] ? offset_sum[15:0] : offset_less[15:0];
+  wire [OFFSET_W-1:0] offset_code = offset_less[16] ? offset_sum[OFFSET_W-1:0] :
+      offset_less[OFFSET_W-1:0];
+  wire [2:0] unused_offset_top = {offset_sum[16:OFFSET_W], offset_less[OFFSET_W]};
   wire ignore = s_cell_tag[TAG_W-2];
   wire group_end = s_cell_tag[TAG_W-1] && s_cell_last;
   wire take = s_cell_valid && running && !closed_reg && !ignore && !duplicate;
 
-  // top four in rank order, highest first; an empty rank compares as the
-  // threshold, and empty ranks are always below the full ones
+  // top four in rank order, highest first; empty ranks are always below the
+  // full ones and hold the threshold as their energy, so they compare as it
   reg [ENERGY_W-1:0] energy_reg[0:PEAKS-1];
-  reg [23:0] place_reg[0:PEAKS-1];
+  reg [PLACE_W-1:0] place_reg[0:PEAKS-1];
   reg [PEAKS-1:0] full_reg;
 
   // a taken cell waits a clock as the candidate, then climbs from the lowest
@@ -67,18 +73,21 @@ module dgn_acq_peaks #(
   reg climbing_reg;
   reg [1:0] step_reg;
   reg [ENERGY_W-1:0] candidate_energy_reg;
-  reg [23:0] candidate_place_reg;
+  reg [PLACE_W-1:0] candidate_place_reg;
 
-  wire [ENERGY_W-1:0] opponent = full_reg[step_reg] ? energy_reg[step_reg] : threshold_reg;
-  wire beats = candidate_energy_reg > opponent;
+  // the threshold passes through the candidate into every rank in the clock
+  // after the job start, and no cell can arrive that early
+  reg filling_reg;
+
+  wire beats = candidate_energy_reg > energy_reg[step_reg];
   wire climb = climbing_reg && beats;
   wire settle = climbing_reg && !beats;
   wire top = climb && (step_reg == 2'd0);
   wire [PEAKS:0] below = {{(PEAKS - 1) {1'b0}}, 2'b10} << step_reg;
 
   assign detected = |full_reg;
-  assign best_bin = place_reg[0][23:16];
-  assign best_offset = place_reg[0][15:0];
+  assign best_bin = place_reg[0][PLACE_W-1:OFFSET_W];
+  assign best_offset = {{(16 - OFFSET_W) {1'b0}}, place_reg[0][OFFSET_W-1:0]};
 
   // noise floor sum and count
   reg     [       31:0] sum_low_reg;
@@ -103,12 +112,13 @@ module dgn_acq_peaks #(
   integer               index;
 
   always @(posedge clk) begin
-    if (take) begin
-      candidate_energy_reg <= s_cell_energy;
-      candidate_place_reg  <= {s_cell_tag[17:10], offset_code};
-    end
+    if (job_start) candidate_energy_reg <= job_threshold;
+    else if (take) candidate_energy_reg <= s_cell_energy;
+    if (take) candidate_place_reg <= {s_cell_tag[17:10], offset_code};
 
-    if (rotate) begin
+    if (filling_reg) begin
+      for (index = 0; index < PEAKS; index = index + 1) energy_reg[index] <= candidate_energy_reg;
+    end else if (rotate) begin
       for (index = 0; index < PEAKS; index = index + 1) begin
         energy_reg[index] <= energy_reg[(index+1)%PEAKS];
         place_reg[index]  <= place_reg[(index+1)%PEAKS];
@@ -146,14 +156,15 @@ module dgn_acq_peaks #(
       full_reg     <= {PEAKS{1'b0}};
       climbing_reg <= 1'b0;
       step_reg     <= 2'd0;
+      filling_reg  <= 1'b0;
     end else begin
       stop        <= 1'b0;
       record_done <= 1'b0;
+      filling_reg <= job_start;
       if (s_cell_valid && running && !closed_reg && group_end) check_reg <= 1'b1;
       else if (!climbing_reg) check_reg <= 1'b0;
 
       if (job_start) begin
-        threshold_reg   <= job_threshold;
         stop_enable_reg <= job_stop_enable;
         number_reg      <= job_number;
         closed_reg      <= 1'b0;
@@ -235,7 +246,8 @@ module dgn_acq_peaks #(
 
   // record words, the peaks from the head of the list
   wire [`DGN_DATA_W-1:0] head_peak = !full_reg[0] ? {`DGN_DATA_W{1'b0}} :
-      word_reg[0] ? {8'd0, place_reg[0]} : energy_reg[0];
+      word_reg[0] ? {8'd0, place_reg[0][PLACE_W-1:OFFSET_W], 1'b0, place_reg[0][OFFSET_W-1:0]} :
+      energy_reg[0];
 
   reg [`DGN_DATA_W-1:0] word;
 
