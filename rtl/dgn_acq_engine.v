@@ -153,7 +153,6 @@ module dgn_acq_engine #(
   wire                      done;
   wire                      done_cancelled;
   wire                      record_done;
-  wire [ `DGN_PERIOD_W-1:0] schedule_count;
   wire [ `DGN_PERIOD_W-1:0] captures;
   wire [ `DGN_PERIOD_W-1:0] group_period;
   wire                      replay_valid;
@@ -238,7 +237,6 @@ module dgn_acq_engine #(
       .done_event            (done),
       .done_cancelled        (done_cancelled),
       .record_done           (record_done),
-      .schedule_count        (schedule_count),
       .captures              (captures),
       .group_period          (group_period),
       .m_replay_valid        (replay_valid),
@@ -360,7 +358,7 @@ module dgn_acq_engine #(
       .m_rec_last     (m_rec_last)
   );
 
-  wire unused_engine = ^{s_frame_tic, capture_valid, capture_period, cell_pair, schedule_count};
+  wire unused_engine = ^{s_frame_tic, capture_valid, capture_period, cell_pair};
 
   assign search_done_event = record_done;
   assign search_skip_event = skip_event;

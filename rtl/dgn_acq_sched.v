@@ -51,9 +51,8 @@ module dgn_acq_sched #(
     output reg                            done_event,
     output reg                            done_cancelled,
     input  wire                           record_done,
-    output reg  [      `DGN_PERIOD_W-1:0] schedule_count,
-    output reg  [      `DGN_PERIOD_W-1:0] captures,
-    output reg  [      `DGN_PERIOD_W-1:0] group_period,
+    output wire [      `DGN_PERIOD_W-1:0] captures,
+    output wire [      `DGN_PERIOD_W-1:0] group_period,
     output wire                           m_replay_valid,
     input  wire                           m_replay_ready,
     output wire [      `DGN_PERIOD_W-1:0] m_replay_period,
@@ -115,7 +114,6 @@ module dgn_acq_sched #(
   localparam [4:0] STATE_TAKEN = 5'd16;
   localparam [4:0] STATE_DRAIN = 5'd17;
   localparam [4:0] STATE_RECORD = 5'd18;
-  localparam [4:0] STATE_ARM = 5'd19;
   localparam [4:0] STATE_ARM_LEAD = 5'd20;
   localparam [4:0] STATE_CODE = 5'd21;
   localparam [4:0] STATE_CODE_SUM = 5'd22;
@@ -200,19 +198,33 @@ module dgn_acq_sched #(
   reg [7:0] term_reg;
   reg [6:0] capture_reg;
   reg [`DGN_PERIOD_W-1:0] period_reg;
-  reg [`DGN_PERIOD_W-1:0] group_start_reg;
 
   wire [`DGN_PERIOD_W-1:0] elapsed = period_reg - reference_reg;
+  wire [`DGN_PERIOD_W-1:0] period_next = period_reg + 1'b1;
 
-  wire bin_last = (bin_reg == bin_count_reg - 1'b1);
-  wire block_end = (block_reg == block_count_reg - 1'b1);
+  // the last of each count is found from the increment that the walk uses
+  wire [7:0] bin_next = bin_reg + 1'b1;
+  wire [9:0] block_next = block_reg + 1'b1;
+  wire [PAIR_W-1:0] slot_next = slot_reg + 1'b1;
+  wire [7:0] term_next = term_reg + 1'b1;
+  wire [6:0] capture_next = capture_reg + 1'b1;
+
+  wire bin_last = (bin_next == bin_count_reg);
+  wire block_end = (block_next == block_count_reg);
   wire pair_last = bin_last && block_end;
-  wire slot_last = (slot_reg == pairs_reg - 1'b1) || pair_last;
+  wire slot_last = (slot_next == pairs_reg) || pair_last;
   wire term_first = (term_reg == 8'd0);
-  wire term_last = (term_reg == terms_reg - 1'b1);
+  wire term_last = (term_next == terms_reg);
   wire block_first = (capture_reg == 7'd0);
-  wire block_last = (capture_reg == coherent_reg - 1'b1);
+  wire block_last = (capture_next == coherent_reg);
   wire final_capture = term_last && block_last;
+
+  // record periods: the first period of the job, and the period after the
+  // last capture of the latest group to finish
+  reg [`DGN_PERIOD_W-1:0] first_period_reg;
+  reg [`DGN_PERIOD_W-1:0] group_end_reg;
+
+  assign captures = group_end_reg - first_period_reg;
 
   // signed block number, below 0 or past the code end for a channel's job
   wire [11:0] block_number = {first_block_reg[10], first_block_reg} + {2'b00, block_reg};
@@ -339,20 +351,17 @@ module dgn_acq_sched #(
       STATE_GROUP: begin
         if (reacq_reg && elapsed[`DGN_PERIOD_W-1])
           reference_reg[`DGN_PERIOD_W-1:16] <= reference_reg[`DGN_PERIOD_W-1:16] - 1'b1;
-        bin_reg         <= 8'd0;
-        block_reg       <= 10'd0;
-        group_bin_reg   <= 8'd0;
-        group_block_reg <= 10'd0;
-        slot_reg        <= {PAIR_W{1'b0}};
-        committed_reg   <= {PAIR_W{1'b0}};
-        term_reg        <= 8'd0;
-        capture_reg     <= 7'd0;
-        period_reg      <= period_reg + 1'b1;
-        group_start_reg <= period_reg + 1'b1;
-        schedule_count  <= 32'd1;
-        group_period    <= period_reg + 1'b1;
-        captures        <= 32'd0;
-        state_reg       <= STATE_BASE;
+        bin_reg          <= 8'd0;
+        block_reg        <= 10'd0;
+        group_bin_reg    <= 8'd0;
+        group_block_reg  <= 10'd0;
+        slot_reg         <= {PAIR_W{1'b0}};
+        committed_reg    <= {PAIR_W{1'b0}};
+        term_reg         <= 8'd0;
+        capture_reg      <= 7'd0;
+        period_reg       <= period_next;
+        first_period_reg <= period_next;
+        state_reg        <= STATE_BASE;
       end
 
       // 64 times the first block modulo 2L, where the job's first cell lies
@@ -518,70 +527,69 @@ module dgn_acq_sched #(
 
       // the skip of the request just taken shows in this clock
       STATE_TAKEN: begin
-        if (final_capture && slot_last) begin
-          group_period <= group_start_reg;
-          captures     <= schedule_count;
-        end
+        if (final_capture && slot_last) group_end_reg <= period_next;
         if (skip_event) begin
           skip_seen_event <= 1'b1;
           if (final_capture && slot_reg > committed_reg) committed_reg <= slot_reg;
-          bin_reg         <= group_bin_reg;
-          block_reg       <= group_block_reg;
-          slot_reg        <= {PAIR_W{1'b0}};
-          term_reg        <= 8'd0;
-          capture_reg     <= 7'd0;
-          period_reg      <= period_reg + 1'b1;
-          group_start_reg <= period_reg + 1'b1;
-          schedule_count  <= schedule_count + 1'b1;
-          state_reg       <= STATE_PAIR;
+          bin_reg     <= group_bin_reg;
+          block_reg   <= group_block_reg;
+          slot_reg    <= {PAIR_W{1'b0}};
+          term_reg    <= 8'd0;
+          capture_reg <= 7'd0;
+          period_reg  <= period_next;
+          state_reg   <= STATE_PAIR;
         end else if (!slot_last) begin
-          slot_reg  <= slot_reg + 1'b1;
+          slot_reg  <= slot_next;
           state_reg <= STATE_PAIR;
           if (block_end) begin
             block_reg <= 10'd0;
-            bin_reg   <= bin_reg + 1'b1;
+            bin_reg   <= bin_next;
           end else begin
-            block_reg <= block_reg + 1'b1;
+            block_reg <= block_next;
           end
         end else if (!final_capture) begin
           bin_reg   <= group_bin_reg;
           block_reg <= group_block_reg;
           slot_reg  <= {PAIR_W{1'b0}};
           if (block_last) begin
-            term_reg    <= term_reg + 1'b1;
+            term_reg    <= term_next;
             capture_reg <= 7'd0;
           end else begin
-            capture_reg <= capture_reg + 1'b1;
+            capture_reg <= capture_next;
           end
-          period_reg     <= period_reg + 1'b1;
-          schedule_count <= schedule_count + 1'b1;
-          state_reg      <= STATE_PAIR;
+          period_reg <= period_next;
+          state_reg  <= STATE_PAIR;
         end else if (pair_last) begin
           state_reg <= STATE_DRAIN;
         end else begin
           if (block_end) begin
             block_reg       <= 10'd0;
-            bin_reg         <= bin_reg + 1'b1;
+            bin_reg         <= bin_next;
             group_block_reg <= 10'd0;
-            group_bin_reg   <= bin_reg + 1'b1;
+            group_bin_reg   <= bin_next;
           end else begin
-            block_reg       <= block_reg + 1'b1;
-            group_block_reg <= block_reg + 1'b1;
+            block_reg       <= block_next;
+            group_block_reg <= block_next;
             group_bin_reg   <= bin_reg;
           end
-          slot_reg        <= {PAIR_W{1'b0}};
-          committed_reg   <= {PAIR_W{1'b0}};
-          term_reg        <= 8'd0;
-          capture_reg     <= 7'd0;
-          period_reg      <= period_reg + 1'b1;
-          group_start_reg <= period_reg + 1'b1;
-          schedule_count  <= schedule_count + 1'b1;
-          state_reg       <= STATE_PAIR;
+          slot_reg      <= {PAIR_W{1'b0}};
+          committed_reg <= {PAIR_W{1'b0}};
+          term_reg      <= 8'd0;
+          capture_reg   <= 7'd0;
+          period_reg    <= period_next;
+          state_reg     <= STATE_PAIR;
         end
       end
 
-      // the last cells leave the core before the record
+      // the last cells leave the core before the record, and meanwhile the
+      // group's first period is formed as the period after it less K M
       STATE_DRAIN: begin
+        if (quiet_reg == 3'd0) begin
+          hi_reg           <= {1'b0, group_end_reg};
+          lo_reg           <= {{(LO_W - 8) {1'b0}}, terms_reg};
+          multiplicand_reg <= 32'd0 - {25'd0, coherent_reg};
+          count_reg        <= 6'd8;
+        end
         if (quiet_reg == 3'd7) begin
           done_event     <= 1'b1;
           done_cancelled <= cancelled_reg;
@@ -595,30 +603,20 @@ module dgn_acq_sched #(
         if (record_done) begin
           detected_reg <= detected;
           if (handoff_reg && detected) begin
-            hi_reg           <= {1'b0, group_period};
-            lo_reg           <= {{(LO_W - 8) {1'b0}}, terms_reg};
-            multiplicand_reg <= {25'd0, coherent_reg};
-            count_reg        <= 6'd8;
-            bin_reg          <= best_bin;
-            handing_reg      <= 1'b1;
-            state_reg        <= STATE_ARM;
+            period_reg  <= group_end_reg;
+            count_reg   <= ARM_LEAD_STEPS;
+            bin_reg     <= best_bin;
+            handing_reg <= 1'b1;
+            state_reg   <= STATE_ARM_LEAD;
           end else begin
             state_reg <= reacq_reg ? STATE_HANDOFF : STATE_IDLE;
           end
         end
       end
 
-      // arm period: the word 2 period plus K M from the product, then the lead
-      STATE_ARM: begin
-        if (count_reg == 6'd0) begin
-          period_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-          count_reg  <= ARM_LEAD_STEPS;
-          state_reg  <= STATE_ARM_LEAD;
-        end
-      end
-
+      // arm period, the period after the last capture plus the lead
       STATE_ARM_LEAD: begin
-        if (count_reg != 6'd0) period_reg <= period_reg + 1'b1;
+        if (count_reg != 6'd0) period_reg <= period_next;
         else state_reg <= STATE_PAIR;
       end
 
@@ -684,6 +682,9 @@ module dgn_acq_sched #(
 
   // handoff values, held from the last arithmetic step
   wire [HI_W:0] code_sum = {hi_reg, lo_reg[LO_W-1]};
+
+  // the record reads the group's first period from the product of the drain
+  assign group_period = {hi_reg[23:0], lo_reg[LO_W-1-:8]};
 
   assign m_handoff_valid = (state_reg == STATE_HANDOFF);
   assign m_handoff_channel = channel_reg;

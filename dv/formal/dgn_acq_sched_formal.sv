@@ -121,7 +121,6 @@ module dgn_acq_sched_formal #(
       .done_event           (done),
       .done_cancelled       (done_cancelled),
       .record_done          (record_done),
-      .schedule_count       (),
       .captures             (captures),
       .group_period         (group_period),
       .m_replay_valid       (replay_valid),
