@@ -287,7 +287,6 @@ module dgn_acq_jobs #(
   wire [3:0] arriving_pairs = ({6'd0, reacq_blocks_reg} > code_blocks) ? code_blocks[3:0] :
       reacq_blocks_reg;
 
-  wire [`DGN_GEN_W-1:0] request_current = channel_generation[request_channel_reg*`DGN_GEN_W+:`DGN_GEN_W];
   wire idle = !take && (state_reg == STATE_IDLE) && !busy && !cancel;
   wire host_waits = (level_reg != 4'd0);
   wire reacq_launch = idle && request_full_reg && !(host_turn_reg && host_waits);
@@ -302,19 +301,18 @@ module dgn_acq_jobs #(
       (written_terms != 8'd0) && (written_coherent != 7'd0) &&
       (written_coherent <= MAX_COHERENT));
 
-  // handoff flags of the queue rows
+  // handoff flags of the queue, kept per channel
   //
-  // a compare of the 4-bit generation at the start misses 16 advances, so
-  // each row's flag is cleared by any advance of its channel while it waits
-  localparam QUEUE_ROWS = 16;
-
-  reg  [      CHANNELS*`DGN_GEN_W-1:0] generation_seen_reg;
-  reg  [               QUEUE_ROWS-1:0] keep_reg;
-  reg  [QUEUE_ROWS*`DGN_CHANNEL_W-1:0] row_channel_reg;
-  reg                                  keep_set_reg;
-  reg  [                          3:0] keep_row_reg;
-  wire [                 CHANNELS-1:0] advanced;
-  wire [               QUEUE_ROWS-1:0] keep_next;
+  // a compare of the 4-bit generation at the start misses 16 advances, so a
+  // queued job also loses its handoff to any advance of its channel while it
+  // waits. The queue is in push order, so the jobs that an advance reaches
+  // are those from the head up to the tail at that advance, and each channel
+  // keeps that tail until the head reaches it.
+  reg [CHANNELS*`DGN_GEN_W-1:0] generation_seen_reg;
+  reg [CHANNELS-1:0] moved_reg;
+  reg [CHANNELS*4-1:0] moved_tail_reg;
+  wire [CHANNELS-1:0] advanced;
+  wire [CHANNELS-1:0] moved_ahead;
 
   genvar channel_index;
   generate
@@ -324,31 +322,26 @@ module dgn_acq_jobs #(
       assign advanced[channel_index] =
           (channel_generation[channel_index*`DGN_GEN_W+:`DGN_GEN_W] !=
            generation_seen_reg[channel_index*`DGN_GEN_W+:`DGN_GEN_W]);
+      assign moved_ahead[channel_index] = moved_reg[channel_index] &&
+          (moved_tail_reg[channel_index*4+:4] != head_reg);
     end
   endgenerate
 
-  // the flag is set in the clock after the row takes the generation, and an
-  // advance in the clock of the set wins
-  genvar row_index;
-  generate
-    for (row_index = 0; row_index < QUEUE_ROWS; row_index = row_index + 1) begin : g_keep
-      wire [`DGN_CHANNEL_W-1:0] row_channel = row_channel_reg[row_index*`DGN_CHANNEL_W+:`DGN_CHANNEL_W];
-      assign keep_next[row_index] = ((keep_set_reg && (keep_row_reg == row_index)) ||
-          keep_reg[row_index]) && !advanced[row_channel];
-    end
-  endgenerate
+  // a job takes its generation in STATE_PUSH and the tail moves past it at
+  // the end of that clock, so an advance from the next clock on reaches it
+  integer channel;
 
   always @(posedge clk) begin
     generation_seen_reg <= channel_generation;
-    keep_reg <= keep_next;
-    keep_set_reg <= (state_reg == STATE_PUSH) && copy_reg;
-    keep_row_reg <= tail_reg;
-    if (state_reg == STATE_PUSH_CHECK)
-      row_channel_reg[tail_reg*`DGN_CHANNEL_W+:`DGN_CHANNEL_W] <= row_data[AT_CONTROL+4+:4];
-    if (!rst_n) begin
-      keep_reg     <= {QUEUE_ROWS{1'b0}};
-      keep_set_reg <= 1'b0;
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+      if (advanced[channel]) begin
+        moved_reg[channel]            <= 1'b1;
+        moved_tail_reg[channel*4+:4] <= tail_reg;
+      end else if (!moved_ahead[channel]) begin
+        moved_reg[channel] <= 1'b0;
+      end
     end
+    if (!rst_n || cancel) moved_reg <= {CHANNELS{1'b0}};
   end
 
   // staging register as read back
@@ -385,14 +378,14 @@ module dgn_acq_jobs #(
     endcase
   end
 
-  wire [`DGN_DATA_W-1:0] reacq_config = {
-    4'd0,
-    reacq_scale_reg,
-    1'b0,
-    row_data[AT_COUNTS+13+:7],
-    row_data[AT_COUNTS+5+:8],
-    4'd0,
-    row_data[AT_COUNTS+:4]
+  // REACQ_CONFIG reads as the JOB_COUNTS field of row 17 with the scale flop
+  // and without the top bit of R, which c does not use
+  wire [`DGN_DATA_W-1:0] read_value = {
+    staged_value[31:28],
+    reacq_config_read_reg ? reacq_scale_reg : staged_value[27:24],
+    staged_value[23:5],
+    staged_value[4] && !reacq_config_read_reg,
+    staged_value[3:0]
   };
 
   // a write places its word in every field of the row, and the mask picks
@@ -400,11 +393,15 @@ module dgn_acq_jobs #(
   // clock through the same path, the job number and the channel's
   // generation with the last
   wire [`DGN_DATA_W-1:0] w = write_word_reg;
+  // one generation lookup serves the push, which writes it in STATE_PUSH,
+  // and the compare of a channel's request in STATE_REACQ_LOAD
   wire [`DGN_CHANNEL_W-1:0] staged_channel = row_data[AT_CONTROL+4+:4];
-  wire [`DGN_GEN_W-1:0] staged_generation = channel_generation[staged_channel*`DGN_GEN_W+:`DGN_GEN_W];
+  wire [`DGN_CHANNEL_W-1:0] lookup_channel = (state_reg == STATE_PUSH) ? staged_channel :
+      request_channel_reg;
+  wire [`DGN_GEN_W-1:0] lookup_generation = channel_generation[lookup_channel*`DGN_GEN_W+:`DGN_GEN_W];
 
   assign write_data = {
-    staged_generation,
+    lookup_generation,
     number_reg,
     w,
     w[28:16],
@@ -600,7 +597,7 @@ module dgn_acq_jobs #(
 
         // the scheduler loads the request from row 18 here, and row 17 is read next
         STATE_REACQ_LOAD: begin
-          reacq_current_reg <= (request_generation_reg == request_current);
+          reacq_current_reg <= (request_generation_reg == lookup_generation);
           read_enable_reg   <= 1'b1;
           read_row_reg      <= ROW_REACQ;
           state_reg         <= STATE_SETTINGS_WAIT;
@@ -619,7 +616,7 @@ module dgn_acq_jobs #(
 
         STATE_READ: begin
           s_cfg_ack   <= 1'b1;
-          s_cfg_rdata <= reacq_config_read_reg ? reacq_config : staged_value;
+          s_cfg_rdata <= read_value;
           state_reg   <= STATE_IDLE;
         end
 
@@ -704,7 +701,7 @@ module dgn_acq_jobs #(
   assign job_load = (state_reg == STATE_START) || reacq_loading;
   assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
   assign job_reacq = reacq_take || reacq_loading;
-  assign job_handoff = reacq_loading || (row_data[AT_CONTROL+3] && keep_reg[head_reg]);
+  assign job_handoff = reacq_loading || (row_data[AT_CONTROL+3] && !moved_ahead[staged_channel]);
   assign job_channel = reacq_loading ? request_channel_reg : row_data[AT_CONTROL+4+:4];
   assign job_generation = reacq_loading ? request_generation_reg : row_data[AT_GENERATION+:4];
   assign job_rate = {request_rate[`DGN_RATE_W-2:0], 1'b0};
