@@ -105,10 +105,6 @@ module dgn_acq_peaks #(
   wire    [  COUNT_W:0] remainder_less = remainder_double - {1'b0, cells_reg};
   wire                  dividing = (divide_reg != 6'd0);
 
-  // a peak leaves the record head after its energy word, and the list turns
-  // round once in a record
-  wire                  rotate = sending_reg && m_rec_ready && (word_reg >= 4'd6) && !word_reg[0];
-
   integer               index;
 
   always @(posedge clk) begin
@@ -118,11 +114,6 @@ module dgn_acq_peaks #(
 
     if (filling_reg) begin
       for (index = 0; index < PEAKS; index = index + 1) energy_reg[index] <= candidate_energy_reg;
-    end else if (rotate) begin
-      for (index = 0; index < PEAKS; index = index + 1) begin
-        energy_reg[index] <= energy_reg[(index+1)%PEAKS];
-        place_reg[index]  <= place_reg[(index+1)%PEAKS];
-      end
     end else begin
       for (index = 1; index < PEAKS; index = index + 1) begin
         if (climb && below[index]) begin
@@ -187,15 +178,11 @@ module dgn_acq_peaks #(
           if (settle || top) climbing_reg <= 1'b0;
         end
 
-        if (rotate) begin
-          full_reg <= {full_reg[0], full_reg[PEAKS-1:1]};
-        end else begin
-          for (index = 1; index < PEAKS; index = index + 1) begin
-            if (climb && below[index]) full_reg[index] <= full_reg[index-1];
-            else if (settle && below[index]) full_reg[index] <= 1'b1;
-          end
-          if (top) full_reg[0] <= 1'b1;
+        for (index = 1; index < PEAKS; index = index + 1) begin
+          if (climb && below[index]) full_reg[index] <= full_reg[index-1];
+          else if (settle && below[index]) full_reg[index] <= 1'b1;
         end
+        if (top) full_reg[0] <= 1'b1;
 
         // the high word takes the carry a clock later
         carry_reg <= 1'b0;
@@ -244,10 +231,14 @@ module dgn_acq_peaks #(
     end
   end
 
-  // record words, the peaks from the head of the list
-  wire [`DGN_DATA_W-1:0] head_peak = !full_reg[0] ? {`DGN_DATA_W{1'b0}} :
-      word_reg[0] ? {8'd0, place_reg[0][PLACE_W-1:OFFSET_W], 1'b0, place_reg[0][OFFSET_W-1:0]} :
-      energy_reg[0];
+  // record words, each peak its place and then its energy from words 5 and 6 on
+  wire [3:0] peak_word = word_reg - 4'd5;
+  wire [1:0] rank = peak_word[2:1];
+  wire [1:0] unused_peak_word = {peak_word[3], peak_word[0]};
+  wire [PLACE_W-1:0] rank_place = place_reg[rank];
+  wire [`DGN_DATA_W-1:0] head_peak = !full_reg[rank] ? {`DGN_DATA_W{1'b0}} :
+      word_reg[0] ? {8'd0, rank_place[PLACE_W-1:OFFSET_W], 1'b0, rank_place[OFFSET_W-1:0]} :
+      energy_reg[rank];
 
   reg [`DGN_DATA_W-1:0] word;
 
