@@ -382,9 +382,9 @@ module dgn_acq_sched #(
       STATE_PAIR: begin
         if (reacq_reg) begin
           hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
           multiplicand_reg <= rate_reg;
-          count_reg        <= 6'd15;
+          count_reg        <= 6'd14;
           state_reg        <= STATE_CYCLES;
         end else begin
           hi_reg           <= {{(HI_W - 16) {first_bin_reg[15]}}, first_bin_reg};
@@ -410,17 +410,18 @@ module dgn_acq_sched #(
         if (count_reg == 6'd0) begin
           rate_reg         <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
           hi_reg           <= {HI_W{1'b0}};
-          lo_reg           <= {{(LO_W - `DGN_CHIP_W - 1) {1'b0}}, samples};
+          lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
           multiplicand_reg <= {hi_reg[23:0], lo_reg[LO_W-1-:8]};
-          count_reg        <= 6'd15;
+          count_reg        <= 6'd14;
           state_reg        <= STATE_CYCLES;
         end
       end
 
-      // C waits in the phase register for the phase product
+      // C = rate x 2L is the product by L shifted once, and it waits in the
+      // phase register for the phase product
       STATE_CYCLES: begin
         if (count_reg == 6'd0) begin
-          phase_reg        <= {hi_reg[16:0], lo_reg[LO_W-1-:15]};
+          phase_reg        <= {hi_reg[16:0], lo_reg[LO_W-1-:14], 1'b0};
           hi_reg           <= {HI_W{1'b0}};
           lo_reg           <= {{(LO_W - `DGN_CHIP_W) {1'b0}}, code_length};
           multiplicand_reg <= CODE_PER_CARRIER;
