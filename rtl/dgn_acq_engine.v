@@ -65,6 +65,7 @@ module dgn_acq_engine #(
   wire                        busy;
   wire                        skip_seen;
   wire                        refused;
+  wire [        CHANNELS-1:0] channel_advanced;
   wire                        job_load;
   wire                        job_start;
   wire                        job_reacq;
@@ -97,6 +98,7 @@ module dgn_acq_engine #(
       .clk               (clk),
       .rst_n             (rst_n),
       .channel_generation(channel_generation),
+      .channel_advanced  (channel_advanced),
       .s_reacq_valid     (s_reacq_valid),
       .s_reacq_ready     (s_reacq_ready),
       .s_reacq_data      (s_reacq_data),
@@ -185,7 +187,7 @@ module dgn_acq_engine #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .code_nominal          (code_nominal),
-      .channel_generation    (channel_generation),
+      .channel_advanced      (channel_advanced),
       .job_load              (job_load),
       .job_reacq             (job_reacq),
       .reacq_refused         (reacq_refused),

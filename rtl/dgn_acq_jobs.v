@@ -19,6 +19,7 @@ module dgn_acq_jobs #(
     input  wire                           skip_seen,
     output reg                            refused_event,
     input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    output wire [           CHANNELS-1:0] channel_advanced,
     input  wire                           s_reacq_valid,
     output reg                            s_reacq_ready,
     input  wire [        `DGN_WORD_W-1:0] s_reacq_data,
@@ -327,6 +328,8 @@ module dgn_acq_jobs #(
     end
   endgenerate
 
+  assign channel_advanced = advanced;
+
   // a job takes its generation in STATE_PUSH and the tail moves past it at
   // the end of that clock, so an advance from the next clock on reaches it
   integer channel;
@@ -394,9 +397,11 @@ module dgn_acq_jobs #(
   // generation with the last
   wire [`DGN_DATA_W-1:0] w = write_word_reg;
   // one generation lookup serves the push, which writes it in STATE_PUSH,
-  // and the compare of a channel's request in STATE_REACQ_LOAD
+  // the compare of a host job's at its start and that of a channel's request
+  // in STATE_REACQ_LOAD
   wire [`DGN_CHANNEL_W-1:0] staged_channel = row_data[AT_CONTROL+4+:4];
-  wire [`DGN_CHANNEL_W-1:0] lookup_channel = (state_reg == STATE_PUSH) ? staged_channel :
+  wire [`DGN_CHANNEL_W-1:0] lookup_channel =
+      ((state_reg == STATE_PUSH) || (state_reg == STATE_START)) ? staged_channel :
       request_channel_reg;
   wire [`DGN_GEN_W-1:0] lookup_generation = channel_generation[lookup_channel*`DGN_GEN_W+:`DGN_GEN_W];
 
@@ -701,7 +706,8 @@ module dgn_acq_jobs #(
   assign job_load = (state_reg == STATE_START) || reacq_loading;
   assign job_start = (state_reg == STATE_START) || (reacq_taken && fits);
   assign job_reacq = reacq_take || reacq_loading;
-  assign job_handoff = reacq_loading || (row_data[AT_CONTROL+3] && !moved_ahead[staged_channel]);
+  assign job_handoff = reacq_loading || (row_data[AT_CONTROL+3] && !moved_ahead[staged_channel] &&
+      (row_data[AT_GENERATION+:4] == lookup_generation));
   assign job_channel = reacq_loading ? request_channel_reg : row_data[AT_CONTROL+4+:4];
   assign job_generation = reacq_loading ? request_generation_reg : row_data[AT_GENERATION+:4];
   assign job_rate = {request_rate[`DGN_RATE_W-2:0], 1'b0};

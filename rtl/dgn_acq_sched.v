@@ -14,7 +14,7 @@ module dgn_acq_sched #(
     input  wire                           s_frame_valid,
     input  wire [      `DGN_PERIOD_W-1:0] s_frame_period,
     input  wire [        `DGN_RATE_W-1:0] code_nominal,
-    input  wire [CHANNELS*`DGN_GEN_W-1:0] channel_generation,
+    input  wire [           CHANNELS-1:0] channel_advanced,
     input  wire                           job_load,
     input  wire                           job_start,
     input  wire                           job_reacq,
@@ -657,10 +657,10 @@ module dgn_acq_sched #(
       if (withdraw) cancelled_reg <= 1'b1;
     end
 
-    // a channel's job goes stale when the channel's generation moves on, and
-    // a host job then hands nothing off
-    stale_reg <= !job_load && !job_start && (reacq_reg || handoff_reg) &&
-        (generation_reg != channel_generation[channel_reg*`DGN_GEN_W+:`DGN_GEN_W]);
+    // a channel's job goes stale when the channel's generation moves on after
+    // the load, and a host job then hands nothing off; the job file has
+    // compared the generation up to the load
+    stale_reg <= !job_load && (stale_reg || channel_advanced[channel_reg]);
     if (stale_reg && !reacq_reg && state_reg != STATE_IDLE) handoff_reg <= 1'b0;
 
     if (!rst_n) begin

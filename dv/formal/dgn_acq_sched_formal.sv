@@ -84,7 +84,7 @@ module dgn_acq_sched_formal #(
       .s_frame_valid        (frame_valid),
       .s_frame_period       (frame_period),
       .code_nominal         (32'h4000_0000),
-      .channel_generation   ({`DGN_CHANNELS * `DGN_GEN_W{1'b0}}),
+      .channel_advanced     ({`DGN_CHANNELS{1'b0}}),
       .job_load             (job_start),
       .job_start            (job_start),
       .job_reacq            (1'b0),
