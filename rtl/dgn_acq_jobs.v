@@ -515,6 +515,12 @@ module dgn_acq_jobs #(
       write_enable_reg <= 1'b0;
       if (skip_seen) skip_seen_reg <= 1'b1;
 
+      // the row, word and selects of a write count only in the clock after it
+      // is decided, so between writes they follow the bus and hold nothing
+      write_row_reg  <= hit_reacq ? ROW_REACQ : ROW_STAGING;
+      write_word_reg <= s_cfg_wdata;
+      select_reg     <= {COLUMNS{field_select(reacq_offset)}};
+
       // request words have the write port, and a host access or a copy
       // step waits for the clock after
       if (request_word) begin
@@ -536,15 +542,16 @@ module dgn_acq_jobs #(
 
       case (state_reg)
         STATE_INIT: begin
+          write_row_reg    <= ROW_REACQ;
           write_word_reg   <= 32'd0;
           select_reg       <= {COLUMNS{field_select(OFFSET_THRESHOLD)}};
           write_enable_reg <= 1'b1;
           state_reg        <= STATE_CLEAR;
         end
 
-        // the word is still zero from STATE_INIT
         STATE_CLEAR: begin
           write_row_reg    <= ROW_STAGING;
+          write_word_reg   <= 32'd0;
           select_reg       <= {(COLUMNS * FIELDS) {1'b1}};
           write_enable_reg <= 1'b1;
           state_reg        <= STATE_IDLE;
@@ -570,12 +577,7 @@ module dgn_acq_jobs #(
                 reacq_blocks_reg <= s_cfg_wdata[3:0];
                 reacq_scale_reg  <= s_cfg_wdata[27:24];
               end
-              if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) begin
-                write_enable_reg <= 1'b1;
-                write_row_reg    <= hit_reacq ? ROW_REACQ : ROW_STAGING;
-                write_word_reg   <= s_cfg_wdata;
-                select_reg       <= {COLUMNS{field_select(reacq_offset)}};
-              end
+              if ((staged || (hit_reacq && reacq_legal)) && s_cfg_write) write_enable_reg <= 1'b1;
               if (!s_cfg_write && hit_capture) s_cfg_rdata <= {27'd0, capture_threshold};
               if (!s_cfg_write && hit_status) s_cfg_rdata <= status;
               if (s_cfg_write && hit_capture) capture_threshold <= s_cfg_wdata[4:0];
