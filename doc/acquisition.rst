@@ -223,27 +223,28 @@ For K = 1 both block flags are set on every request. s_replay_coherent is
 set for the whole of a job with K > 1 and selects the layout with one cell
 per accumulator word.
 
-The schedule counter counts every capture from the job's first period up
-to and including the current one. The value latched when the last request
-of the group's last capture is taken is the capture count of the peak
-record.
+The scheduler keeps the job's first period, and when the last request of
+a group's last capture is taken it keeps the period after that capture.
+Their difference is the capture count of the peak record. Record word 2,
+the group's first period, is the kept period less K M, which the
+multiplier forms while the core drains at the end of the job.
 
 A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. Only the low eight bits of
-the two periods are compared, which is enough because a request never
-runs more than a few periods from the frames. The next request is formed
-while the core works on the one before. Its arithmetic is serial. Every
-product (the bin frequency, the rate, C, L times 37,347,542, D, t D and
-t C) is formed by repeated addition in the one 33-bit adder of a
-shift-and-add multiplier, one multiplier bit a clock, and the division by
-2L is a restoring division, one quotient bit a clock. C waits in the
-phase register while the adder forms D and t D, and t C follows once the
-division is done. The bin values start from F, which the multiplier forms
-as b step with its sum preset to the first bin. A request is ready 205
-clocks after the one before it was taken, as measured in the engine
-cases. The period budget of the job checks gives every replay at least
-D + 127 clocks, 391, so the scheduler keeps up with every job
-that passes the checks.
+the two periods are compared, which is enough because a request never runs
+more than a few periods from the frames. The next request is formed while
+the core works on the one before. Its arithmetic is serial. Every product
+(the bin frequency, the rate, C, L times 37,347,542, D, t D and t C) is
+formed by repeated addition in the one 33-bit adder of a shift-and-add
+multiplier, one multiplier bit a clock, and the division by 2L is a
+restoring division, one quotient bit a clock. C is the product of the rate
+and L shifted left by one. It waits in the phase register while the adder
+forms D and t D, and t C follows once the division is done. The bin values
+start from F, which the multiplier forms as b step with its sum preset to
+the first bin. A request is ready 204 clocks after the one before it was
+taken, as measured in the engine cases. The period budget of the job
+checks gives every replay at least D + 127 clocks, 391, so the scheduler
+keeps up with every job that passes the checks.
 
 Job checks
 ~~~~~~~~~~
@@ -381,11 +382,15 @@ JOB_THRESHOLD. The list is kept in decreasing energy in four rank
 registers, and a cell enters behind entries of equal energy, so the
 earlier cell wins a tie. A taken cell is held as the candidate and
 compared with one rank a clock through one comparator, from the lowest
-rank up, where an empty rank compares as the threshold. When it beats the
-lowest rank that entry drops out, every rank it beats moves down one, and
-the candidate is written below the first rank it does not beat. The drain
-presents a cell at most every four clocks, which is what the four
-comparisons need.
+rank up. An empty rank holds JOB_THRESHOLD as its energy, which passes
+through the candidate register into every rank in the clock after the job
+starts, so an empty rank compares as the threshold. When the candidate
+beats the lowest rank that entry drops out, every rank it beats moves
+down one, and the candidate is written below the first rank it does not
+beat. The drain presents a cell at most every four clocks, which is what
+the four comparisons need. Offsets are below 2L and a job counts fewer
+than 255 times 2L cells, so a peak's offset is kept in 15 bits and the
+cell count in 23.
 
 At the last cell of a group the list is checked once that cell's
 insertion has ended. When it holds a peak and
@@ -399,10 +404,9 @@ At the end of a job the floor (the sum divided by the number of cells,
 rounded down, 0 for no cell) is formed by a 32-step shift-subtract
 division, the record is streamed on m_rec with last on its final word and
 the sequence field zero, and search_done_event pulses when the last word
-is taken. The peaks are streamed from the head of the list. After each peak's
-energy word the ranks rotate up by one, so four rotations in a record
-bring the list back to its order for the handoff. The record is the peak
-list record of the interface specification with these contents:
+is taken. The peaks are streamed in rank order, each rank read through one
+multiplexer, and the list keeps its order for the handoff. The record is
+the peak list record of the interface specification with these contents:
 
 ======  ===============================================================
 Word    Contents
@@ -412,7 +416,8 @@ Word    Contents
 2       first period of the last group taken into the list, the period
         of its first capture after any restart
 3       noise floor
-4       captures used, the schedule count at that group's last capture
+4       captures used, counted from the job's first period to that group's
+        last capture
 5-12    four peaks, [31:16] bin and [15:0] offset, then the energy
 ======  ===============================================================
 
@@ -535,27 +540,31 @@ c kept beside row 17. The reference's upper 16 bits are those of the
 first frame that the set-up sees, less one when the low bits are ahead of
 that frame's, so the reference is the latest period with those low bits.
 
-The scheduler keeps the channel and the generation of the job. While a
-channel's job runs, the generation is compared every clock, and a change
-stops the job as a cancel does: no record, no search_done_event and no
-handoff. JOB_CANCEL does not reach a channel's job. A job that goes stale
-while its record is written completes the record and its handoff, and the
-sequencer drops that handoff. A host job with automatic handoff is
-compared in the same way from its start, and a change of the channel's
-generation, or a generation at the start other than the one kept at the
-push, leaves it without a handoff, while its record is written as usual.
+An advance is any change of a channel's whole 4-bit generation from the
+clock before, seen against a registered copy of channel_generation in the
+job file, so nothing depends on how far a generation moves in one step.
+The job file compares a job's generation with the channel's up to the
+load, and the scheduler, which keeps the channel and the generation of
+the job, watches the channel's advances from the clock after it. An
+advance while a channel's job runs stops the job as a cancel does: no
+record, no search_done_event and no handoff. JOB_CANCEL does not reach a
+channel's job. A job that goes stale while its record is written
+completes the record and its handoff, and the sequencer drops that
+handoff. A host job with automatic handoff loses its handoff, while its
+record is written as usual, when its generation at the start differs from
+the one kept at the push or when the channel advances after the start.
 
 A compare at the start misses advances that add up to a multiple of 16, so
-a host job's handoff is also held by a flag while the job waits. Each of
-the 16 queue rows has a flag and the job's channel in flops beside the
-register file. A push sets the flag of its row in the clock after the row
-takes the channel's generation, and the job keeps its handoff only if the
-flag is still set when it starts. Every advance of a channel clears the
-flag of each row of that channel, and an advance in the clock of the set
-wins. An advance is any change of the channel's whole 4-bit generation
-from the clock before, seen against a registered copy of
-channel_generation, so the flags do not depend on how far a generation
-moves in one step.
+a waiting host job also loses its handoff to any advance of its channel.
+The queue is in push order, so the jobs that an advance reaches are those
+from the head up to the tail at that advance. Each channel has a flag and
+that tail in flops beside the register file. An advance sets the flag and
+takes the tail, and the flag clears when the head reaches the tail it
+holds, or at JOB_CANCEL. A host job keeps its handoff only if, when it
+starts, its channel's flag is clear or holds the head as its tail. A job
+takes the generation in the clock of its push and the tail moves past it
+at the end of that clock, so an advance from the next clock on reaches
+the job.
 
 After a channel's job a host job
 waiting at the head of the queue goes next, ahead of any other request.
@@ -567,8 +576,8 @@ set, hand off from the best peak (bin b, offset o) once the record is
 written. The values are formed serially in the scheduler's multiplier and
 division:
 
-#. K M is formed with the period of record word 2 as the preset sum, and
-   seven increments give Pa = p_last + 8.
+#. Seven increments of the period after the last capture give
+   Pa = p_last + 8.
 #. Bin b's rate and code Doppler D follow as for a request (for a channel's
    job, from its rate), and the request arithmetic runs with the reported
    offset o in place of 64 k at period Pa. Its remainder is a.
@@ -576,7 +585,7 @@ division:
    multiplicand, and one more step adds CODE_NOMINAL. The sum is clamped
    to [0, 2^32 - 1].
 
-This takes about 210 clocks. The handoff then waits on m_handoff until it
+This takes about 200 clocks. The handoff then waits on m_handoff until it
 is taken, and the scheduler starts no job before that.
 A channel's job that ends undetected, and a refused one, send a handoff
 with m_handoff_detected low at once, and a host job that ends undetected
@@ -783,13 +792,35 @@ the fixed slots took only the new cell.
 
 The job file holds five 32 x 46 macros (412 um2), as before the request
 slot moved into row 18. The scheduler lost about 350 cells when the phase
-product and the code scale moved into the multiplier's adder, and most of
-its remaining area is its 648 flops, each with its inverter and hold
-multiplexer. The job file gained about 190 cells for the registered copy
-of channel_generation that the handoff flags compare against, the request
-header flops, and the registered write word and field selects that keep
-the bus decode off the macro pins. In the whole-block synthesis (make
-synth) the scheduler takes 3,170 cells and the job file 1,582, where they
-took 3,400 and 1,321 before the request stream, the drain rule and the
-adder changes. Equivalent RTL has given engine totals up to about 540
-cells apart, so differences of that size are not significant.
+product and the code scale moved into the multiplier's adder. The job file
+gained about 190 cells for the registered copy of channel_generation, the
+request header flops, and the registered write word and field selects that
+keep the bus decode off the macro pins.
+
+The control of the engine was then reduced without a change at the ports
+or in the macros. The scheduler holds 576 flops instead of 640, because
+the schedule counter, the group start and the two record latches gave way
+to the job's first period and the period after the latest group. The job
+file keeps a flag and a tail for each channel instead of a flag and a
+channel for each queue row, shares one lookup of channel_generation, and
+loads its write row, word and selects every clock. The peak list lost
+its threshold register and the rotation of its ranks, and keeps its
+places and cell count only as wide as their ranges. The whole-block
+synthesis (make synth) gives these cells, with the cells that synthesis
+moves across the unit borders counted where they are placed:
+
+==============================  ======  ======
+Part                            Before  After
+==============================  ======  ======
+dgn_acq_sched                    3,080   2,791
+dgn_acq_jobs                     1,587   1,034
+dgn_acq_peaks                    1,763   1,628
+dgn_acq_engine, own logic          814   1,155
+dgn_acq_core                    17,155  17,171
+dgn_acq_engine (all)            24,399  23,779
+==============================  ======  ======
+
+The engine's own logic grew because synthesis places the advance compare
+and the handoff flags of the job file at the engine's top. Equivalent RTL
+has given engine totals up to about 540 cells apart, so differences of
+that size are not significant.
