@@ -143,6 +143,12 @@ module dgn_acq_engine #(
       .job_number        (job_number)
   );
 
+  // the scheduler and the peak list take CODE_LENGTH a clock late, which
+  // keeps the input port off their division and offset paths
+  reg  [   `DGN_CHIP_W-1:0] code_length_reg;
+
+  always @(posedge clk) code_length_reg <= code_length;
+
   // scheduler
   wire                      stop;
   wire                      withdraw;
@@ -212,7 +218,7 @@ module dgn_acq_engine #(
       .m_handoff_arm_time    (m_handoff_arm_time),
       .m_handoff_data_states (m_handoff_data_states),
       .m_handoff_pilot_states(m_handoff_pilot_states),
-      .code_length           (code_length),
+      .code_length           (code_length_reg),
       .sec_pilot             (sec_pilot),
       .sec_pilot_length      (sec_pilot_length),
       .s_frame_valid         (s_frame_valid),
@@ -332,7 +338,7 @@ module dgn_acq_engine #(
   ) u_peaks (
       .clk            (clk),
       .rst_n          (rst_n),
-      .code_length    (code_length),
+      .code_length    (code_length_reg),
       .job_start      (job_start),
       .job_threshold  (job_threshold),
       .job_stop_enable(job_stop_enable),

@@ -219,12 +219,13 @@ module dgn_acq_sched #(
   wire block_last = (capture_next == coherent_reg);
   wire final_capture = term_last && block_last;
 
-  // record periods: the first period of the job, and the period after the
-  // last capture of the latest group to finish
-  reg [`DGN_PERIOD_W-1:0] first_period_reg;
+  // record periods: the period after the last capture of the latest group
+  // to finish, and the job's first period, which becomes the capture count
+  // as the drain ends so that the record reads it from a flop
   reg [`DGN_PERIOD_W-1:0] group_end_reg;
+  reg [`DGN_PERIOD_W-1:0] captures_reg;
 
-  assign captures = group_end_reg - first_period_reg;
+  assign captures = captures_reg;
 
   // signed block number, below 0 or past the code end for a channel's job
   wire [11:0] block_number = {first_block_reg[10], first_block_reg} + {2'b00, block_reg};
@@ -360,7 +361,7 @@ module dgn_acq_sched #(
         term_reg         <= 8'd0;
         capture_reg      <= 7'd0;
         period_reg       <= period_next;
-        first_period_reg <= period_next;
+        captures_reg     <= period_next;
         state_reg        <= STATE_BASE;
       end
 
@@ -592,6 +593,7 @@ module dgn_acq_sched #(
           count_reg        <= 6'd8;
         end
         if (quiet_reg == 3'd7) begin
+          captures_reg   <= group_end_reg - captures_reg;
           done_event     <= 1'b1;
           done_cancelled <= cancelled_reg;
           state_reg      <= cancelled_reg ? STATE_IDLE : STATE_RECORD;
