@@ -225,9 +225,12 @@ per accumulator word.
 
 The scheduler keeps the job's first period, and when the last request of
 a group's last capture is taken it keeps the period after that capture.
-Their difference is the capture count of the peak record. Record word 2,
-the group's first period, is the kept period less K M, which the
-multiplier forms while the core drains at the end of the job.
+Their difference, formed once as the drain ends, is the capture count of
+the peak record. Record word 2, the group's first period, is the kept
+period less K M, which the multiplier forms while the core drains at the
+end of the job. The scheduler and the peak list read CODE_LENGTH through
+one register stage in the engine, which keeps the input port off the
+division and the offset reduction.
 
 A request is offered once its period has begun on the frame bus, so the
 core holds it while that period is captured. Only the low eight bits of
@@ -812,12 +815,12 @@ moves across the unit borders counted where they are placed:
 ==============================  ======  ======
 Part                            Before  After
 ==============================  ======  ======
-dgn_acq_sched                    3,080   2,791
-dgn_acq_jobs                     1,587   1,034
-dgn_acq_peaks                    1,763   1,628
-dgn_acq_engine, own logic          814   1,155
-dgn_acq_core                    17,155  17,171
-dgn_acq_engine (all)            24,399  23,779
+dgn_acq_sched                    3,080   2,872
+dgn_acq_jobs                     1,587   1,007
+dgn_acq_peaks                    1,763   1,626
+dgn_acq_engine, own logic          814   1,182
+dgn_acq_core                    17,155  17,233
+dgn_acq_engine (all)            24,399  23,920
 ==============================  ======  ======
 
 The engine's own logic grew because synthesis places the advance compare
