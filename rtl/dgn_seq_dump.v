@@ -57,6 +57,9 @@ module dgn_seq_dump #(
   `include "dgn_seq_steps.vh"
   `include "dgn_seq_fields.vh"
 
+  // secondary code bits past the longest code read as zero
+  wire [31:0] code_padded = {{(32 - `DGN_SEC_W) {1'b0}}, code};
+
   // dump sum of this step
   always @(*) begin
     case (step_reg)
@@ -341,7 +344,8 @@ module dgn_seq_dump #(
           // a data try keeps the inversion it began with, because a pilot verdict inside the
           // try would otherwise mix plain and negated sums in its windows. The pilot search
           // ends at that verdict, so it never runs inverted.
-          sweep_chip_next = code[sweep_index] ^ (component_reg && progress[`SEQ_PROG_TRY_INVERTED]);
+          sweep_chip_next = code_padded[sweep_index] ^
+              (component_reg && progress[`SEQ_PROG_TRY_INVERTED]);
         end
         if (sweep_write_reg) begin
           add_a = row[31:0];

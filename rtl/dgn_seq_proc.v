@@ -161,9 +161,12 @@ module dgn_seq_proc #(
   };
   wire [31:0] word = read_half_reg ? row[63:32] : row[31:0];
 
-  // dump sum of this step
+  // dump sum of this step, the four unused codes of its index reading zero
   wire [3:0] sum_index;
-  wire [`DGN_SUM_W-1:0] sum_raw = dump_sums[sum_index*`DGN_SUM_W+:`DGN_SUM_W];
+  wire [16*`DGN_SUM_W-1:0] sums_padded = {
+    {(16 * `DGN_SUM_W - `DGN_DUMP_SUMS_W) {1'b0}}, dump_sums
+  };
+  wire [`DGN_SUM_W-1:0] sum_raw = sums_padded[sum_index*`DGN_SUM_W+:`DGN_SUM_W];
   wire [31:0] dump_sum = {{(32 - `DGN_SUM_W) {sum_raw[`DGN_SUM_W-1]}}, sum_raw};
 
   // fields of the stream words
