@@ -772,7 +772,8 @@ processor, because it writes staged words. When the handoff's generation
 is the channel's, a command slot is free and the processor is not in a
 command of that channel, the host side writes ARM_TIME, INIT_CARRIER_RATE,
 INIT_CODE_RATE, INIT_CODE_PHASE (0), INIT_DATA_STATES and
-INIT_PILOT_STATES with their flags (four clocks) and posts a command 1
+INIT_PILOT_STATES with their flags (four rows of two clocks each, see
+Memory ports) and posts a command 1
 with the automatic bit and the handoff's generation, or a command 2 for an
 undetected job. Another generation is accepted and dropped. The processor
 compares the slot's generation again when it takes the command and drops
@@ -787,13 +788,27 @@ retry event.
 Memory ports
 ~~~~~~~~~~~~
 
+Every write passes a register stage and reaches the context memory one
+clock after it is issued. A write is decided late in the clock, partly
+from the held event's port, and its mask and data go to all sixteen
+tiles, so the stage keeps that fan-out off the event paths. A read must
+not meet the row whose write lands in the same clock, because the
+register file does not define that read. The processor never reads a row
+in the clock after it writes it. The one step that needs a row just
+written, the change frame compare of a skipped period, waits a clock for
+it.
+
 A host access takes a memory port in a clock that the processor leaves
-it free: a write when the processor does not write, a read when the
-processor neither reads in that clock nor read in the clock before, and
-no read while a stream is under way, because the memory output then holds
-the stream's next word. The written flags of a channel are one row of
-their own memory, so a host write that sets a flag also waits while the
-processor reads a host row of the same channel. The processor never waits for the host side. Its
+it free. A write is issued in a clock in which the processor does not
+write, and it lands in the next. When the processor reads a host row of
+the same channel in that clock, the write is withdrawn and issued again,
+because the written flags of a channel are one row of their own memory
+and are written with the word. The written flag, the command count and
+the rate pending bit of a host write change only in the clock it lands. A
+read is issued when the processor neither reads in that clock nor read in
+the clock before, and no write of the same row lands. No read is issued
+while a stream is under way, because the memory output then holds the
+stream's next word. The processor never waits for the host side. Its
 longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
 and the longest stream is 17 words, so a host access finds its port within
 about 25 clocks. The unit testbench measured at most 27 clocks from valid
@@ -900,7 +915,7 @@ which dumps the bit drops.
 
 While the skip bit is set, every dump of the channel is dropped, whatever
 its generation. A full dump then reads word 49 and subtracts the change
-frame from its epoch in the processor's adder, which takes two more
+frame from its epoch in the processor's adder, which takes three more
 clocks. The difference is taken modulo 2^32, and the epoch is at or
 after the change frame when its bit 31 is clear. Such an epoch ends the
 last period that began by the change, so its dump clears the skip bit

@@ -319,9 +319,28 @@ module dgn_chan_seq #(
   wire stream_lock;
   wire sweep_done;
 
+  wire host_cancel;
+
   wire host_write = host_take && !host_read;
   wire ram_read = host_read || proc_read;
-  wire ram_write = host_write || proc_write;
+
+  // Writes reach the memory a clock after they are issued, because a write is decided late
+  // in the clock and its mask and data fan out to all sixteen tiles. No read may meet the
+  // row whose write lands in its clock. The processor never reads a row in the clock after
+  // it writes it, a host read waits, and a host write is withdrawn when the processor reads
+  // a host row of its channel in that clock.
+  reg        store_reg;
+  reg [ 9:0] store_row_reg;
+  reg [63:0] store_data_reg;
+  reg [63:0] store_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) store_reg <= 1'b0;
+    else store_reg <= host_write || proc_write;
+    store_row_reg  <= host_write ? host_row : proc_write_row;
+    store_data_reg <= host_write ? host_wdata : proc_wdata;
+    store_mask_reg <= host_write ? host_wmask : proc_wmask;
+  end
 
   dgn_ram_1r1w #(
       .DEPTH (CHANNELS * 64),
@@ -332,10 +351,10 @@ module dgn_chan_seq #(
       .rd_en  (ram_read),
       .rd_addr(host_read ? host_row : proc_read_row),
       .rd_data(ram_rdata),
-      .wr_en  (ram_write),
-      .wr_addr(host_write ? host_row : proc_write_row),
-      .wr_data(host_write ? host_wdata : proc_wdata),
-      .wr_mask(host_write ? host_wmask : proc_wmask)
+      .wr_en  (store_reg && !host_cancel),
+      .wr_addr(store_row_reg),
+      .wr_data(store_data_reg),
+      .wr_mask(store_mask_reg)
   );
 
   dgn_seq_host #(
@@ -368,13 +387,14 @@ module dgn_chan_seq #(
       .proc_read             (proc_read),
       .proc_write            (proc_write),
       .proc_read_pending     (proc_read_pending),
-      .proc_read_row         (proc_read_row),
-      .proc_write_row        (proc_write_row),
+      .store_valid           (store_reg),
+      .store_row             (store_row_reg),
       .sweep_done            (sweep_done),
       .commands_written      (commands_written),
       .rate_write            (rate_write),
       .rate_channel          (rate_channel),
       .host_take             (host_take),
+      .host_cancel           (host_cancel),
       .host_read             (host_read),
       .host_row              (host_row),
       .host_wdata            (host_wdata),

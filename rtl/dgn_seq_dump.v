@@ -183,7 +183,7 @@ module dgn_seq_dump #(
         // dumps of a skipped period are dropped whatever their generation, and a full one
         // goes on to compare its epoch with the change frame
         if (positions_reg[`SEQ_POS_SKIP]) begin
-          if (!dump_half) step_next = S_DUMP_CHANGE;
+          if (!dump_half) step_next = S_DUMP_EPOCH;
         end else if ((event_generation == generation) && running &&
             ((positions_reg[`SEQ_POS_MOVE] == `SEQ_MOVE_NONE) || dump_half)) begin
           // the lane stops its half dumps only when the result of the last pull-in job
@@ -205,6 +205,9 @@ module dgn_seq_dump #(
           end
         end
       end
+
+      // the epoch reaches the memory a clock after its write, so its row is read a step later
+      S_DUMP_EPOCH: step_next = S_DUMP_CHANGE;
 
       // first half of a period, the prompts kept apart
       S_HALF: begin

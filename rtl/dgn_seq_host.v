@@ -33,8 +33,8 @@ module dgn_seq_host #(
     input wire                           proc_read,
     input wire                           proc_write,
     input wire                           proc_read_pending,
-    input wire [                    9:0] proc_read_row,
-    input wire [                    9:0] proc_write_row,
+    input wire                           store_valid,
+    input wire [                    9:0] store_row,
     input wire                           sweep_done,
 
     output wire [    CHANNELS*2-1:0] commands_written,
@@ -43,6 +43,7 @@ module dgn_seq_host #(
 
     // context memory, ahead of the processor
     output wire        host_take,
+    output wire        host_cancel,
     output wire        host_read,
     output wire [ 9:0] host_row,
     output wire [63:0] host_wdata,
@@ -71,6 +72,8 @@ module dgn_seq_host #(
   localparam [3:0] H_HANDOFF = 4'd4;
   localparam [3:0] H_HANDOFF_DONE = 4'd5;
   localparam [3:0] H_STATUS = 4'd6;
+  localparam [3:0] H_LAND = 4'd7;
+  localparam [3:0] H_HANDOFF_LAND = 4'd8;
 
   // address decode
   wire [`DGN_CHANNEL_W-1:0] cfg_channel = s_cfg_addr[CHANNEL_LSB+:`DGN_CHANNEL_W];
@@ -214,7 +217,7 @@ module dgn_seq_host #(
       // a slot must free within the wait limit, or the write is refused within the 48 clocks
       H_ACCESS: begin
         if (cfg_access) begin
-          state_next = s_cfg_write ? H_ACK : H_DATA;
+          state_next = s_cfg_write ? H_LAND : H_DATA;
         end else if (command_wait) begin
           wait_next = wait_reg + 6'd1;
           if (wait_reg == COMMAND_WAIT) begin
@@ -224,13 +227,19 @@ module dgn_seq_host #(
         end
       end
 
+      // a write withdrawn in the clock it reaches the memory is issued again
+      H_LAND: state_next = host_cancel ? H_ACCESS : H_ACK;
+
       H_DATA: begin
         rdata_next = read_value;
         state_next = H_ACK;
       end
 
-      H_HANDOFF: begin
-        if (hand_access) begin
+      H_HANDOFF: if (hand_access) state_next = H_HANDOFF_LAND;
+
+      H_HANDOFF_LAND: begin
+        state_next = H_HANDOFF;
+        if (!host_cancel) begin
           step_next = step_reg + 3'd1;
           if (step_reg == 3'd4) begin
             handoff_ready_next = 1'b1;
@@ -267,8 +276,12 @@ module dgn_seq_host #(
   assign s_handoff_ready = handoff_ready_reg;
 
 
-  wire cmd_write = cfg_access && s_cfg_write && is_command;
-  wire hand_command = hand_access && (step_reg == 3'd4);
+  // a write's side effects wait for the clock it reaches the memory
+  wire handing = (state_reg == H_HANDOFF) || (state_reg == H_HANDOFF_LAND);
+  wire cfg_landed = (state_reg == H_LAND) && !host_cancel;
+  wire hand_landed = (state_reg == H_HANDOFF_LAND) && !host_cancel;
+  wire cmd_write = cfg_landed && is_command;
+  wire hand_command = hand_landed && (step_reg == 3'd4);
   wire [1:0] hand_written = written_reg[hand_channel*2+:2];
 
   wire [25:0] hand_data_states = s_handoff_data_states;
@@ -295,7 +308,7 @@ module dgn_seq_host #(
       wmask_next = cfg_written[0] ? 64'h0000_0000_0000_FF00 : 64'h0000_0000_0000_00FF;
       flag_bits  = 16'd0;
     end
-    if (state_reg == H_HANDOFF) begin
+    if (handing) begin
       flag_bits = 16'h01F8;
       case (step_reg)
         3'd0: begin
@@ -328,18 +341,20 @@ module dgn_seq_host #(
     end
   end
 
-  wire [`DGN_CHANNEL_W-1:0] access_channel = (state_reg == H_HANDOFF) ? hand_channel : cfg_channel;
+  wire [`DGN_CHANNEL_W-1:0] access_channel = handing ? hand_channel : cfg_channel;
   wire status_row = (state_reg == H_ACCESS) && is_status;
 
-  // and never a row that the processor reads or writes in the same clock
-  wire read_meets = proc_read && (proc_read_row == host_row);
-  wire write_meets = proc_write && (proc_write_row == host_row);
-  // the written flags of a channel are one row, so a write also waits for their read
-  wire flag_meets = proc_flag_read && (proc_flag_channel == access_channel) && (flag_bits != 16'd0);
-  // a COMMAND write to a channel with two commands pending waits for a free slot
+  // A write goes in a clock without a processor write, because both pass one write stage.
+  // A read waits while a write of its row lands. The written flags of a channel are one
+  // row, so a landing write is withdrawn when the processor reads any host row of that
+  // channel in its clock. A COMMAND write to a channel with two commands pending waits for a
+  // free slot.
+  wire store_meets = store_valid && (store_row == host_row);
   assign cfg_access = (state_reg == H_ACCESS) && !command_wait &&
-      (s_cfg_write ? (!proc_write && !read_meets && !flag_meets) : (read_free && !write_meets));
-  assign hand_access = (state_reg == H_HANDOFF) && !proc_write && !read_meets && !flag_meets;
+      (s_cfg_write ? !proc_write : (read_free && !store_meets));
+  assign hand_access = (state_reg == H_HANDOFF) && !proc_write;
+  assign host_cancel = ((state_reg == H_LAND) || (state_reg == H_HANDOFF_LAND)) &&
+      proc_flag_read && (proc_flag_channel == access_channel);
 
   assign host_take = cfg_access || hand_access;
   assign host_read = cfg_access && !s_cfg_write;
@@ -359,11 +374,11 @@ module dgn_seq_host #(
   end
 
   assign commands_written = written_reg;
-  assign rate_write = cfg_access && s_cfg_write && is_rate_code;
+  assign rate_write = cfg_landed && is_rate_code;
   assign rate_channel = cfg_channel;
 
   // written flags, a channel's first write replaces its row
-  wire flag_write = host_take && !host_read && (flag_bits != 16'd0);
+  wire flag_write = (cfg_landed || hand_landed) && (flag_bits != 16'd0);
   wire flag_read = host_read || proc_flag_read;
   wire [`DGN_CHANNEL_W-1:0] flag_read_channel = host_read ? cfg_channel : proc_flag_channel;
 

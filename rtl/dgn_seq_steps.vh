@@ -59,6 +59,7 @@ localparam [6:0] S_NH_INIT_DATA = 7'd57;
 localparam [6:0] S_DUMP = 7'd58;
 localparam [6:0] S_DUMP_SECONDARY = 7'd59;
 localparam [6:0] S_DUMP_RESEND = 7'd96;
+localparam [6:0] S_DUMP_EPOCH = 7'd60;
 localparam [6:0] S_DUMP_CHECK = 7'd61;
 localparam [6:0] S_HALF = 7'd62;
 localparam [6:0] S_PULL_SWEEP = 7'd63;
