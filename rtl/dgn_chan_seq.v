@@ -117,6 +117,22 @@ module dgn_chan_seq #(
     end
   endfunction
 
+  // first channel of a request set after the one served last, in rotation
+  function [`DGN_CHANNEL_W-1:0] rotation_pick;
+    input [CHANNELS-1:0] request;
+    input [`DGN_CHANNEL_W-1:0] last;
+    reg [CHANNELS-1:0] after;
+    integer n;
+    begin
+      for (n = 0; n < CHANNELS; n = n + 1) after[n] = request[n] && (n > last);
+      if (after == {CHANNELS{1'b0}}) after = request;
+      rotation_pick = {`DGN_CHANNEL_W{1'b0}};
+      for (n = CHANNELS - 1; n >= 0; n = n - 1) begin
+        if (after[n]) rotation_pick = n[`DGN_CHANNEL_W-1:0];
+      end
+    end
+  endfunction
+
   // per-channel flops, the processor their one writer
   reg  [CHANNELS*`DGN_GEN_W-1:0] generation_reg;
   reg  [         CHANNELS*2-1:0] taken_reg;
@@ -195,6 +211,9 @@ module dgn_chan_seq #(
   integer                      i;
   integer                      candidate;
 
+  wire    [`DGN_CHANNEL_W-1:0] host_pick = rotation_pick(host_ready, host_last_reg);
+  wire    [`DGN_CHANNEL_W-1:0] job_pick = rotation_pick(job_pending_reg, host_last_reg);
+
   always @(*) begin
     candidate = 0;
     take = 1'b0;
@@ -217,15 +236,10 @@ module dgn_chan_seq #(
       take_kind = KIND_RESULT;
       take_channel = s_result_channel;
     end
-    if (!found) begin
-      for (i = CHANNELS; i >= 1; i = i - 1) begin
-        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
-        if (host_ready[candidate]) begin
-          found = 1'b1;
-          take_channel = candidate[`DGN_CHANNEL_W-1:0];
-          take_kind = command_ready[candidate] ? KIND_COMMAND : KIND_RATE;
-        end
-      end
+    if (!found && (host_ready != {CHANNELS{1'b0}})) begin
+      found = 1'b1;
+      take_channel = host_pick;
+      take_kind = command_ready[host_pick] ? KIND_COMMAND : KIND_RATE;
     end
     if (!found && s_result_valid) begin
       found = 1'b1;
@@ -233,13 +247,10 @@ module dgn_chan_seq #(
       take_channel = s_result_channel;
     end
     if (!found && job_room_reg) begin
-      for (i = CHANNELS; i >= 1; i = i - 1) begin
-        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
-        if (job_pending_reg[candidate]) begin
-          found = 1'b1;
-          take_channel = candidate[`DGN_CHANNEL_W-1:0];
-          take_kind = KIND_JOB;
-        end
+      if (job_pending_reg != {CHANNELS{1'b0}}) begin
+        found = 1'b1;
+        take_channel = job_pick;
+        take_kind = KIND_JOB;
       end
       for (i = LANES - 1; i >= 0; i = i - 1) begin
         if (half_waits[i]) begin
