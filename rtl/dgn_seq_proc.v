@@ -99,6 +99,9 @@ module dgn_seq_proc #(
   wire [`SEQ_CONTROL_W-1:0] dump_control;
   reg [`SEQ_CONTEXT_W-1:0] work_next;
   reg [`SEQ_CONTROL_W-1:0] control;
+  wire stream_move;
+  wire stream_end;
+  wire [31:0] next_held;
 
   wire [6:0] step_reg = work_reg[`SEQ_C_STEP];
   wire [4:0] index_reg = work_reg[`SEQ_C_INDEX];
@@ -132,6 +135,8 @@ module dgn_seq_proc #(
       work_next = dump_work;
       control   = dump_control;
     end
+    // past the header, the header temporary holds the next word not read from memory
+    if (stream_move && !stream_end) work_next[`SEQ_C_HEADER] = next_held;
   end
 
   wire read_enable = control[`SEQ_K_READ_ENABLE];
@@ -233,8 +238,8 @@ module dgn_seq_proc #(
   wire in_stream = step_reg == S_STREAM;
   wire header_clock = in_stream && (index_reg == 5'd0);
   wire stream_go = in_stream && (!header_clock || (target == `SEQ_TARGET_RECORD) || target_room);
-  wire stream_move = stream_go && target_ready;
-  wire stream_end = index_reg == (stream_length - 5'd1);
+  assign stream_move = stream_go && target_ready;
+  assign stream_end = index_reg == (stream_length - 5'd1);
 
   assign stream_target = target;
   assign stream_valid  = stream_go;
@@ -242,18 +247,9 @@ module dgn_seq_proc #(
   assign stream_last   = stream_end;
   assign stream_lock   = in_stream && (index_reg != 5'd0);
 
-  // stream words formed from the work and the held dump, kept from the header's clock on
+  // stream words formed from the work and the held dump
   reg [31:0] word_c;
   reg [31:0] word_d;
-  reg [31:0] word_c_reg;
-  reg [31:0] word_d_reg;
-
-  always @(posedge clk) begin
-    if (header_clock) begin
-      word_c_reg <= word_c;
-      word_d_reg <= word_d;
-    end
-  end
 
   always @(*) begin
     word_c = {16'd0, dump_position};
@@ -292,12 +288,13 @@ module dgn_seq_proc #(
       .header          (header_reg),
       .word_a          (rate_carrier_reg),
       .word_b          (rate_code_reg),
-      .word_c          (word_c_reg),
-      .word_d          (word_d_reg),
+      .word_c          (word_c),
+      .word_d          (word_d),
       .length          (stream_length),
       .target          (target),
       .next_from_memory(next_from_memory),
       .next_word       (next_word),
+      .next_held       (next_held),
       .data            (words_data)
   );
 

@@ -16,7 +16,8 @@ module dgn_seq_words (
     output wire [ 1:0] target,
     output wire        next_from_memory,
     output wire [ 6:0] next_word,
-    output reg  [31:0] data
+    output reg  [31:0] next_held,
+    output wire [31:0] data
 );
 
   localparam [1:0] SHAPE_PLAIN = 2'd0;
@@ -120,11 +121,13 @@ module dgn_seq_words (
   wire from_memory;
   wire [6:0] this_word_unused;
   wire [1:0] shape;
-  wire [1:0] temp;
-  wire [3:0] next_form_unused;
+  wire [1:0] this_temp_unused;
+  wire [1:0] next_shape;
+  wire [1:0] next_temp;
+  reg [31:0] memory_data;
 
-  assign {from_memory, this_word_unused, shape, temp} = source(kind, index);
-  assign {next_from_memory, next_word, next_form_unused} = source(kind, index + 5'd1);
+  assign {from_memory, this_word_unused, shape, this_temp_unused} = source(kind, index);
+  assign {next_from_memory, next_word, next_shape, next_temp} = source(kind, index + 5'd1);
   assign target = kind[4:3];
 
   always @(*) begin
@@ -142,23 +145,25 @@ module dgn_seq_words (
     endcase
   end
 
-  // word of this index
+  // a word not read from memory is held in the header temporary from the move before it
   always @(*) begin
-    case (temp)
-      2'd0: data = word_a;
-      2'd1: data = word_b;
-      2'd2: data = word_c;
-      default: data = word_d;
+    case (next_temp)
+      2'd0: next_held = word_a;
+      2'd1: next_held = word_b;
+      2'd2: next_held = word_c;
+      default: next_held = word_d;
     endcase
-    if (from_memory) begin
-      case (shape)
-        SHAPE_LFSR: data = {6'd0, memory_word[28:16], memory_word[12:0]};
-        SHAPE_SECONDARY: data = {22'd0, memory_word[12:8], memory_word[4:0]};
-        default: data = memory_word;
-      endcase
-    end
-    if (shape == SHAPE_ZERO) data = 32'd0;
-    if (index == 5'd0) data = header;
+    if (next_shape == SHAPE_ZERO) next_held = 32'd0;
   end
+
+  always @(*) begin
+    case (shape)
+      SHAPE_LFSR: memory_data = {6'd0, memory_word[28:16], memory_word[12:0]};
+      SHAPE_SECONDARY: memory_data = {22'd0, memory_word[12:8], memory_word[4:0]};
+      default: memory_data = memory_word;
+    endcase
+  end
+
+  assign data = (from_memory && (index != 5'd0)) ? memory_data : header;
 
 endmodule
