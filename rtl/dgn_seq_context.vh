@@ -118,7 +118,7 @@
 `define SEQ_TARGET_RECORD 2'd3
 
 // processor temporaries, packed for the microsequence modules
-`define SEQ_CONTEXT_W 523
+`define SEQ_CONTEXT_W 459
 `define SEQ_C_STEP 6:0
 `define SEQ_C_STREAM_RETURN 13:7
 `define SEQ_C_RECORD_RETURN 20:14
@@ -135,19 +135,17 @@
 `define SEQ_C_SYNC 318:287
 `define SEQ_C_PILOT_PROGRESS 350:319
 `define SEQ_C_DATA_PROGRESS 382:351
-`define SEQ_C_BEST 414:383
-`define SEQ_C_SECOND 446:415
-`define SEQ_C_CLOSE_SUM 478:447
-`define SEQ_C_CLOSE_INDEX 483:479
-`define SEQ_C_COMMAND 491:484
-`define SEQ_C_COMPONENT 492:492
-`define SEQ_C_FLAG 493:493
-`define SEQ_C_PERIOD 509:494
-`define SEQ_C_PHASE 514:510
-`define SEQ_C_SWEEP_WRITE 515:515
-`define SEQ_C_SWEEP_CLOSE 516:516
-`define SEQ_C_SWEEP_CHIP 517:517
-`define SEQ_C_SWEEP_ROW 522:518
+`define SEQ_C_CLOSE_SUM 414:383
+`define SEQ_C_CLOSE_INDEX 419:415
+`define SEQ_C_COMMAND 427:420
+`define SEQ_C_COMPONENT 428:428
+`define SEQ_C_FLAG 429:429
+`define SEQ_C_PERIOD 445:430
+`define SEQ_C_PHASE 450:446
+`define SEQ_C_SWEEP_WRITE 451:451
+`define SEQ_C_SWEEP_CLOSE 452:452
+`define SEQ_C_SWEEP_CHIP 453:453
+`define SEQ_C_SWEEP_ROW 458:454
 
 // memory, datapath and event controls of a step
 `define SEQ_CONTROL_W 268

@@ -57,6 +57,20 @@ module dgn_seq_dump #(
   `include "dgn_seq_steps.vh"
   `include "dgn_seq_fields.vh"
 
+  // An NH sync dump keeps its best and second energies in the rate temporaries, because no
+  // dump event uses the rates.
+  wire [31:0] best_reg = rate_carrier_reg;
+  wire [31:0] second_reg = rate_code_reg;
+
+  task keep_energies;
+    input [31:0] best;
+    input [31:0] second;
+    begin
+      rate_carrier_next = best;
+      rate_code_next = second;
+    end
+  endtask
+
   // secondary code bits past the longest code read as zero
   wire [31:0] code_padded = {{(32 - `DGN_SEC_W) {1'b0}}, code};
 
@@ -328,8 +342,7 @@ module dgn_seq_dump #(
       end
 
       S_NH_BEST: begin
-        best_next   = row[31:0];
-        second_next = row[63:32];
+        keep_energies(row[31:0], row[63:32]);
         phase_next  = progress[`SEQ_PROG_PHASE];
         index_next  = 5'd0;
         step_next   = S_NH_SWEEP;
@@ -396,16 +409,15 @@ module dgn_seq_dump #(
         write_mask = {32'hFFFF_FFFF, 32'd0};
         step_next = S_NH_ADVANCE;
         if (close_index_reg == progress[`SEQ_PROG_BEST]) begin
-          best_next = energy;
+          keep_energies(energy, second_reg);
           if (!component_reg) set_negative(1'b0, close_sum_reg[31]);
         end else if ((energy > best_reg) ||
                      ((energy == best_reg) && (close_index_reg < progress[`SEQ_PROG_BEST]))) begin
-          second_next = best_reg;
-          best_next   = energy;
+          keep_energies(energy, best_reg);
           set_best(component_reg, close_index_reg);
           if (!component_reg) set_negative(1'b0, close_sum_reg[31]);
         end else if (energy > second_reg) begin
-          second_next = energy;
+          keep_energies(best_reg, energy);
         end
       end
 
@@ -461,8 +473,7 @@ module dgn_seq_dump #(
         end else begin
           restart_component(component_reg, progress[`SEQ_PROG_TRIES]);
           if (component_reg) data_progress_next[`SEQ_PROG_TRY_INVERTED] = inverted;
-          best_next   = 32'd0;
-          second_next = 32'd0;
+          keep_energies(32'd0, 32'd0);
           if ((tries_limit != 4'd0) && (progress[`SEQ_PROG_TRIES] + 4'd1 >= tries_limit)) begin
             positions_next[`SEQ_POS_MOVE] = `SEQ_MOVE_FALLBACK;
             component_next = 1'b1;

@@ -11,8 +11,6 @@ assign work_next = {
   command_next,
   close_index_next,
   close_sum_next,
-  second_next,
-  best_next,
   data_progress_next,
   pilot_progress_next,
   sync_next,
