@@ -174,7 +174,6 @@ module dgn_seq_host #(
   reg error_reg;
   reg error_next;
   reg [31:0] rdata_reg;
-  reg [31:0] rdata_next;
   reg handoff_ready_reg;
   reg handoff_ready_next;
   reg [5:0] wait_reg;
@@ -184,14 +183,12 @@ module dgn_seq_host #(
     state_next = state_reg;
     step_next = step_reg;
     error_next = error_reg;
-    rdata_next = rdata_reg;
     handoff_ready_next = 1'b0;
     wait_next = (state_reg == H_ACCESS) ? wait_reg : 6'd0;
 
     case (state_reg)
       H_IDLE: begin
         error_next = 1'b0;
-        rdata_next = 32'd0;
         step_next  = 3'd0;
         if (s_cfg_valid) begin
           if (access_error) begin
@@ -230,10 +227,7 @@ module dgn_seq_host #(
       // a write withdrawn in the clock it reaches the memory is issued again
       H_LAND: state_next = host_cancel ? H_ACCESS : H_ACK;
 
-      H_DATA: begin
-        rdata_next = read_value;
-        state_next = H_ACK;
-      end
+      H_DATA: state_next = H_ACK;
 
       H_HANDOFF: if (hand_access) state_next = H_HANDOFF_LAND;
 
@@ -264,7 +258,7 @@ module dgn_seq_host #(
       state_reg <= state_next;
       step_reg <= step_next;
       error_reg <= error_next;
-      rdata_reg <= rdata_next;
+      rdata_reg <= (state_reg == H_DATA) ? read_value : 32'd0;
       handoff_ready_reg <= handoff_ready_next;
       wait_reg <= wait_next;
     end
