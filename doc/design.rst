@@ -827,15 +827,21 @@ operand select    dump sum (twelve of the held dump, chosen by the step),
                   memory word, temporaries, constants
 shifter           arithmetic right shift by SYNC_CONFIG[19:16] with the
                   clamp to [-32768, 32767]
-temporaries       status, active CONFIG, positions, progress, best and
-                  second, the closing sum and a stream word
+temporaries       status, active CONFIG, positions, progress, the
+                  carrier and code rate (which hold the best and
+                  second energy in an NH sync dump), the closing sum
+                  and the header
 multiplier        32 by 16 bits, one bit a clock, 48-bit product
 ================  ==========================================================
 
 A memory read is issued in one clock and its data pass through the adder
 into the write port in the next, so a read-modify-write sweep takes one
-row a clock. The dump sum is negated by the adder when its chip value and
-the channel's inversion call for it.
+row a clock. A stream word that is not read from memory (a rate, a
+record field or a zero sum) is loaded into the header temporary when the
+word before it moves, so every stream word comes from a register or the
+memory output and none from the held event's port. The dump sum is
+negated by the adder when its chip value and the channel's inversion call
+for it.
 
 The data search keeps the inversion that its try began with, which is
 stored in the data progress word when a try restarts. A pilot accepted
