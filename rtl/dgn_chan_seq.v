@@ -340,17 +340,31 @@ module dgn_chan_seq #(
   // row whose write lands in its clock. The processor never reads a row in the clock after
   // it writes it, a host read waits, and a host write is withdrawn when the processor reads
   // a host row of its channel in that clock.
-  reg        store_reg;
-  reg [ 9:0] store_row_reg;
-  reg [63:0] store_data_reg;
-  reg [63:0] store_mask_reg;
+  wire        issue_write = host_write || proc_write;
+  wire [63:0] issue_data = host_write ? host_wdata : proc_wdata;
+  wire [63:0] issue_mask = host_write ? host_wmask : proc_wmask;
+  reg         store_reg;
+  reg  [ 9:0] store_row_reg;
+  reg  [63:0] store_data_reg;
+  reg  [31:0] store_pairs_reg;
+  reg  [63:0] store_mask;
+  integer     b;
 
   always @(posedge clk) begin
     if (!rst_n) store_reg <= 1'b0;
-    else store_reg <= host_write || proc_write;
+    else store_reg <= issue_write;
     store_row_reg  <= host_write ? host_row : proc_write_row;
-    store_data_reg <= host_write ? host_wdata : proc_wdata;
-    store_mask_reg <= host_write ? host_wmask : proc_wmask;
+    store_data_reg <= issue_data;
+    for (b = 0; b < 32; b = b + 1) begin
+      store_pairs_reg[b] <= issue_write ? issue_mask[2*b] : issue_data[2*b];
+    end
+  end
+
+  // Masks come in whole bytes, so one flop serves two mask bits and drives 32 tile pins.
+  // Without a write it takes a data bit instead, only so that synthesis cannot merge the
+  // copies into a few nets of 512 pins, which the router does not buffer.
+  always @(*) begin
+    for (b = 0; b < 64; b = b + 1) store_mask[b] = store_pairs_reg[b/2];
   end
 
   dgn_ram_1r1w #(
@@ -365,7 +379,7 @@ module dgn_chan_seq #(
       .wr_en  (store_reg && !host_cancel),
       .wr_addr(store_row_reg),
       .wr_data(store_data_reg),
-      .wr_mask(store_mask_reg)
+      .wr_mask(store_mask)
   );
 
   dgn_seq_host #(

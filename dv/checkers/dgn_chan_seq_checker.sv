@@ -73,7 +73,10 @@ module dgn_chan_seq_checker #(
     input logic command_held,
     input logic [`DGN_CHANNEL_W-1:0] command_channel,
     input logic commit_valid,
-    input logic [`DGN_CHANNEL_W-1:0] commit_channel
+    input logic [`DGN_CHANNEL_W-1:0] commit_channel,
+
+    input logic issue_write,
+    input logic [63:0] issue_mask
 );
 
   localparam int CHANNELS = LANES * LANE_CHANNELS;
@@ -172,6 +175,12 @@ module dgn_chan_seq_checker #(
   else
     $error("dgn_chan_seq: channel %0d moved past its loop job's commit outside the job's result",
            fixed_channel_reg);
+
+  // the write stage keeps one mask flop for each pair of bits
+  a_mask_pairs :
+  assert property (issue_write |->
+                   ((issue_mask >> 1) & {32{2'b01}}) == (issue_mask & {32{2'b01}}))
+  else $error("dgn_chan_seq: write mask %h splits a pair of bits", $sampled(issue_mask));
 
   // output streams: valid held until taken, one lane at a time, the header only on ready
   a_ctl_one_lane :
@@ -505,5 +514,7 @@ bind dgn_chan_seq dgn_chan_seq_checker #(
     .command_held         (command_held),
     .command_channel      (command_channel),
     .commit_valid         (commit_valid),
-    .commit_channel       (commit_channel)
+    .commit_channel       (commit_channel),
+    .issue_write          (issue_write),
+    .issue_mask           (issue_mask)
 );
