@@ -791,7 +791,9 @@ Memory ports
 Every write passes a register stage and reaches the context memory one
 clock after it is issued. A write is decided late in the clock, partly
 from the held event's port, and its mask and data go to all sixteen
-tiles, so the stage keeps that fan-out off the event paths. A read must
+tiles, so the stage keeps that fan-out off the event paths. Every write
+mask is made of whole bytes, and the stage keeps one mask flop for each
+pair of bits, so no mask net drives more than 32 tile pins. A read must
 not meet the row whose write lands in the same clock, because the
 register file does not define that read. The processor never reads a row
 in the clock after it writes it. The one step that needs a row just
@@ -1007,20 +1009,21 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,870 standard cells, 891 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,541 standard cells, 877 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
-for the context memory and one fakeregfile_32x46 for the written flags),
-against 15,520 cells and 4,017 um2 before. The layout estimate meets the
-clock with 26 ps. The budget of 4,500 cells is not met. The
-microsequences' next-state logic and the temporaries are most of the cells
-(about 3,250 in dgn_seq_proc and most of the 4,200 that synthesis leaves
-without a name), the host side about 580 and the depth multiplexer of the
-context memory about 700.
+for the context memory and one fakeregfile_32x46 for the written flags).
+The layout estimate meets the clock with 31 ps. The budget of 4,500 cells
+is not met. The microsequences' next-state logic and the temporaries are
+most of the cells (3,204 in dgn_seq_proc and most of the 4,595 that
+synthesis leaves without a name), the host side 567 and the context
+memory's wrapper 175. The registers of the write stage are more than
+made up for by the rotation encoders of the arbiter, the header temporary
+in place of two word registers, the energies kept in the rate temporaries
+and the host side's read data register, which loads every clock.
 
-The sequencer testbench (dv/unit/seq) measured at most 156 clocks from a
-dump's valid to its ready with sixteen channels dumping at one epoch, and
-at most 17 clocks for a configuration access, with loop jobs of 1,000
-clocks.
+The sequencer testbench (dv/unit/seq) measured at most 145 clocks from a
+dump's valid to its ready with sixteen channels dumping at one epoch, with
+loop jobs of 1,000 clocks.
 
 Loop processor
 --------------
