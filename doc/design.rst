@@ -818,7 +818,8 @@ processor, because it writes staged words. When the handoff's generation
 is the channel's, a command slot is free and the processor is not in a
 command of that channel, the host side writes ARM_TIME, INIT_CARRIER_RATE,
 INIT_CODE_RATE, INIT_CODE_PHASE (0), INIT_DATA_STATES and
-INIT_PILOT_STATES with their flags (four clocks) and posts a command 1
+INIT_PILOT_STATES with their flags (four rows of two clocks each, see
+Memory ports) and posts a command 1
 with the automatic bit and the handoff's generation, or a command 2 for an
 undetected job. Another generation is accepted and dropped. The processor
 compares the slot's generation again when it takes the command and drops
@@ -833,13 +834,29 @@ retry event.
 Memory ports
 ~~~~~~~~~~~~
 
+Every write passes a register stage and reaches the context memory one
+clock after it is issued. A write is decided late in the clock, partly
+from the held event's port, and its mask and data go to all sixteen
+tiles, so the stage keeps that fan-out off the event paths. Every write
+mask is made of whole bytes, and the stage keeps one mask flop for each
+pair of bits, so no mask net drives more than 32 tile pins. A read must
+not meet the row whose write lands in the same clock, because the
+register file does not define that read. The processor never reads a row
+in the clock after it writes it. The one step that needs a row just
+written, the change frame compare of a skipped period, waits a clock for
+it.
+
 A host access takes a memory port in a clock that the processor leaves
-it free: a write when the processor does not write, a read when the
-processor neither reads in that clock nor read in the clock before, and
-no read while a stream is under way, because the memory output then holds
-the stream's next word. The written flags of a channel are one row of
-their own memory, so a host write that sets a flag also waits while the
-processor reads a host row of the same channel. The processor never waits for the host side. Its
+it free. A write is issued in a clock in which the processor does not
+write, and it lands in the next. When the processor reads a host row of
+the same channel in that clock, the write is withdrawn and issued again,
+because the written flags of a channel are one row of their own memory
+and are written with the word. The written flag, the command count and
+the rate pending bit of a host write change only in the clock it lands. A
+read is issued when the processor neither reads in that clock nor read in
+the clock before, and no write of the same row lands. No read is issued
+while a stream is under way, because the memory output then holds the
+stream's next word. The processor never waits for the host side. Its
 longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
 and the longest stream is 17 words, so a host access finds its port within
 about 25 clocks. The unit testbench measured at most 27 clocks from valid
@@ -858,15 +875,21 @@ operand select    dump sum (twelve of the held dump, chosen by the step),
                   memory word, temporaries, constants
 shifter           arithmetic right shift by SYNC_CONFIG[19:16] with the
                   clamp to [-32768, 32767]
-temporaries       status, active CONFIG, positions, progress, best and
-                  second, the closing sum and a stream word
+temporaries       status, active CONFIG, positions, progress, the
+                  carrier and code rate (which hold the best and
+                  second energy in an NH sync dump), the closing sum
+                  and the header
 multiplier        32 by 16 bits, one bit a clock, 48-bit product
 ================  ==========================================================
 
 A memory read is issued in one clock and its data pass through the adder
 into the write port in the next, so a read-modify-write sweep takes one
-row a clock. The dump sum is negated by the adder when its chip value and
-the channel's inversion call for it.
+row a clock. A stream word that is not read from memory (a rate, a
+record field or a zero sum) is loaded into the header temporary when the
+word before it moves, so every stream word comes from a register or the
+memory output and none from the held event's port. The dump sum is
+negated by the adder when its chip value and the channel's inversion call
+for it.
 
 The data search keeps the inversion that its try began with, which is
 stored in the data progress word when a try restarts. A pilot accepted
@@ -946,7 +969,7 @@ which dumps the bit drops.
 
 While the skip bit is set, every dump of the channel is dropped, whatever
 its generation. A full dump then reads word 49 and subtracts the change
-frame from its epoch in the processor's adder, which takes two more
+frame from its epoch in the processor's adder, which takes three more
 clocks. The difference is taken modulo 2^32, and the epoch is at or
 after the change frame when its bit 31 is clear. Such an epoch ends the
 last period that began by the change, so its dump clears the skip bit
@@ -1032,20 +1055,21 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,870 standard cells, 891 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,541 standard cells, 877 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
-for the context memory and one fakeregfile_32x46 for the written flags),
-against 15,520 cells and 4,017 um2 before. The layout estimate meets the
-clock with 26 ps. The budget of 4,500 cells is not met. The
-microsequences' next-state logic and the temporaries are most of the cells
-(about 3,250 in dgn_seq_proc and most of the 4,200 that synthesis leaves
-without a name), the host side about 580 and the depth multiplexer of the
-context memory about 700.
+for the context memory and one fakeregfile_32x46 for the written flags).
+The layout estimate meets the clock with 31 ps. The budget of 4,500 cells
+is not met. The microsequences' next-state logic and the temporaries are
+most of the cells (3,204 in dgn_seq_proc and most of the 4,595 that
+synthesis leaves without a name), the host side 567 and the context
+memory's wrapper 175. The registers of the write stage are more than
+made up for by the rotation encoders of the arbiter, the header temporary
+in place of two word registers, the energies kept in the rate temporaries
+and the host side's read data register, which loads every clock.
 
-The sequencer testbench (dv/unit/seq) measured at most 156 clocks from a
-dump's valid to its ready with sixteen channels dumping at one epoch, and
-at most 17 clocks for a configuration access, with loop jobs of 1,000
-clocks.
+The sequencer testbench (dv/unit/seq) measured at most 145 clocks from a
+dump's valid to its ready with sixteen channels dumping at one epoch, with
+loop jobs of 1,000 clocks.
 
 Loop processor
 --------------
