@@ -290,6 +290,12 @@ memory. To keep the phase carry out
 of a 32-bit increment, a row holds the carrier cycle count one sample
 behind together with that sample's step (0, +1 or -1).
 
+ASAP7 flops have only an inverted output. The pipeline therefore registers
+its sums and carrier cycles inverted, and the row holds the TIC chip,
+fraction and phase inverted, so that these registers drive the memories
+without an inverter on each bit. The TIC walker keeps the same three fields
+inverted and inverts them again at its port.
+
 Slot timing
 ~~~~~~~~~~~
 
@@ -328,7 +334,9 @@ One that names the previous epoch takes the late path, with a LATE event
 and the rate or index taken at the following epoch. STOP and ARM never
 land between a read and its write-back, because they clear enable first
 and finish only after the drain, by which time any dump of the row is
-pending and can be cancelled.
+pending and can be cancelled. The late check of a loop rate and that of a
+SECONDARY read the latest epoch of the row being written in the landing
+clock, so one read of the latest epochs serves both ports.
 
 Control words
 ~~~~~~~~~~~~~
@@ -396,21 +404,29 @@ Lane area
 The dump reader has no output buffer, the write-data multiplexer covers
 only the bits that ARM and the pipeline share, the adders sit ahead of the
 stage-two registers, and the context memory has no output multiplexer.
-make synth on the whole block measured:
+make synth on the whole block and the lane's own layout measured:
 
-======================================  ==============
+======================================  ======================
 Figure, per lane                        Lane 0 / 1
-======================================  ==============
-standard cells (budget 5,500)           6,170 / 6,252
+======================================  ======================
+standard cells (budget 5,500)           5,777 / 5,693
 macros (fakeregfile_32x46)              25 (18 + 7)
-worst lane path before buffering        -90 ps
-======================================  ==============
+worst lane path before buffering        above -136 ps
+layout setup slack, slow corner         450 ps
+======================================  ======================
 
-The lane misses its budget by the control word registers (210 flops and
-their load multiplexers, about 700 cells), which hold what the sender used
-to hold on the wide port. Synthesized alone with the unit constraints
-(syn/unit.sdc), the lane takes 6,514 cells, against 5,896 with the wide
-port.
+The worst lane path is not among the 1,000 worst endpoints of that run,
+which end at -136 ps. The layout is that of the lane alone (make pnr),
+routed with no DRC violation and passing the equivalence check. Synthesized alone with the unit constraints
+(syn/unit.sdc), the lane takes 5,992 cells and its worst path has 68 ps
+of slack before buffering.
+
+The lane misses its budget by two groups of held registers. The control
+word registers (210 flops) hold what the sender used to hold on the wide
+port. The latest epochs (128 flops) must stay in flops because a RATE or
+SECONDARY is judged against them in its landing clock, and the context
+rows have only 3 spare bits. Each held bit costs a flop, an inverter and a
+load multiplexer, so the two groups take about 1,000 cells.
 
 Sample front
 ------------
@@ -514,6 +530,25 @@ SAMPLE_POS and PERIOD_COUNT are read from the frame bus, which holds the
 latest frame's position and period until the next frame. PRDATA is zero
 outside the access cycle that completes a read.
 
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+A frame with the TIC tag starts a readout when none is in progress. The
+latch keeps the frame's position and the low half of its period, then
+reads the items of lane 0 and lane 1 in turn, each lane up to the item
+marked last. An active item is streamed to the record arbiter as an
+observables record, word by word from the fields that the lane holds, and
+the lane's item is taken with the final word. An inactive item is taken in
+the clock after it is presented and gives no record.
+
+s_tic_ready is formed from flops alone (the readout state, the word count
+and the arbiter's grant), because the unit constraints leave no time for a
+path from a unit input to a unit output. The active flag is therefore
+registered before an inactive item is taken, which adds one clock for
+every inactive channel of a TIC. tic_block stays high through the clock
+that writes the last observables word to the output FIFO, and TIC_LATCHED
+is set at the end of that clock.
+
 Output FIFO memory
 ~~~~~~~~~~~~~~~~~~
 
@@ -529,13 +564,24 @@ one clock in four, so the prefetch keeps up with APB reads, which are at
 least two clocks apart. The memory is empty when its pointers, which carry
 a wrap bit, are equal, and the free space is the capacity minus the level.
 
-In the whole-block synthesis the host port takes 3,318 cells and four
-256x32 macros (1,376 um2), against a budget of 3,000 cells. About 550 of
-the record arbiter's 950 cells are the record word multiplexers of the
-sequencer and the engine, which synthesis merges into the arbiter's
-source select, and which go when those units read their records from
-memory. Synthesized alone with the unit constraints (syn/unit.sdc), the
-host port takes 2,952 cells.
+In the whole-block synthesis the host port takes 2,854 cells and four
+256x32 macros (1,376 um2), against a budget of 3,000 cells:
+
+==================================  =====  =====
+Part                                Cells  Flops
+==================================  =====  =====
+APB slave and global registers      1,062    276
+Interrupts and event counters         605    125
+Output FIFO                           532    103
+Record arbiter                        512     57
+Measurement latch                     120     38
+Between the parts                      23      1
+==================================  =====  =====
+
+Synthesis moves logic across the borders of the parts, so a part's figure
+can change by some tens of cells when only another part's RTL changes.
+Synthesized alone with the layout constraints
+(syn/layout/unit.sdc), the host port takes 2,927 cells.
 
 Memories
 --------
@@ -772,7 +818,8 @@ processor, because it writes staged words. When the handoff's generation
 is the channel's, a command slot is free and the processor is not in a
 command of that channel, the host side writes ARM_TIME, INIT_CARRIER_RATE,
 INIT_CODE_RATE, INIT_CODE_PHASE (0), INIT_DATA_STATES and
-INIT_PILOT_STATES with their flags (four clocks) and posts a command 1
+INIT_PILOT_STATES with their flags (four rows of two clocks each, see
+Memory ports) and posts a command 1
 with the automatic bit and the handoff's generation, or a command 2 for an
 undetected job. Another generation is accepted and dropped. The processor
 compares the slot's generation again when it takes the command and drops
@@ -787,13 +834,29 @@ retry event.
 Memory ports
 ~~~~~~~~~~~~
 
+Every write passes a register stage and reaches the context memory one
+clock after it is issued. A write is decided late in the clock, partly
+from the held event's port, and its mask and data go to all sixteen
+tiles, so the stage keeps that fan-out off the event paths. Every write
+mask is made of whole bytes, and the stage keeps one mask flop for each
+pair of bits, so no mask net drives more than 32 tile pins. A read must
+not meet the row whose write lands in the same clock, because the
+register file does not define that read. The processor never reads a row
+in the clock after it writes it. The one step that needs a row just
+written, the change frame compare of a skipped period, waits a clock for
+it.
+
 A host access takes a memory port in a clock that the processor leaves
-it free: a write when the processor does not write, a read when the
-processor neither reads in that clock nor read in the clock before, and
-no read while a stream is under way, because the memory output then holds
-the stream's next word. The written flags of a channel are one row of
-their own memory, so a host write that sets a flag also waits while the
-processor reads a host row of the same channel. The processor never waits for the host side. Its
+it free. A write is issued in a clock in which the processor does not
+write, and it lands in the next. When the processor reads a host row of
+the same channel in that clock, the write is withdrawn and issued again,
+because the written flags of a channel are one row of their own memory
+and are written with the word. The written flag, the command count and
+the rate pending bit of a host write change only in the clock it lands. A
+read is issued when the processor neither reads in that clock nor read in
+the clock before, and no write of the same row lands. No read is issued
+while a stream is under way, because the memory output then holds the
+stream's next word. The processor never waits for the host side. Its
 longest run of reads on one port is a pilot hypothesis sweep (21 clocks),
 and the longest stream is 17 words, so a host access finds its port within
 about 25 clocks. The unit testbench measured at most 27 clocks from valid
@@ -812,15 +875,21 @@ operand select    dump sum (twelve of the held dump, chosen by the step),
                   memory word, temporaries, constants
 shifter           arithmetic right shift by SYNC_CONFIG[19:16] with the
                   clamp to [-32768, 32767]
-temporaries       status, active CONFIG, positions, progress, best and
-                  second, the closing sum and a stream word
+temporaries       status, active CONFIG, positions, progress, the
+                  carrier and code rate (which hold the best and
+                  second energy in an NH sync dump), the closing sum
+                  and the header
 multiplier        32 by 16 bits, one bit a clock, 48-bit product
 ================  ==========================================================
 
 A memory read is issued in one clock and its data pass through the adder
 into the write port in the next, so a read-modify-write sweep takes one
-row a clock. The dump sum is negated by the adder when its chip value and
-the channel's inversion call for it.
+row a clock. A stream word that is not read from memory (a rate, a
+record field or a zero sum) is loaded into the header temporary when the
+word before it moves, so every stream word comes from a register or the
+memory output and none from the held event's port. The dump sum is
+negated by the adder when its chip value and the channel's inversion call
+for it.
 
 The data search keeps the inversion that its try began with, which is
 stored in the data progress word when a try restarts. A pilot accepted
@@ -900,7 +969,7 @@ which dumps the bit drops.
 
 While the skip bit is set, every dump of the channel is dropped, whatever
 its generation. A full dump then reads word 49 and subtracts the change
-frame from its epoch in the processor's adder, which takes two more
+frame from its epoch in the processor's adder, which takes three more
 clocks. The difference is taken modulo 2^32, and the epoch is at or
 after the change frame when its bit 31 is clear. Such an epoch ends the
 last period that began by the change, so its dump clears the skip bit
@@ -986,20 +1055,21 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,870 standard cells, 891 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,541 standard cells, 877 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
-for the context memory and one fakeregfile_32x46 for the written flags),
-against 15,520 cells and 4,017 um2 before. The layout estimate meets the
-clock with 26 ps. The budget of 4,500 cells is not met. The
-microsequences' next-state logic and the temporaries are most of the cells
-(about 3,250 in dgn_seq_proc and most of the 4,200 that synthesis leaves
-without a name), the host side about 580 and the depth multiplexer of the
-context memory about 700.
+for the context memory and one fakeregfile_32x46 for the written flags).
+The layout estimate meets the clock with 31 ps. The budget of 4,500 cells
+is not met. The microsequences' next-state logic and the temporaries are
+most of the cells (3,204 in dgn_seq_proc and most of the 4,595 that
+synthesis leaves without a name), the host side 567 and the context
+memory's wrapper 175. The registers of the write stage are more than
+made up for by the rotation encoders of the arbiter, the header temporary
+in place of two word registers, the energies kept in the rate temporaries
+and the host side's read data register, which loads every clock.
 
-The sequencer testbench (dv/unit/seq) measured at most 156 clocks from a
-dump's valid to its ready with sixteen channels dumping at one epoch, and
-at most 17 clocks for a configuration access, with loop jobs of 1,000
-clocks.
+The sequencer testbench (dv/unit/seq) measured at most 145 clocks from a
+dump's valid to its ready with sixteen channels dumping at one epoch, with
+loop jobs of 1,000 clocks.
 
 Loop processor
 --------------

@@ -65,6 +65,7 @@ module dgn_acq_engine #(
   wire                        busy;
   wire                        skip_seen;
   wire                        refused;
+  wire [        CHANNELS-1:0] channel_advanced;
   wire                        job_load;
   wire                        job_start;
   wire                        job_reacq;
@@ -97,6 +98,7 @@ module dgn_acq_engine #(
       .clk               (clk),
       .rst_n             (rst_n),
       .channel_generation(channel_generation),
+      .channel_advanced  (channel_advanced),
       .s_reacq_valid     (s_reacq_valid),
       .s_reacq_ready     (s_reacq_ready),
       .s_reacq_data      (s_reacq_data),
@@ -141,6 +143,12 @@ module dgn_acq_engine #(
       .job_number        (job_number)
   );
 
+  // the scheduler and the peak list take CODE_LENGTH a clock late, which
+  // keeps the input port off their division and offset paths
+  reg  [   `DGN_CHIP_W-1:0] code_length_reg;
+
+  always @(posedge clk) code_length_reg <= code_length;
+
   // scheduler
   wire                      stop;
   wire                      withdraw;
@@ -153,7 +161,6 @@ module dgn_acq_engine #(
   wire                      done;
   wire                      done_cancelled;
   wire                      record_done;
-  wire [ `DGN_PERIOD_W-1:0] schedule_count;
   wire [ `DGN_PERIOD_W-1:0] captures;
   wire [ `DGN_PERIOD_W-1:0] group_period;
   wire                      replay_valid;
@@ -186,7 +193,7 @@ module dgn_acq_engine #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .code_nominal          (code_nominal),
-      .channel_generation    (channel_generation),
+      .channel_advanced      (channel_advanced),
       .job_load              (job_load),
       .job_reacq             (job_reacq),
       .reacq_refused         (reacq_refused),
@@ -211,7 +218,7 @@ module dgn_acq_engine #(
       .m_handoff_arm_time    (m_handoff_arm_time),
       .m_handoff_data_states (m_handoff_data_states),
       .m_handoff_pilot_states(m_handoff_pilot_states),
-      .code_length           (code_length),
+      .code_length           (code_length_reg),
       .sec_pilot             (sec_pilot),
       .sec_pilot_length      (sec_pilot_length),
       .s_frame_valid         (s_frame_valid),
@@ -238,7 +245,6 @@ module dgn_acq_engine #(
       .done_event            (done),
       .done_cancelled        (done_cancelled),
       .record_done           (record_done),
-      .schedule_count        (schedule_count),
       .captures              (captures),
       .group_period          (group_period),
       .m_replay_valid        (replay_valid),
@@ -332,7 +338,7 @@ module dgn_acq_engine #(
   ) u_peaks (
       .clk            (clk),
       .rst_n          (rst_n),
-      .code_length    (code_length),
+      .code_length    (code_length_reg),
       .job_start      (job_start),
       .job_threshold  (job_threshold),
       .job_stop_enable(job_stop_enable),
@@ -360,7 +366,7 @@ module dgn_acq_engine #(
       .m_rec_last     (m_rec_last)
   );
 
-  wire unused_engine = ^{s_frame_tic, capture_valid, capture_period, cell_pair, schedule_count};
+  wire unused_engine = ^{s_frame_tic, capture_valid, capture_period, cell_pair};
 
   assign search_done_event = record_done;
   assign search_skip_event = skip_event;

@@ -117,6 +117,22 @@ module dgn_chan_seq #(
     end
   endfunction
 
+  // first channel of a request set after the one served last, in rotation
+  function [`DGN_CHANNEL_W-1:0] rotation_pick;
+    input [CHANNELS-1:0] request;
+    input [`DGN_CHANNEL_W-1:0] last;
+    reg [CHANNELS-1:0] after;
+    integer n;
+    begin
+      for (n = 0; n < CHANNELS; n = n + 1) after[n] = request[n] && (n > last);
+      if (after == {CHANNELS{1'b0}}) after = request;
+      rotation_pick = {`DGN_CHANNEL_W{1'b0}};
+      for (n = CHANNELS - 1; n >= 0; n = n - 1) begin
+        if (after[n]) rotation_pick = n[`DGN_CHANNEL_W-1:0];
+      end
+    end
+  endfunction
+
   // per-channel flops, the processor their one writer
   reg  [CHANNELS*`DGN_GEN_W-1:0] generation_reg;
   reg  [         CHANNELS*2-1:0] taken_reg;
@@ -195,6 +211,9 @@ module dgn_chan_seq #(
   integer                      i;
   integer                      candidate;
 
+  wire    [`DGN_CHANNEL_W-1:0] host_pick = rotation_pick(host_ready, host_last_reg);
+  wire    [`DGN_CHANNEL_W-1:0] job_pick = rotation_pick(job_pending_reg, host_last_reg);
+
   always @(*) begin
     candidate = 0;
     take = 1'b0;
@@ -217,15 +236,10 @@ module dgn_chan_seq #(
       take_kind = KIND_RESULT;
       take_channel = s_result_channel;
     end
-    if (!found) begin
-      for (i = CHANNELS; i >= 1; i = i - 1) begin
-        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
-        if (host_ready[candidate]) begin
-          found = 1'b1;
-          take_channel = candidate[`DGN_CHANNEL_W-1:0];
-          take_kind = command_ready[candidate] ? KIND_COMMAND : KIND_RATE;
-        end
-      end
+    if (!found && (host_ready != {CHANNELS{1'b0}})) begin
+      found = 1'b1;
+      take_channel = host_pick;
+      take_kind = command_ready[host_pick] ? KIND_COMMAND : KIND_RATE;
     end
     if (!found && s_result_valid) begin
       found = 1'b1;
@@ -233,13 +247,10 @@ module dgn_chan_seq #(
       take_channel = s_result_channel;
     end
     if (!found && job_room_reg) begin
-      for (i = CHANNELS; i >= 1; i = i - 1) begin
-        candidate = ({28'd0, host_last_reg} + i) % CHANNELS;
-        if (job_pending_reg[candidate]) begin
-          found = 1'b1;
-          take_channel = candidate[`DGN_CHANNEL_W-1:0];
-          take_kind = KIND_JOB;
-        end
+      if (job_pending_reg != {CHANNELS{1'b0}}) begin
+        found = 1'b1;
+        take_channel = job_pick;
+        take_kind = KIND_JOB;
       end
       for (i = LANES - 1; i >= 0; i = i - 1) begin
         if (half_waits[i]) begin
@@ -319,9 +330,42 @@ module dgn_chan_seq #(
   wire stream_lock;
   wire sweep_done;
 
+  wire host_cancel;
+
   wire host_write = host_take && !host_read;
   wire ram_read = host_read || proc_read;
-  wire ram_write = host_write || proc_write;
+
+  // Writes reach the memory a clock after they are issued, because a write is decided late
+  // in the clock and its mask and data fan out to all sixteen tiles. No read may meet the
+  // row whose write lands in its clock. The processor never reads a row in the clock after
+  // it writes it, a host read waits, and a host write is withdrawn when the processor reads
+  // a host row of its channel in that clock.
+  wire        issue_write = host_write || proc_write;
+  wire [63:0] issue_data = host_write ? host_wdata : proc_wdata;
+  wire [63:0] issue_mask = host_write ? host_wmask : proc_wmask;
+  reg         store_reg;
+  reg  [ 9:0] store_row_reg;
+  reg  [63:0] store_data_reg;
+  reg  [31:0] store_pairs_reg;
+  reg  [63:0] store_mask;
+  integer     b;
+
+  always @(posedge clk) begin
+    if (!rst_n) store_reg <= 1'b0;
+    else store_reg <= issue_write;
+    store_row_reg  <= host_write ? host_row : proc_write_row;
+    store_data_reg <= issue_data;
+    for (b = 0; b < 32; b = b + 1) begin
+      store_pairs_reg[b] <= issue_write ? issue_mask[2*b] : issue_data[2*b];
+    end
+  end
+
+  // Masks come in whole bytes, so one flop serves two mask bits and drives 32 tile pins.
+  // Without a write it takes a data bit instead, only so that synthesis cannot merge the
+  // copies into a few nets of 512 pins, which the router does not buffer.
+  always @(*) begin
+    for (b = 0; b < 64; b = b + 1) store_mask[b] = store_pairs_reg[b/2];
+  end
 
   dgn_ram_1r1w #(
       .DEPTH (CHANNELS * 64),
@@ -332,10 +376,10 @@ module dgn_chan_seq #(
       .rd_en  (ram_read),
       .rd_addr(host_read ? host_row : proc_read_row),
       .rd_data(ram_rdata),
-      .wr_en  (ram_write),
-      .wr_addr(host_write ? host_row : proc_write_row),
-      .wr_data(host_write ? host_wdata : proc_wdata),
-      .wr_mask(host_write ? host_wmask : proc_wmask)
+      .wr_en  (store_reg && !host_cancel),
+      .wr_addr(store_row_reg),
+      .wr_data(store_data_reg),
+      .wr_mask(store_mask)
   );
 
   dgn_seq_host #(
@@ -368,13 +412,14 @@ module dgn_chan_seq #(
       .proc_read             (proc_read),
       .proc_write            (proc_write),
       .proc_read_pending     (proc_read_pending),
-      .proc_read_row         (proc_read_row),
-      .proc_write_row        (proc_write_row),
+      .store_valid           (store_reg),
+      .store_row             (store_row_reg),
       .sweep_done            (sweep_done),
       .commands_written      (commands_written),
       .rate_write            (rate_write),
       .rate_channel          (rate_channel),
       .host_take             (host_take),
+      .host_cancel           (host_cancel),
       .host_read             (host_read),
       .host_row              (host_row),
       .host_wdata            (host_wdata),
