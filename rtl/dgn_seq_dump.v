@@ -385,13 +385,13 @@ module dgn_seq_dump #(
         step_next = S_NH_ADVANCE;
         if (progress[`SEQ_PROG_LAPS] != 9'd0) begin
           multiply_start = 1'b1;
-          multiply_a = {16'd0, close_magnitude};
           multiply_b = close_magnitude;
           step_next = S_NH_SQUARE;
         end
       end
 
       S_NH_SQUARE: begin
+        multiply_a = {16'd0, close_magnitude};
         if (!multiply_busy) begin
           read_enable = 1'b1;
           read_row = hypothesis_first + {1'b0, close_index_reg};
@@ -435,7 +435,6 @@ module dgn_seq_dump #(
 
       S_NH_DECIDE: begin
         multiply_start = 1'b1;
-        multiply_a = second_reg;
         multiply_b = {8'd0, margin};
         add_a = best_reg;
         add_b = word;
@@ -444,7 +443,10 @@ module dgn_seq_dump #(
         step_next = S_NH_MARGIN;
       end
 
-      S_NH_MARGIN: if (!multiply_busy) step_next = S_NH_VERDICT;
+      S_NH_MARGIN: begin
+        multiply_a = second_reg;
+        if (!multiply_busy) step_next = S_NH_VERDICT;
+      end
 
       S_NH_VERDICT: begin
         step_next = S_NH_NEXT;

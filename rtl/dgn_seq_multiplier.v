@@ -11,10 +11,10 @@ module dgn_seq_multiplier (
 
   reg  [32:0] high_reg;
   reg  [15:0] low_reg;
-  reg  [31:0] operand_reg;
   reg  [ 4:0] count_reg;
 
-  wire [32:0] partial = high_reg + (low_reg[0] ? {1'b0, operand_reg} : 33'd0);
+  // the multiplicand is not copied, so the caller must hold it while busy is high
+  wire [32:0] partial = high_reg + (low_reg[0] ? {1'b0, multiplicand} : 33'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -29,8 +29,7 @@ module dgn_seq_multiplier (
   always @(posedge clk) begin
     if (start) begin
       high_reg <= 33'd0;
-      low_reg <= multiplier;
-      operand_reg <= multiplicand;
+      low_reg  <= multiplier;
     end else if (count_reg != 5'd0) begin
       high_reg <= {1'b0, partial[32:1]};
       low_reg  <= {partial[0], low_reg[15:1]};
