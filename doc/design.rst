@@ -879,7 +879,8 @@ temporaries       status, active CONFIG, positions, progress, the
                   carrier and code rate (which hold the best and
                   second energy in an NH sync dump), the closing sum
                   and the header
-multiplier        32 by 16 bits, one bit a clock, 48-bit product
+multiplier        32 by 16 bits, one bit a clock, 48-bit product, with the
+                  multiplicand taken from the temporaries while it runs
 ================  ==========================================================
 
 A memory read is issued in one clock and its data pass through the adder
@@ -1055,17 +1056,19 @@ Area
 ~~~~
 
 A synthesis of dgn_chan_seq alone with syn/unit.sdc (make -f tools/synth.mk
-synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,541 standard cells, 877 of
+synth TOP=dgn_chan_seq SDC=syn/unit.sdc) gives 8,527 standard cells, 845 of
 them registers, and 17 macros of 3,751.6 um2 (sixteen fakeregfile_64x64
 for the context memory and one fakeregfile_32x46 for the written flags).
-The layout estimate meets the clock with 31 ps. The budget of 4,500 cells
+The layout estimate meets the clock with 8 ps. The budget of 4,500 cells
 is not met. The microsequences' next-state logic and the temporaries are
-most of the cells (3,204 in dgn_seq_proc and most of the 4,595 that
-synthesis leaves without a name), the host side 567 and the context
-memory's wrapper 175. The registers of the write stage are more than
+most of the cells (3,221 in dgn_seq_proc and most of the 4,336 that
+synthesis leaves without a name), the host side 551 and the context
+memory's wrapper 166. The registers of the write stage are more than
 made up for by the rotation encoders of the arbiter, the header temporary
-in place of two word registers, the energies kept in the rate temporaries
-and the host side's read data register, which loads every clock.
+in place of two word registers, the energies kept in the rate temporaries,
+the multiplicand read from the temporaries rather than copied into the
+multiplier, and the host side's read data register, which loads every
+clock.
 
 The sequencer testbench (dv/unit/seq) measured at most 145 clocks from a
 dump's valid to its ready with sixteen channels dumping at one epoch, with
