@@ -26,8 +26,6 @@ module dgn_record_arbiter #(
   reg     [            1:0] state_next;
   reg     [    SOURCES-1:0] grant_reg;
   reg     [    SOURCES-1:0] grant_next;
-  reg     [    SOURCES-1:0] last_grant_reg;
-  reg     [    SOURCES-1:0] last_grant_next;
   reg                       dropping_reg;
   reg                       dropping_next;
   reg     [ SEQUENCE_W-1:0] sequence_reg;
@@ -38,7 +36,7 @@ module dgn_record_arbiter #(
   reg                       write_next;
   reg                       drop_reg;
   reg                       drop_next;
-  reg     [`DGN_DATA_W-1:0] write_data_reg;
+  reg     [`DGN_DATA_W-1:0] write_data_n_reg;
   reg     [`DGN_DATA_W-1:0] write_data_next;
 
   wire    [    SOURCES-1:0] after_last;
@@ -55,8 +53,8 @@ module dgn_record_arbiter #(
 
   integer                   source;
 
-  // round robin, starting after the last grant
-  assign after_last     = ~(last_grant_reg | (last_grant_reg - 1'b1));
+  // round robin, starting after the last grant, which is held through idle
+  assign after_last     = ~(grant_reg | (grant_reg - 1'b1));
   assign later_requests = s_rec_valid & after_last;
   assign candidates     = (later_requests != {SOURCES{1'b0}}) ? later_requests : s_rec_valid;
   assign choice         = candidates & (~candidates + 1'b1);
@@ -83,7 +81,6 @@ module dgn_record_arbiter #(
   always @(*) begin
     state_next      = state_reg;
     grant_next      = grant_reg;
-    last_grant_next = last_grant_reg;
     dropping_next   = dropping_reg;
     sequence_next   = sequence_reg;
     write_next      = 1'b0;
@@ -93,9 +90,8 @@ module dgn_record_arbiter #(
     case (state_reg)
       STATE_IDLE: begin
         if (s_rec_valid != {SOURCES{1'b0}}) begin
-          grant_next      = choice;
-          last_grant_next = choice;
-          state_next      = STATE_HEADER;
+          grant_next = choice;
+          state_next = STATE_HEADER;
         end
       end
 
@@ -127,31 +123,30 @@ module dgn_record_arbiter #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= STATE_IDLE;
-      grant_reg      <= {SOURCES{1'b0}};
-      last_grant_reg <= {1'b1, {(SOURCES - 1) {1'b0}}};
-      dropping_reg   <= 1'b0;
-      sequence_reg   <= {SEQUENCE_W{1'b0}};
-      write_reg      <= 1'b0;
-      drop_reg       <= 1'b0;
+      state_reg    <= STATE_IDLE;
+      grant_reg    <= {1'b1, {(SOURCES - 1) {1'b0}}};
+      dropping_reg <= 1'b0;
+      sequence_reg <= {SEQUENCE_W{1'b0}};
+      write_reg    <= 1'b0;
+      drop_reg     <= 1'b0;
     end else begin
-      state_reg      <= state_next;
-      grant_reg      <= grant_next;
-      last_grant_reg <= last_grant_next;
-      dropping_reg   <= dropping_next;
-      sequence_reg   <= sequence_next;
-      write_reg      <= write_next;
-      drop_reg       <= drop_next;
+      state_reg    <= state_next;
+      grant_reg    <= grant_next;
+      dropping_reg <= dropping_next;
+      sequence_reg <= sequence_next;
+      write_reg    <= write_next;
+      drop_reg     <= drop_next;
     end
   end
 
-  // data only, write_reg says when it is valid
+  // data only, write_reg says when it is valid, and held inverted so that the
+  // flops' inverted outputs drive the fifo without an inverter on every bit
   always @(posedge clk) begin
-    write_data_reg <= write_data_next;
+    write_data_n_reg <= ~write_data_next;
   end
 
   assign fifo_write      = write_reg;
-  assign fifo_write_data = write_data_reg;
+  assign fifo_write_data = ~write_data_n_reg;
   assign record_drop     = drop_reg;
 
 endmodule

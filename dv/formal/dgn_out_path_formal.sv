@@ -386,8 +386,7 @@ module dgn_out_path_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       assert (arbiter_state != 2'd3);
-      assert ((u_arbiter.last_grant_reg != 0) &&
-              ((u_arbiter.last_grant_reg & (u_arbiter.last_grant_reg - 1'b1)) == 0));
+      assert ((grant != 0) && ((grant & (grant - 1'b1)) == 0));
       assert (in_record_reg == (arbiter_state == ARBITER_BODY));
       assert (sequence_reg == u_arbiter.sequence_reg);
       if (arbiter_state != ARBITER_IDLE) assert ((grant != 0) && ((grant & (grant - 1'b1)) == 0));
