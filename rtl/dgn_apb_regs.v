@@ -130,7 +130,7 @@ module dgn_apb_regs #(
   reg                             pready_next;
   reg                             pslverr_reg;
   reg                             pslverr_next;
-  reg     [      `DGN_DATA_W-1:0] prdata_reg;
+  reg     [      `DGN_DATA_W-1:0] prdata_n_reg;
   reg     [      `DGN_DATA_W-1:0] prdata_next;
   reg                             pop_reg;
   reg                             pop_next;
@@ -139,11 +139,8 @@ module dgn_apb_regs #(
   reg     [            UNITS-1:0] unit_reg;
   reg     [            UNITS-1:0] unit_next;
   reg                             cfg_write_reg;
-  reg                             cfg_write_next;
   reg     [      `DGN_ADDR_W-1:0] cfg_addr_reg;
-  reg     [      `DGN_ADDR_W-1:0] cfg_addr_next;
   reg     [      `DGN_DATA_W-1:0] cfg_wdata_reg;
-  reg     [      `DGN_DATA_W-1:0] cfg_wdata_next;
   reg     [          TIMER_W-1:0] timer_reg;
   reg     [          TIMER_W-1:0] timer_next;
   reg     [           WRITES-1:0] write_select_reg;
@@ -332,26 +329,20 @@ module dgn_apb_regs #(
     prdata_next    = {`DGN_DATA_W{1'b0}};
     pop_next       = 1'b0;
     unit_next      = unit_reg;
-    cfg_write_next = cfg_write_reg;
-    cfg_addr_next  = cfg_addr_reg;
-    cfg_wdata_next = cfg_wdata_reg;
     timer_next     = timer_reg;
 
     case (state_reg)
       STATE_IDLE: begin
         if (setup) begin
-          prdata_next    = {`DGN_DATA_W{1'b0}};
-          cfg_wdata_next = s_apb_pwdata;
+          prdata_next = {`DGN_DATA_W{1'b0}};
           if (s_apb_pwrite && !strobes_full) begin
             pready_next  = 1'b1;
             pslverr_next = 1'b1;
             state_next   = STATE_DONE;
           end else if (unit_select != {UNITS{1'b0}}) begin
-            unit_next      = unit_select;
-            cfg_write_next = s_apb_pwrite;
-            cfg_addr_next  = address;
-            timer_next     = {TIMER_W{1'b0}};
-            state_next     = STATE_UNIT;
+            unit_next  = unit_select;
+            timer_next = {TIMER_W{1'b0}};
+            state_next = STATE_UNIT;
           end else if (fifo_read && (fifo_level != {`DGN_OUT_LEVEL_W{1'b0}})) begin
             if (fifo_head_valid) begin
               pready_next = 1'b1;
@@ -405,7 +396,7 @@ module dgn_apb_regs #(
       state_reg        <= STATE_IDLE;
       pready_reg       <= 1'b0;
       pslverr_reg      <= 1'b0;
-      prdata_reg       <= {`DGN_DATA_W{1'b0}};
+      prdata_n_reg     <= {`DGN_DATA_W{1'b1}};
       pop_reg          <= 1'b0;
       unit_reg         <= {UNITS{1'b0}};
       cfg_write_reg    <= 1'b0;
@@ -417,12 +408,14 @@ module dgn_apb_regs #(
       state_reg        <= state_next;
       pready_reg       <= pready_next;
       pslverr_reg      <= pslverr_next;
-      prdata_reg       <= prdata_next;
+      prdata_n_reg     <= ~prdata_next;
       pop_reg          <= pop_next;
       unit_reg         <= unit_next;
-      cfg_write_reg    <= cfg_write_next;
-      cfg_addr_reg     <= cfg_addr_next;
-      cfg_wdata_reg    <= cfg_wdata_next;
+      // APB holds these through the access phase, so they copy the bus every
+      // clock instead of holding from the setup cycle
+      cfg_write_reg    <= s_apb_pwrite;
+      cfg_addr_reg     <= address;
+      cfg_wdata_reg    <= s_apb_pwdata;
       timer_reg        <= timer_next;
       write_select_reg <= global_write ? write_target : {WRITES{1'b0}};
     end
@@ -470,7 +463,9 @@ module dgn_apb_regs #(
   end
 
   // outputs
-  assign s_apb_prdata       = prdata_reg;
+  // read data is registered inverted, so the flops' inverted outputs drive the
+  // port without an inverter on every bit
+  assign s_apb_prdata       = ~prdata_n_reg;
   assign s_apb_pready       = pready_reg;
   assign s_apb_pslverr      = pslverr_reg;
 
