@@ -526,6 +526,15 @@ counters and status bits (SAMPLE_DROPS, RECORD_DROPS, DUMP_LOSSES and
 IRQ_STATUS). A read that follows the write sees the new value, because
 its setup cycle comes after that edge. No wait state is added.
 
+The configuration bus registers (write, address and write data) load the
+APB bus on every clock and are not held from the setup cycle. APB keeps
+PWRITE, PADDR and PWDATA stable until the transfer completes, and a unit's
+valid falls at the edge that registers PREADY, so the unit sees the same
+request throughout. PRDATA and the record arbiter's output word are
+registered inverted, because their loads (the APB port and the FIFO
+memories) want the true value and the ASAP7 flop offers only the inverted
+output.
+
 SAMPLE_POS and PERIOD_COUNT are read from the frame bus, which holds the
 latest frame's position and period until the next frame. PRDATA is zero
 outside the access cycle that completes a read.
@@ -564,24 +573,24 @@ one clock in four, so the prefetch keeps up with APB reads, which are at
 least two clocks apart. The memory is empty when its pointers, which carry
 a wrap bit, are equal, and the free space is the capacity minus the level.
 
-In the whole-block synthesis the host port takes 2,854 cells and four
+In the whole-block synthesis the host port takes 2,920 cells and four
 256x32 macros (1,376 um2), against a budget of 3,000 cells:
 
 ==================================  =====  =====
 Part                                Cells  Flops
 ==================================  =====  =====
-APB slave and global registers      1,062    276
-Interrupts and event counters         605    125
-Output FIFO                           532    103
-Record arbiter                        512     57
-Measurement latch                     120     38
-Between the parts                      23      1
+APB slave and global registers      1,026    276
+Record arbiter                        630     56
+Interrupts and event counters         621    125
+Output FIFO                           502    103
+Measurement latch                     116     38
+Between the parts                      25      1
 ==================================  =====  =====
 
 Synthesis moves logic across the borders of the parts, so a part's figure
 can change by some tens of cells when only another part's RTL changes.
 Synthesized alone with the layout constraints
-(syn/layout/unit.sdc), the host port takes 2,927 cells.
+(syn/layout/unit.sdc), the host port takes 2,890 cells.
 
 Memories
 --------
