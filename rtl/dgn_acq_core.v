@@ -53,7 +53,8 @@ module dgn_acq_core #(
 );
 
   localparam VALUE_W = 5;
-  localparam SUM_W = 19;
+  localparam TERM_W = 4;
+  localparam SUM_W = 18;
   localparam LANES = 20;
   localparam ROW_W = 4;
   localparam BUDGET_W = 20;
@@ -166,18 +167,19 @@ module dgn_acq_core #(
   end
 
   // replay
-  wire                      tap_valid;
-  wire                      tap_first;
-  wire                      tap_last;
-  wire                      tap_data_chip;
-  wire                      tap_pilot_chip;
-  wire [TAPS*2*VALUE_W-1:0] tap_samples;
+  wire                     tap_valid;
+  wire                     tap_first;
+  wire                     tap_last;
+  wire                     tap_data_chip;
+  wire                     tap_pilot_chip;
+  wire [TAPS*2*TERM_W-1:0] tap_samples;
 
   dgn_acq_replay #(
       .TAPS     (TAPS),
       .ADDRESS_W(ADDRESS_W),
       .WORD_W   (WORD_W),
-      .VALUE_W  (VALUE_W)
+      .VALUE_W  (VALUE_W),
+      .TERM_W   (TERM_W)
   ) u_replay (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -246,23 +248,23 @@ module dgn_acq_core #(
   wire                   drain_bank;
   wire [      ROW_W-1:0] drain_row;
   wire [LANES*SUM_W-1:0] drain_data;
-  wire [    2*SUM_W-1:0] drain_totals;
 
   dgn_acq_taps #(
       .TAPS   (TAPS),
-      .VALUE_W(VALUE_W),
+      .TERM_W (TERM_W),
       .SUM_W  (SUM_W),
       .LANES  (LANES),
-      .ROW_W  (ROW_W)
+      .ROW_W  (ROW_W),
+      .LENGTH_W(`DGN_CHIP_W)
   ) u_taps (
       .clk             (clk),
       .rst_n           (rst_n),
+      .code_length     (code_length),
       .s_tap_valid     (tap_valid),
       .s_tap_first     (tap_first),
       .s_tap_last      (tap_last),
       .s_tap_data_chip (tap_data_chip),
       .s_tap_pilot_chip(tap_pilot_chip),
-      .s_tap_pilot_only(entry_reg[~entry_write_reg][4+TAG_W]),
       .s_tap_samples   (tap_samples),
       .done_valid      (taps_done),
       .done_bank       (taps_done_bank),
@@ -270,8 +272,7 @@ module dgn_acq_core #(
       .drain_read      (drain_read),
       .drain_bank      (drain_bank),
       .drain_row       (drain_row),
-      .drain_data      (drain_data),
-      .drain_totals    (drain_totals)
+      .drain_data      (drain_data)
   );
 
   // drain
@@ -324,7 +325,6 @@ module dgn_acq_core #(
       .sums_bank    (drain_bank),
       .sums_row     (drain_row),
       .sums_data    (drain_data),
-      .sums_totals  (drain_totals),
       .m_cell_valid (m_cell_valid),
       .m_cell_pair  (m_cell_pair),
       .m_cell_offset(m_cell_offset),

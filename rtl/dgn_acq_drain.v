@@ -2,7 +2,7 @@ module dgn_acq_drain #(
     parameter TAPS     = 64,
     parameter LANES    = 20,
     parameter ROW_W    = 4,
-    parameter SUM_W    = 19,
+    parameter SUM_W    = 18,
     parameter PAIR_W   = 5,
     parameter PAIRS    = 19,
     parameter TAG_W    = 8,
@@ -28,7 +28,6 @@ module dgn_acq_drain #(
     output wire                   sums_bank,
     output wire [      ROW_W-1:0] sums_row,
     input  wire [LANES*SUM_W-1:0] sums_data,
-    input  wire [    2*SUM_W-1:0] sums_totals,
     output wire                   m_cell_valid,
     output wire [     PAIR_W-1:0] m_cell_pair,
     output wire [            5:0] m_cell_offset,
@@ -50,7 +49,6 @@ module dgn_acq_drain #(
 
   // the four sums of a tap, in walk order
   localparam [1:0] VALUE_DI = 2'd0;
-  localparam [1:0] VALUE_DQ = 2'd1;
   localparam [1:0] VALUE_PI = 2'd2;
   localparam [1:0] VALUE_PQ = 2'd3;
 
@@ -157,30 +155,9 @@ module dgn_acq_drain #(
     end
   endgenerate
 
-  wire signed [SUM_W-1:0] gated = $signed(lane_sums[{read_slot_reg, read_value_reg}]);
-
-  // window sums: the totals, or for the pilot alone the data entries of the
-  // same tap, which the walk passes just before the pilot entries
-  reg [SUM_W-1:0] window_i_reg;
-  reg [SUM_W-1:0] window_q_reg;
-
-  always @(posedge clk) begin
-    if (read_value_reg == VALUE_DI) window_i_reg <= gated;
-    if (read_value_reg == VALUE_DQ) window_q_reg <= gated;
-  end
-
-  wire window_is_i = (read_value_reg == VALUE_DI) || (read_value_reg == VALUE_PQ);
-  wire [SUM_W-1:0] total_i = sums_totals[0+:SUM_W];
-  wire [SUM_W-1:0] total_q = sums_totals[SUM_W+:SUM_W];
-  wire [SUM_W-1:0] window_held = window_is_i ? window_i_reg : window_q_reg;
-  wire [SUM_W-1:0] window_total = window_is_i ? total_i : total_q;
-  wire signed [SUM_W-1:0] window = $signed(pilot_only_reg ? window_held : window_total);
-
-  // 2 A - W, or W - 2 A for PQ
-  wire signed [SUM_W:0] gated_double = $signed({gated, 1'b0});
-  wire signed [SUM_W:0] window_wide = $signed({window[SUM_W-1], window});
-  wire signed [  SUM_W:0] correlation = (read_value_reg == VALUE_PQ) ?
-      window_wide - gated_double : gated_double - window_wide;
+  // a tap sum holds half its correlation
+  wire signed [SUM_W-1:0] half = $signed(lane_sums[{read_slot_reg, read_value_reg}]);
+  wire signed [SUM_W:0] correlation = $signed({half, 1'b0});
   wire value_zero = pilot_only_reg && !read_value_reg[1];
 
   function [SCALED_W-1:0] scale_clamp;

@@ -4,36 +4,37 @@ module dgn_acq_replay #(
     parameter TAPS      = 64,
     parameter ADDRESS_W = 15,
     parameter WORD_W    = 12,
-    parameter VALUE_W   = 5
+    parameter VALUE_W   = 5,
+    parameter TERM_W    = 4
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [   `DGN_LFSR_W-1:0] data_taps_a,
-    input  wire [   `DGN_LFSR_W-1:0] data_taps_b,
-    input  wire [   `DGN_LFSR_W-1:0] pilot_taps_a,
-    input  wire [   `DGN_LFSR_W-1:0] pilot_taps_b,
-    input  wire [   `DGN_CHIP_W-1:0] code_length,
-    input  wire [   `DGN_CHIP_W-1:0] short_cycle,
-    input  wire                      s_start_valid,
-    output wire                      s_start_ready,
-    input  wire                      s_start_bank,
-    input  wire [     ADDRESS_W-1:0] s_start_address,
-    input  wire [   `DGN_RATE_W-1:0] s_start_rate,
-    input  wire [  `DGN_PHASE_W-1:0] s_start_phase,
-    input  wire [ 2*`DGN_LFSR_W-1:0] s_start_data_states,
-    input  wire [ 2*`DGN_LFSR_W-1:0] s_start_pilot_states,
-    input  wire                      s_start_wipe,
-    input  wire [               2:0] s_start_sec,
-    output wire                      read_enable,
-    output wire                      read_bank,
-    output wire [        WORD_W-1:0] read_address,
-    input  wire [              31:0] read_data,
-    output reg                       m_tap_valid,
-    output reg                       m_tap_first,
-    output reg                       m_tap_last,
-    output wire                      m_tap_data_chip,
-    output wire                      m_tap_pilot_chip,
-    output wire [TAPS*2*VALUE_W-1:0] m_tap_samples
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [  `DGN_LFSR_W-1:0] data_taps_a,
+    input  wire [  `DGN_LFSR_W-1:0] data_taps_b,
+    input  wire [  `DGN_LFSR_W-1:0] pilot_taps_a,
+    input  wire [  `DGN_LFSR_W-1:0] pilot_taps_b,
+    input  wire [  `DGN_CHIP_W-1:0] code_length,
+    input  wire [  `DGN_CHIP_W-1:0] short_cycle,
+    input  wire                     s_start_valid,
+    output wire                     s_start_ready,
+    input  wire                     s_start_bank,
+    input  wire [    ADDRESS_W-1:0] s_start_address,
+    input  wire [  `DGN_RATE_W-1:0] s_start_rate,
+    input  wire [ `DGN_PHASE_W-1:0] s_start_phase,
+    input  wire [2*`DGN_LFSR_W-1:0] s_start_data_states,
+    input  wire [2*`DGN_LFSR_W-1:0] s_start_pilot_states,
+    input  wire                     s_start_wipe,
+    input  wire [              2:0] s_start_sec,
+    output wire                     read_enable,
+    output wire                     read_bank,
+    output wire [       WORD_W-1:0] read_address,
+    input  wire [             31:0] read_data,
+    output reg                      m_tap_valid,
+    output reg                      m_tap_first,
+    output reg                      m_tap_last,
+    output wire                     m_tap_data_chip,
+    output wire                     m_tap_pilot_chip,
+    output wire [TAPS*2*TERM_W-1:0] m_tap_samples
 );
 
   localparam LFSR_W = `DGN_LFSR_W;
@@ -230,13 +231,17 @@ module dgn_acq_replay #(
 
   wire signed [VALUE_W-1:0] wiped_i = sample_i * cosine + sample_q * sine;
   wire signed [VALUE_W-1:0] wiped_q = sample_q * cosine - sample_i * sine;
-  wire signed [VALUE_W-1:0] signed_i = sample_negate_reg ? -wiped_i : wiped_i;
-  wire signed [VALUE_W-1:0] signed_q = sample_negate_reg ? -wiped_q : wiped_q;
+
+  // a wiped value w is odd, so the line keeps (w - 1) / 2, whose complement
+  // stands for -w
+  wire        [ TERM_W-1:0] term_i = wiped_i[VALUE_W-1:1] ^ {TERM_W{sample_negate_reg}};
+  wire        [ TERM_W-1:0] term_q = wiped_q[VALUE_W-1:1] ^ {TERM_W{sample_negate_reg}};
+  wire                      unused_wiped = wiped_i[0] & wiped_q[0];
 
   // tap line, newest sample at tap 0; odd taps are stored complemented so
   // that the inverting flops chain without inverters, and the line needs no
   // reset because the taps only add while m_tap_valid is high
-  localparam LINE_W = TAPS * 2 * VALUE_W;
+  localparam LINE_W = TAPS * 2 * TERM_W;
 
   reg  [LINE_W-1:0] line_reg;
   wire [LINE_W-1:0] line_polarity;
@@ -244,12 +249,12 @@ module dgn_acq_replay #(
   genvar tap;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_polarity
-      assign line_polarity[tap*2*VALUE_W+:2*VALUE_W] = {2 * VALUE_W{tap[0]}};
+      assign line_polarity[tap*2*TERM_W+:2*TERM_W] = {2 * TERM_W{tap[0]}};
     end
   endgenerate
 
   always @(posedge clk) begin
-    line_reg <= {~line_reg[LINE_W-2*VALUE_W-1:0], signed_q, signed_i};
+    line_reg <= {~line_reg[LINE_W-2*TERM_W-1:0], term_q, term_i};
   end
 
   always @(posedge clk) begin

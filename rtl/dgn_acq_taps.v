@@ -1,35 +1,36 @@
 module dgn_acq_taps #(
     parameter TAPS      = 64,
-    parameter VALUE_W   = 5,
-    parameter PARTIAL_W = 8,
-    parameter SUM_W     = 19,
+    parameter TERM_W    = 4,
+    parameter PARTIAL_W = 7,
+    parameter SUM_W     = 18,
     parameter LANES     = 20,
     parameter ROWS      = 13,
-    parameter ROW_W     = 4
+    parameter ROW_W     = 4,
+    parameter LENGTH_W  = 14
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      s_tap_valid,
-    input  wire                      s_tap_first,
-    input  wire                      s_tap_last,
-    input  wire                      s_tap_data_chip,
-    input  wire                      s_tap_pilot_chip,
-    input  wire                      s_tap_pilot_only,
-    input  wire [TAPS*2*VALUE_W-1:0] s_tap_samples,
-    output reg                       done_valid,
-    output reg                       done_bank,
-    output wire                      busy,
-    input  wire                      drain_read,
-    input  wire                      drain_bank,
-    input  wire [         ROW_W-1:0] drain_row,
-    output wire [   LANES*SUM_W-1:0] drain_data,
-    output wire [       2*SUM_W-1:0] drain_totals
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [     LENGTH_W-1:0] code_length,
+    input  wire                     s_tap_valid,
+    input  wire                     s_tap_first,
+    input  wire                     s_tap_last,
+    input  wire                     s_tap_data_chip,
+    input  wire                     s_tap_pilot_chip,
+    input  wire [TAPS*2*TERM_W-1:0] s_tap_samples,
+    output reg                      done_valid,
+    output reg                      done_bank,
+    output wire                     busy,
+    input  wire                     drain_read,
+    input  wire                     drain_bank,
+    input  wire [        ROW_W-1:0] drain_row,
+    output wire [  LANES*SUM_W-1:0] drain_data
 );
 
   localparam SUMS = 4 * TAPS;
   localparam ROW_BITS = LANES * SUM_W;
   localparam [ROW_W-1:0] ROW_LAST = ROWS - 1;
-  localparam [PARTIAL_W-1:0] POLARITY = {(PARTIAL_W + 1) / 2{2'b01}};
+  localparam [2*PARTIAL_W-1:0] ALTERNATE = {PARTIAL_W{2'b01}};
+  localparam [PARTIAL_W-1:0] POLARITY = ALTERNATE[PARTIAL_W-1:0];
 
   // spill rotation, one row a clock
   reg  [ROW_W-1:0] row_reg;
@@ -87,15 +88,13 @@ module dgn_acq_taps #(
   wire spill_first = s_tap_first || first_pass_reg;
   wire spill_bank = s_tap_first ? !bank_reg : bank_reg;
 
-  // partial counters hold gated sums, so a code chip of -1 adds nothing and
-  // the drain forms 2 A - W; a row restarts from the current product at its
-  // spill, and the flush after the last product leaves every counter at zero
+  // every wiped value w is odd, so the counters add u = (w - 1) / 2, or ~u
+  // where the code chip negates w, and a tap sum of 2L terms is half the
+  // correlation less L; a row restarts from the current term at its spill,
+  // and the flush after the last term leaves every counter at zero
   reg [PARTIAL_W-1:0] partial_reg[0:SUMS-1];
   wire [ROWS-1:0] restart;
   wire [LANES*PARTIAL_W-1:0] spill_data;
-
-  wire data_gate = s_tap_valid && (s_tap_pilot_only || !s_tap_data_chip);
-  wire pilot_gate = s_tap_valid && !s_tap_pilot_chip;
 
   genvar sum;
   genvar row;
@@ -108,12 +107,15 @@ module dgn_acq_taps #(
       localparam TAP = sum / 4;
       localparam PART = sum % 4;
 
-      wire [VALUE_W-1:0] sample_i = s_tap_samples[TAP*2*VALUE_W+:VALUE_W];
-      wire [VALUE_W-1:0] sample_q = s_tap_samples[TAP*2*VALUE_W+VALUE_W+:VALUE_W];
-      wire [VALUE_W-1:0] value = (PART == 0 || PART == 3) ? sample_i : sample_q;
-      wire gate = (PART < 2) ? data_gate : pilot_gate;
-      wire [VALUE_W-1:0] gated = value & {VALUE_W{gate}};
-      wire [PARTIAL_W-1:0] addend = {{(PARTIAL_W - VALUE_W) {gated[VALUE_W-1]}}, gated};
+      wire [TERM_W-1:0] sample_i = s_tap_samples[TAP*2*TERM_W+:TERM_W];
+      wire [TERM_W-1:0] sample_q = s_tap_samples[TAP*2*TERM_W+TERM_W+:TERM_W];
+      wire [TERM_W-1:0] value = (PART == 0 || PART == 3) ? sample_i : sample_q;
+      wire negate = (PART < 2) ? s_tap_data_chip :
+          (PART == 2) ? s_tap_pilot_chip : !s_tap_pilot_chip;
+      wire keep = s_tap_valid && !negate;
+      wire flip = s_tap_valid && negate;
+      wire [TERM_W-1:0] term = (value & {TERM_W{keep}}) | (~value & {TERM_W{flip}});
+      wire [PARTIAL_W-1:0] addend = {{(PARTIAL_W - TERM_W) {term[TERM_W-1]}}, term};
       wire [PARTIAL_W-1:0] current = partial_reg[sum] ^ POLARITY;
       wire [PARTIAL_W-1:0] kept = current & {PARTIAL_W{!restart[sum/LANES]}};
       wire [PARTIAL_W-1:0] next = kept + addend;
@@ -123,23 +125,6 @@ module dgn_acq_taps #(
       end
     end
   endgenerate
-
-  // window sums of the newest tap
-  reg  [  SUM_W-1:0] total_i_reg;
-  reg  [  SUM_W-1:0] total_q_reg;
-
-  wire [VALUE_W-1:0] newest_i = s_tap_samples[0+:VALUE_W];
-  wire [VALUE_W-1:0] newest_q = s_tap_samples[VALUE_W+:VALUE_W];
-
-  always @(posedge clk) begin
-    if (s_tap_first) begin
-      total_i_reg <= {{(SUM_W - VALUE_W) {newest_i[VALUE_W-1]}}, newest_i};
-      total_q_reg <= {{(SUM_W - VALUE_W) {newest_q[VALUE_W-1]}}, newest_q};
-    end else if (s_tap_valid) begin
-      total_i_reg <= total_i_reg + {{(SUM_W - VALUE_W) {newest_i[VALUE_W-1]}}, newest_i};
-      total_q_reg <= total_q_reg + {{(SUM_W - VALUE_W) {newest_q[VALUE_W-1]}}, newest_q};
-    end
-  end
 
   genvar lane;
   generate
@@ -169,12 +154,20 @@ module dgn_acq_taps #(
   wire [       ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
   wire [       ROW_BITS-1:0] spill_sum;
 
+  // a partial of at most ROWS terms of -5 to 4 lies within -65 to 52, so its
+  // low bits decide its sign: 63 and above stand for negative values
+  localparam [PARTIAL_W-1:0] NEGATIVE_FROM = (1 << PARTIAL_W) - 5 * ROWS;
+
+  wire [SUM_W-1:0] length = {{(SUM_W - LENGTH_W) {1'b0}}, code_length};
+
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_add
       wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W];
-      wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {part[PARTIAL_W-1]}}, part};
-      assign spill_sum[lane*SUM_W+:SUM_W] = spill_first_reg ? extended :
-          spill_old[lane*SUM_W+:SUM_W] + extended;
+      wire negative = (part >= NEGATIVE_FROM);
+      wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {negative}}, part};
+      // the first spill of a row starts its sums from L
+      wire [SUM_W-1:0] base = spill_first_reg ? length : spill_old[lane*SUM_W+:SUM_W];
+      assign spill_sum[lane*SUM_W+:SUM_W] = base + extended;
     end
   endgenerate
 
@@ -233,13 +226,5 @@ module dgn_acq_taps #(
   end
 
   assign drain_data = bank_data[drain_bank_reg];
-
-  reg [2*SUM_W-1:0] totals_reg[0:1];
-
-  always @(posedge clk) begin
-    if (spill_end_reg) totals_reg[spill_bank_reg] <= {total_q_reg, total_i_reg};
-  end
-
-  assign drain_totals = totals_reg[drain_bank_reg];
 
 endmodule
