@@ -88,6 +88,15 @@ module dgn_acq_taps #(
   wire spill_first = s_tap_first || first_pass_reg;
   wire spill_bank = s_tap_first ? !bank_reg : bank_reg;
 
+  // a spill reads the row's sums, and one clock later adds the row's
+  // counters to them and restarts the counters
+  reg spill_reg;
+  reg spill_valid_reg;
+  reg spill_first_reg;
+  reg spill_bank_reg;
+  reg spill_end_reg;
+  reg [ROW_W-1:0] spill_row_reg;
+
   // every wiped value w is odd, so the counters add u = (w - 1) / 2, or ~u
   // where the code chip negates w, and a tap sum of 2L terms is half the
   // correlation less L; a row restarts from the current term at its spill,
@@ -100,7 +109,7 @@ module dgn_acq_taps #(
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_restart
-      assign restart[row] = spill && (spill_row == row);
+      assign restart[row] = spill_reg && (spill_row_reg == row);
     end
 
     for (sum = 0; sum < SUMS; sum = sum + 1) begin : g_sum
@@ -138,31 +147,31 @@ module dgn_acq_taps #(
         end
       end
 
-      assign spill_data[lane*PARTIAL_W+:PARTIAL_W] = column[spill_row];
+      assign spill_data[lane*PARTIAL_W+:PARTIAL_W] = column[spill_row_reg];
     end
   endgenerate
 
-  // read, add and write back the spilled row
-  reg                        spill_valid_reg;
-  reg                        spill_first_reg;
-  reg                        spill_bank_reg;
-  reg                        spill_end_reg;
-  reg  [          ROW_W-1:0] spill_row_reg;
-  reg  [LANES*PARTIAL_W-1:0] spill_data_reg;
-
-  wire [       ROW_BITS-1:0] bank_data                             [0:1];
-  wire [       ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
-  wire [       ROW_BITS-1:0] spill_sum;
+  // add the spilled row to its sums and write it back
+  wire [ROW_BITS-1:0] bank_data                             [0:1];
+  wire [ROW_BITS-1:0] spill_old = bank_data[spill_bank_reg];
+  wire [ROW_BITS-1:0] spill_sum;
 
   // a partial of at most ROWS terms of -5 to 4 lies within -65 to 52, so its
   // low bits decide its sign: 63 and above stand for negative values
   localparam [PARTIAL_W-1:0] NEGATIVE_FROM = (1 << PARTIAL_W) - 5 * ROWS;
 
-  wire [SUM_W-1:0] length = {{(SUM_W - LENGTH_W) {1'b0}}, code_length};
+  // L through a flop, away from the port timing
+  reg [LENGTH_W-1:0] length_reg;
+
+  always @(posedge clk) begin
+    length_reg <= code_length;
+  end
+
+  wire [SUM_W-1:0] length = {{(SUM_W - LENGTH_W) {1'b0}}, length_reg};
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_add
-      wire [PARTIAL_W-1:0] part = spill_data_reg[lane*PARTIAL_W+:PARTIAL_W];
+      wire [PARTIAL_W-1:0] part = spill_data[lane*PARTIAL_W+:PARTIAL_W];
       wire negative = (part >= NEGATIVE_FROM);
       wire [SUM_W-1:0] extended = {{(SUM_W - PARTIAL_W) {negative}}, part};
       // the first spill of a row starts its sums from L
@@ -173,11 +182,13 @@ module dgn_acq_taps #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      spill_reg       <= 1'b0;
       spill_valid_reg <= 1'b0;
       spill_end_reg   <= 1'b0;
       done_valid      <= 1'b0;
       done_bank       <= 1'b0;
     end else begin
+      spill_reg       <= spill;
       spill_valid_reg <= spill && !clearing_reg;
       spill_end_reg   <= flush_end && !clearing_reg;
       done_valid      <= spill_end_reg;
@@ -189,7 +200,6 @@ module dgn_acq_taps #(
     spill_first_reg <= spill_first;
     spill_bank_reg  <= spill_bank;
     spill_row_reg   <= spill_row;
-    spill_data_reg  <= spill_data;
   end
 
   assign busy = active_reg || spill_valid_reg;
