@@ -51,7 +51,6 @@ module dgn_acq_replay #(
 
   // replay parameters
   reg                    bank_reg;
-  reg [   ADDRESS_W-1:0] start_reg;
   reg [ `DGN_RATE_W-1:0] rate_reg;
   reg [`DGN_PHASE_W-1:0] phase_zero_reg;
   reg [    2*LFSR_W-1:0] data_init_reg;
@@ -59,9 +58,12 @@ module dgn_acq_replay #(
   reg                    wipe_reg;
   reg [             2:0] sec_reg;
 
-  // carrier phase at the start address, one address bit a clock
-  reg [`DGN_PHASE_W-1:0] product_reg;
+  // set-up count, one start address bit a clock, and the set-up steps
+  // decoded a clock ahead for the phase adder
   reg [             3:0] bit_reg;
+  reg                    setup_first_reg;
+  reg                    setup_shift_reg;
+  reg                    setup_last_reg;
 
   // address generator
   reg [   ADDRESS_W-1:0] address_reg;
@@ -75,12 +77,6 @@ module dgn_acq_replay #(
   wire              address_last = ({1'b0, address_reg} == samples - 1'b1);
   wire              step_last = (step_reg == steps_last);
   wire              running = (state_reg == STATE_RUN);
-
-  // pad the start to the range of bit_reg - 1 to keep the read defined, since
-  // only bits ADDRESS_W - 1 down to 0 are ever selected
-  localparam START_BITS = 16;
-
-  wire [START_BITS-1:0] start_bits = {{(START_BITS - ADDRESS_W) {1'b0}}, start_reg};
 
   assign s_start_ready = (state_reg == STATE_IDLE);
 
@@ -96,11 +92,18 @@ module dgn_acq_replay #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= STATE_IDLE;
-      bit_reg   <= 4'd0;
-      step_reg  <= {STEP_W{1'b0}};
+      state_reg       <= STATE_IDLE;
+      bit_reg         <= 4'd0;
+      step_reg        <= {STEP_W{1'b0}};
+      setup_first_reg <= 1'b0;
+      setup_shift_reg <= 1'b0;
+      setup_last_reg  <= 1'b0;
     end else begin
       state_reg <= state_next;
+      setup_first_reg <= (state_reg == STATE_IDLE) && s_start_valid;
+      setup_shift_reg <= ((state_reg == STATE_IDLE) && s_start_valid) ||
+          ((state_reg == STATE_PHASE) && (bit_reg > 4'd1));
+      setup_last_reg <= (state_reg == STATE_PHASE) && (bit_reg == 4'd1);
       if (state_reg == STATE_IDLE && s_start_valid) bit_reg <= ADDRESS_BITS;
       else if (state_reg == STATE_PHASE && bit_reg != 4'd0) bit_reg <= bit_reg - 1'b1;
       if (state_reg == STATE_PHASE) step_reg <= {STEP_W{1'b0}};
@@ -108,40 +111,45 @@ module dgn_acq_replay #(
     end
   end
 
-  // parameters and the address datapath, qualified by the state
+  wire wrap = running && address_last;
+  wire start_bit = address_reg[ADDRESS_W-1];
+
+  // the address holds the start during the set-up, and turns once through
+  // its bits, top bit first, for the phase
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE && s_start_valid) begin
       bank_reg       <= s_start_bank;
-      start_reg      <= s_start_address;
+      address_reg    <= s_start_address;
       rate_reg       <= s_start_rate;
       phase_zero_reg <= s_start_phase;
       data_init_reg  <= s_start_data_states;
       pilot_init_reg <= s_start_pilot_states;
       wipe_reg       <= s_start_wipe;
       sec_reg        <= s_start_sec;
-      product_reg    <= {`DGN_PHASE_W{1'b0}};
     end
 
-    if (state_reg == STATE_PHASE) begin
-      if (bit_reg != 4'd0) begin
-        product_reg <= {product_reg[`DGN_PHASE_W-2:0], 1'b0} +
-            (start_bits[bit_reg-1'b1] ? rate_reg : {`DGN_RATE_W{1'b0}});
-      end else begin
-        address_reg <= start_reg;
-        phase_reg   <= phase_zero_reg + product_reg;
-      end
-    end
+    if (setup_shift_reg) address_reg <= {address_reg[ADDRESS_W-2:0], address_reg[ADDRESS_W-1]};
 
     if (running) begin
       if (address_last) begin
         address_reg <= {ADDRESS_W{1'b0}};
-        phase_reg   <= phase_zero_reg;
         sec_reg     <= {1'b0, sec_reg[2:1]};
       end else begin
         address_reg <= address_reg + 1'b1;
-        phase_reg   <= phase_reg + rate_reg;
       end
     end
+  end
+
+  // one adder forms the start phase by shift-and-add over the start bits,
+  // and then steps it by the rate; the phase restarts at the wrap
+  wire [`DGN_PHASE_W-1:0] phase_base = setup_first_reg ? {`DGN_PHASE_W{1'b0}} :
+      setup_shift_reg ? {phase_reg[`DGN_PHASE_W-2:0], 1'b0} : phase_reg;
+  wire [`DGN_PHASE_W-1:0] phase_step = setup_shift_reg ? (start_bit ? rate_reg : {`DGN_RATE_W{1'b0}}) :
+      setup_last_reg ? phase_zero_reg : rate_reg;
+  wire [`DGN_PHASE_W-1:0] phase_sum = phase_base + phase_step;
+
+  always @(posedge clk) begin
+    phase_reg <= wrap ? phase_zero_reg : phase_sum;
   end
 
   // one word read per eight samples, and again after the wrap
@@ -271,7 +279,8 @@ module dgn_acq_replay #(
 
   assign m_tap_samples = line_reg ^ line_polarity;
 
-  // code generators at two samples a chip
+  // code generators at two samples a chip; a replay ends with the last chip
+  // of the code, so the restart at the code length is never needed
   reg  [   2*LFSR_W-1:0] data_state_reg;
   reg  [   2*LFSR_W-1:0] pilot_state_reg;
   reg  [`DGN_CHIP_W-1:0] chip_reg;
@@ -281,7 +290,6 @@ module dgn_acq_replay #(
   wire [     LFSR_W-1:0] data_next_b;
   wire [     LFSR_W-1:0] pilot_next_a;
   wire [     LFSR_W-1:0] pilot_next_b;
-  wire                   chip_last = (chip_reg == code_length - 1'b1);
   wire                   unused_data_next_chip;
   wire                   unused_data_sec_chip;
   wire                   unused_pilot_next_chip;
@@ -299,7 +307,7 @@ module dgn_acq_replay #(
       if (half_reg) begin
         data_state_reg  <= {data_next_b, data_next_a};
         pilot_state_reg <= {pilot_next_b, pilot_next_a};
-        chip_reg        <= chip_last ? {`DGN_CHIP_W{1'b0}} : chip_reg + 1'b1;
+        chip_reg        <= chip_reg + 1'b1;
       end
     end
   end
@@ -311,7 +319,7 @@ module dgn_acq_replay #(
       .init_b       (data_init_reg[LFSR_W+:LFSR_W]),
       .state_a      (data_state_reg[0+:LFSR_W]),
       .state_b      (data_state_reg[LFSR_W+:LFSR_W]),
-      .restart      (chip_last),
+      .restart      (1'b0),
       .short_restart(chip_short),
       .sec_code     ({`DGN_SEC_W{1'b0}}),
       .sec_index    ({`DGN_SEC_INDEX_W{1'b0}}),
@@ -329,7 +337,7 @@ module dgn_acq_replay #(
       .init_b       (pilot_init_reg[LFSR_W+:LFSR_W]),
       .state_a      (pilot_state_reg[0+:LFSR_W]),
       .state_b      (pilot_state_reg[LFSR_W+:LFSR_W]),
-      .restart      (chip_last),
+      .restart      (1'b0),
       .short_restart(chip_short),
       .sec_code     ({`DGN_SEC_W{1'b0}}),
       .sec_index    ({`DGN_SEC_INDEX_W{1'b0}}),
