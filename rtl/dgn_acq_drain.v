@@ -197,15 +197,12 @@ module dgn_acq_drain #(
   localparam SUM_LIMIT_W = SCALED_W + 1;
 
   wire [2*ENERGY_W-1:0] memory_data;
-  reg                   coherent_back_reg;
   reg  [  SCALED_W-1:0] old_i_reg;
   reg  [  SCALED_W-1:0] old_q_reg;
 
   always @(posedge clk) begin
-    if (coherent_back_reg) begin
-      old_i_reg <= memory_data[ENERGY_W+:SCALED_W];
-      old_q_reg <= memory_data[ENERGY_W+SCALED_W+:SCALED_W];
-    end
+    old_i_reg <= memory_data[ENERGY_W+:SCALED_W];
+    old_q_reg <= memory_data[ENERGY_W+SCALED_W+:SCALED_W];
   end
 
   function [SCALED_W-1:0] coherent_add;
@@ -269,14 +266,39 @@ module dgn_acq_drain #(
     square_reg       <= product[SQUARE_W-1:0];
   end
 
-  // term energy over the four squares of a cell
-  wire                square_end = square_valid_reg && (square_value_reg == VALUE_PQ);
-  wire [ENERGY_W-1:0] square_wide = {{(ENERGY_W - SQUARE_W) {1'b0}}, square_reg};
+  // term energy, the old energy plus the four squares of a cell
+  reg term_valid_reg;
+  reg term_last_reg;
+  reg [5:0] term_tap_reg;
+  reg [ENERGY_W:0] term_reg;
 
-  reg                 term_valid_reg;
-  reg                 term_last_reg;
-  reg  [         5:0] term_tap_reg;
-  reg  [ENERGY_W-1:0] term_reg;
+  // accumulator memory: two cells a word, cells k and k + 32 together so
+  // that back-to-back cells never share a row, or in the coherent mode one
+  // cell a word with its sums above the energy
+  wire [5:0] walk_offset = ~tap_reg;
+  wire [5:0] combined_offset = ~combined_tap_reg;
+  wire [5:0] term_offset = ~term_tap_reg;
+  wire [WORD_ADDR_W-1:0] walk_word = coherent_reg ? {pair_reg[PAIR_W-2:0], walk_offset} :
+      {pair_reg, walk_offset[4:0]};
+  wire [WORD_ADDR_W-1:0] combined_word = {pair_reg[PAIR_W-2:0], combined_offset};
+  wire [WORD_ADDR_W-1:0] term_word = coherent_reg ? {pair_reg[PAIR_W-2:0], term_offset} :
+      {pair_reg, term_offset[4:0]};
+
+  // the energy of a term adds at the last capture of its K block
+  wire energy_step = !coherent_reg || block_last_reg;
+
+  // the old energy starts the sum of the squares, which saturates once at
+  // the end; it is zero for the first term
+  reg [ENERGY_W-1:0] old_energy_reg;
+
+  always @(posedge clk) begin
+    old_energy_reg <= first_term_reg ? {ENERGY_W{1'b0}} :
+        (!coherent_reg && combined_offset[5]) ? memory_data[ENERGY_W+:ENERGY_W] :
+        memory_data[0+:ENERGY_W];
+  end
+
+  wire square_end = square_valid_reg && (square_value_reg == VALUE_PQ);
+  wire [ENERGY_W:0] term_base = (square_value_reg == VALUE_DI) ? {1'b0, old_energy_reg} : term_reg;
 
   always @(posedge clk) begin
     if (!rst_n) term_valid_reg <= 1'b0;
@@ -286,74 +308,23 @@ module dgn_acq_drain #(
   always @(posedge clk) begin
     term_last_reg <= square_last_reg;
     term_tap_reg  <= square_tap_reg;
-    term_reg      <= (square_value_reg == VALUE_DI) ? square_wide : term_reg + square_wide;
+    term_reg      <= term_base + {{(ENERGY_W + 1 - SQUARE_W) {1'b0}}, square_reg};
   end
 
-  // accumulator memory: two cells a word, cells k and k + 32 together so
-  // that back-to-back cells never share a row, or in the coherent mode one
-  // cell a word with its sums above the energy
-  wire [5:0] walk_offset = ~tap_reg;
-  wire [5:0] combined_offset = ~combined_tap_reg;
-  wire [5:0] square_offset = ~square_tap_reg;
-  wire [5:0] term_offset = ~term_tap_reg;
-  wire [WORD_ADDR_W-1:0] walk_word = {pair_reg[PAIR_W-2:0], walk_offset};
-  wire [WORD_ADDR_W-1:0] combined_word = {pair_reg[PAIR_W-2:0], combined_offset};
-  wire [WORD_ADDR_W-1:0] square_word = coherent_reg ? {pair_reg[PAIR_W-2:0], square_offset} :
-      {pair_reg, square_offset[4:0]};
-  wire [WORD_ADDR_W-1:0] term_word = coherent_reg ? {pair_reg[PAIR_W-2:0], term_offset} :
-      {pair_reg, term_offset[4:0]};
-
-  // the energy of a term adds at the last capture of its K block
-  wire energy_step = !coherent_reg || block_last_reg;
+  wire [ENERGY_W-1:0] energy = term_reg[ENERGY_W] ? {ENERGY_W{1'b1}} : term_reg[ENERGY_W-1:0];
   wire term_high = !coherent_reg && term_offset[5];
+  wire term_low = coherent_reg || !term_offset[5];
 
-  // the old energy is read while the last square adds, and is zero for the
-  // first term
-  wire [ENERGY_W-1:0] old_energy = first_term_reg ? {ENERGY_W{1'b0}} :
-      term_high ? memory_data[ENERGY_W+:ENERGY_W] : memory_data[0+:ENERGY_W];
-
-  // the sum is registered before its saturation, which then drives the
-  // memory and the cell output from one flop
-  reg write_valid_reg;
-  reg write_last_reg;
-  reg write_high_reg;
-  reg write_low_reg;
-  reg [5:0] write_offset_reg;
-  reg [WORD_ADDR_W-1:0] write_word_reg;
-  reg [ENERGY_W:0] energy_sum_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) write_valid_reg <= 1'b0;
-    else write_valid_reg <= term_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    write_last_reg   <= term_last_reg;
-    write_high_reg   <= term_high;
-    write_low_reg    <= coherent_reg || !term_offset[5];
-    write_offset_reg <= term_offset;
-    write_word_reg   <= term_word;
-    energy_sum_reg   <= {1'b0, old_energy} + {1'b0, term_reg};
-  end
-
-  wire [ENERGY_W-1:0] energy = energy_sum_reg[ENERGY_W] ? {ENERGY_W{1'b1}} :
-      energy_sum_reg[ENERGY_W-1:0];
-
-  // with a cell every four clocks the coherent read falls on the walk of PI
-  // and the energy read one clock after the walk of PQ, and the sum write
-  // and the energy write fall on the two remaining phases, so the one-read
-  // one-write memory serves both; the ports are held off in reset, before
-  // the valid flops clear
-  wire coherent_read = active_reg && (value_reg == VALUE_PI) && coherent_reg && !block_first_reg;
-  wire energy_read = square_end && !first_term_reg && energy_step;
+  // one read a cell, at the walk of PI, brings the old energy and the
+  // coherent sums, which stay on the read port until the next cell's read;
+  // the sum write and the energy write fall on two other phases of the
+  // four-clock cell, so the one-read one-write memory serves them all; the
+  // ports are held off in reset, before the valid flops clear
+  wire cell_read = active_reg && (value_reg == VALUE_PI) &&
+      (coherent_reg ? !block_first_reg : !first_term_reg);
   wire sum_write = combined_valid_reg && (combined_value_reg == VALUE_PQ) && coherent_reg;
-  wire energy_write = write_valid_reg && energy_step;
+  wire energy_write = term_valid_reg && energy_step;
   wire [2*SCALED_W-1:0] sum_data = {combined_reg, combined_i_reg};
-
-  always @(posedge clk) begin
-    if (!rst_n) coherent_back_reg <= 1'b0;
-    else coherent_back_reg <= coherent_read;
-  end
 
   dgn_ram_1r1w #(
       .DEPTH (PAIRS * 32),
@@ -361,29 +332,29 @@ module dgn_acq_drain #(
       .ADDR_W(WORD_ADDR_W)
   ) u_cells (
       .clk(clk),
-      .rd_en(rst_n && (coherent_read || energy_read)),
-      .rd_addr(coherent_read ? walk_word : square_word),
+      .rd_en(rst_n && cell_read),
+      .rd_addr(walk_word),
       .rd_data(memory_data),
       .wr_en(rst_n && (sum_write || energy_write)),
-      .wr_addr(sum_write ? combined_word : write_word_reg),
+      .wr_addr(sum_write ? combined_word : term_word),
       .wr_data(sum_write ? {sum_data, {ENERGY_W{1'b0}}} : {energy, energy}),
       .wr_mask(sum_write ? {{ENERGY_W{1'b1}}, {ENERGY_W{1'b0}}} :
-                           {{ENERGY_W{write_high_reg}}, {ENERGY_W{write_low_reg}}})
+                           {{ENERGY_W{term_high}}, {ENERGY_W{term_low}}})
   );
 
   // cell energies after the group's last term, as they are written; the
   // drain's settings hold until the clock after its last write
-  assign m_cell_valid = write_valid_reg && last_term_reg && energy_step;
+  assign m_cell_valid = term_valid_reg && last_term_reg && energy_step;
   assign m_cell_pair = pair_reg;
-  assign m_cell_offset = write_offset_reg;
+  assign m_cell_offset = term_offset;
   assign m_cell_tag = tag_reg;
   assign m_cell_energy = energy;
-  assign m_cell_last = write_last_reg;
+  assign m_cell_last = term_last_reg;
 
   assign s_bank_ready = !busy;
   assign walking = active_reg;
 
   assign busy = active_reg || read_valid_reg || scaled_valid_reg || combined_valid_reg ||
-      square_valid_reg || term_valid_reg || write_valid_reg;
+      square_valid_reg || term_valid_reg;
 
 endmodule
