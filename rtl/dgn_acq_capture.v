@@ -96,38 +96,36 @@ module dgn_acq_capture #(
     end
   end
 
-  // word assembly, eight pairs a word
+  // word assembly, eight pairs a word; the first pair of a word clears the
+  // rest, so the word register itself is the write data
   reg [31:0] word_reg;
   reg write_reg;
   reg [WORD_W-1:0] write_address_reg;
   reg write_bank_reg;
   reg write_last_reg;
-  reg [31:0] write_data_reg;
 
   wire [2:0] slot = pair_reg[2:0];
-  wire [     31:0] word_next = (word_reg & ~(32'hF << {slot, 2'b00})) |
-      ({28'd0, nibble_reg} << {slot, 2'b00});
+  wire [31:0] word_base = (slot == 3'd0) ? 32'd0 : word_reg;
+  wire [31:0] word_next = word_base | ({28'd0, nibble_reg} << {slot, 2'b00});
+
+  always @(posedge clk) begin
+    if (pair_valid_reg && open_reg) word_reg <= word_next;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      word_reg          <= 32'd0;
       write_reg         <= 1'b0;
       write_address_reg <= {WORD_W{1'b0}};
       write_bank_reg    <= 1'b0;
       write_last_reg    <= 1'b0;
-      write_data_reg    <= 32'd0;
     end else begin
       write_reg      <= 1'b0;
       write_last_reg <= 1'b0;
-      if (pair_valid_reg && open_reg) begin
-        word_reg <= (slot == 3'd7 || pair_last_reg) ? 32'd0 : word_next;
-        if (slot == 3'd7 || pair_last_reg) begin
-          write_reg         <= 1'b1;
-          write_address_reg <= pair_reg[PAIR_W-1:3];
-          write_bank_reg    <= bank_reg;
-          write_last_reg    <= pair_last_reg;
-          write_data_reg    <= word_next;
-        end
+      if (pair_valid_reg && open_reg && (slot == 3'd7 || pair_last_reg)) begin
+        write_reg         <= 1'b1;
+        write_address_reg <= pair_reg[PAIR_W-1:3];
+        write_bank_reg    <= bank_reg;
+        write_last_reg    <= pair_last_reg;
       end
     end
   end
@@ -173,7 +171,7 @@ module dgn_acq_capture #(
           .en   (writing || reading),
           .we   (writing),
           .addr (writing ? write_address_reg : read_address),
-          .wdata(write_data_reg),
+          .wdata(word_reg),
           .rdata(bank_data[bank])
       );
     end
