@@ -17,7 +17,7 @@ Capture         dgn_acq_capture     pair sums, requantization, two capture banks
 Replay          dgn_acq_replay      bank reader, carrier NCO and wipe, secondary sign,
                                     64-tap line, data and pilot code generators
 Tap sums        dgn_acq_taps        256 partial counters, spill rotation, two tap-sum
-                                    banks, window sums
+                                    banks
 Drain           dgn_acq_drain       correlations, scaling, squares, accumulator memory
 ==============  ==================  ==================================================
 
@@ -59,7 +59,9 @@ mode both are negated when the secondary chip is 1, using the first chip
 before the read address wraps, the second after the first wrap and the
 third after the second. A replay wraps twice when its start address is
 2L - 62 or more. The wiped pair enters a 64-deep line, so tap j holds the
-pair of step n - j.
+pair of step n - j. A wiped value w is always odd, so the line keeps
+u = (w - 1) / 2 (-5 to 4) in four bits, and the complement of u stands
+for -w.
 
 After 63 steps the code generators start from chip 0 and advance one chip
 every two steps, using the global taps, code length and short cycle. For
@@ -82,26 +84,25 @@ Tap sums
 --------
 
 A full-width register per sum costs too much area, so each sum is split
-into an 8-bit partial counter and a 19-bit sum in a two-port register file.
-The counters add the gated value b w, where b is 1 when the chip value is
-+1 and 0 otherwise. The correlation is then 2A - W, where A is the gated
-sum and W the plain sum of the same 2L wiped values. In the dual mode W is
-the same for every tap, because the window of every tap covers every
-address once, and two window sums (I and Q) are kept per bank. In the
-pilot-only mode the secondary sign makes W differ between taps, so the data
-counters add every value and hold W instead of the data sums.
+into a 7-bit partial counter and an 18-bit sum in a two-port register file.
+A counter adds u when its chip value is +1 and the complement of u,
+(-w - 1) / 2, when it is -1 (PQ the other way round, for the sign of
+-q Iw). Over the 2L terms of a replay a counter therefore adds
+(C - 2L) / 2, where C is the correlation of its sum, and because the first
+spill of each row starts the row's sums from L, a tap sum holds C / 2 in
+either mode. No window sum is needed.
 
 The 256 counters are arranged as 13 rows of 20 (five taps a row, the last
 row holding four). One row spills per clock in rotation, so a counter
-spills every 13 clocks. At its spill a row's counters restart from the
-product of that clock, so a spilled value holds at most 13 products and
-lies within -117 to 117, which 8 bits carry. The spilled row is added to
-the row's sums in the next clock, and the first spill of each row in a
-replay writes the value without reading the sums. After the last code
-sample every row spills once more (13 clocks) with no product, which
-leaves every counter at zero for the next replay. The two tap-sum banks
-alternate between replays, so one replay's sums drain while the next
-accumulates.
+spills every 13 clocks. A spill reads the row's sums, and in the next clock
+the row's counters are added to them and written back, and the counters
+restart from the term of that clock. A spilled value holds at most 13
+terms and lies within -65 to 52. The counters keep it modulo 128, and the
+adder reads 63 to 127 as -65 to -1. The first spill of each row in a replay
+adds the counters to L without reading the sums. After the last code
+sample every row spills once more (13 clocks) with no term, which leaves
+every counter at zero for the next replay. The two tap-sum banks alternate
+between replays, so one replay's sums drain while the next accumulates.
 
 The counters have no reset. A spill pass runs for 13 clocks after reset
 and writes nothing, which clears them, so every replay starts from zero
@@ -117,12 +118,11 @@ Drain and accumulator
 
 A drained bank is read one sum a clock through one lane select, DI, DQ,
 PI and PQ of tap 0 first, up to tap 63, so a cell takes four clocks in
-either mode. Each correlation is shifted right arithmetically by the job's
-scale and clamped to -32,767 to 32,767, and then squared in the one
+either mode. Each correlation, twice its tap sum, is shifted right
+arithmetically by the job's scale and clamped to -32,767 to 32,767, and then squared in the one
 pipelined squarer. The term energy is DI^2 + DQ^2 + PI^2 + PQ^2 in the
 dual mode and PI^2 + PQ^2 in the pilot-only mode, which is below 2^32. In
-the pilot-only mode the data sums of a tap are read as the window sums of
-its pilot correlations and their squares are zero.
+the pilot-only mode the data correlations are taken as zero.
 
 A drain takes 256 clocks of reads and six of pipeline, 263 clocks from the
 clock that takes the bank to the clock that takes the next, within the D
@@ -134,8 +134,12 @@ The accumulator memory (dgn_ram_1r1w, 608 words of 64 bits) holds the cells
 of one group, cell k of pair slot g at word 32 g + (k mod 32) and half
 k / 32, where k = 63 - j is the offset within the block. The first term of
 a group writes the energy, later terms add it with saturation at 2^32 - 1.
-The old energy is read while the cell's last square is added into the
-term, and the sum is written two clocks later. After the last term the
+One read a cell, at the walk of its PI, brings the old energy (and in
+the coherent mode the cell's sums), and the old energy starts the sum of
+the cell's squares, which saturates once at the end. The first term
+starts from zero instead and reads nothing. The sum write of the coherent
+mode and the energy write fall on the other phases of the four-clock
+cell, so the one-read one-write memory serves every access. After the last term the
 cell's energy, pair slot, offset and tag are presented on the cell output
 for the peak list.
 
@@ -788,8 +792,7 @@ The one squarer saves about 490 cells in the drain, whose accumulator
 memory of 64 x 64 tiles also brings a ten-way read multiplexer. Clearing
 the partial counters costs a gate on each of their 2,048 bits, about
 1,800 cells more in the tap sums than the free-running counters with a
-base memory, and their width cannot shrink below 8 bits with 13 products
-between spills. The peak list grew by about 110 cells, because its rank
+base memory. The peak list grew by about 110 cells, because its rank
 registers take the candidate, the entry above and the entry below, where
 the fixed slots took only the new cell.
 
@@ -827,3 +830,29 @@ The engine's own logic grew because synthesis places the advance compare
 and the handoff flags of the job file at the engine's top. Equivalent RTL
 has given engine totals up to about 540 cells apart, so differences of
 that size are not significant.
+
+The datapath was reduced in the same way. The tap counters add
+(w - 1) / 2 or its complement, so they are one bit narrower, the window
+sums and the drain's window registers are gone, and a tap sum is one bit
+narrower, which also saves two 32 x 46 macros (165 um2). The spilled row
+is added one clock after its read, straight from the counters, so the
+spill data register is gone. One adder of the replay forms the start
+phase and then steps it. The drain reads each cell once and starts the
+sum of its squares from the old energy, so the separate energy adder is
+gone, and the first pair of a capture word clears the word register,
+which is then the write data. The whole-block synthesis (make synth)
+gives these cells:
+
+==============================  ======  ======
+Part                            Before  After
+==============================  ======  ======
+dgn_acq_taps                    10,953   9,758
+dgn_acq_replay                   2,446   2,232
+dgn_acq_drain                    2,451   1,995
+dgn_acq_capture                    772     633
+dgn_acq_core, own logic            533     543
+dgn_acq_core                    17,155  15,161
+dgn_acq_engine (all)            24,399  21,921
+==============================  ======  ======
+
+The engine still exceeds its budget of 17,000 cells by 4,921.
