@@ -335,7 +335,7 @@ module dgn_chan_seq #(
   wire host_write = host_take && !host_read;
   wire ram_read = host_read || proc_read;
 
-  // Writes reach the memory a clock after they are issued, because a write is decided late
+  // writes reach the memory a clock after they are issued, because a write is decided late
   // in the clock and its mask and data fan out to all sixteen tiles. No read may meet the
   // row whose write lands in its clock. The processor never reads a row in the clock after
   // it writes it, a host read waits, and a host write is withdrawn when the processor reads
@@ -360,8 +360,8 @@ module dgn_chan_seq #(
     end
   end
 
-  // Masks come in whole bytes, so one flop serves two mask bits and drives 32 tile pins.
-  // Without a write it takes a data bit instead, only so that synthesis cannot merge the
+  // masks come in whole bytes, so one flop serves two mask bits and drives 32 tile pins.
+  // without a write it takes a data bit instead, only so that synthesis cannot merge the
   // copies into a few nets of 512 pins, which the router does not buffer.
   always @(*) begin
     for (b = 0; b < 64; b = b + 1) store_mask[b] = store_pairs_reg[b/2];

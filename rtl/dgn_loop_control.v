@@ -205,7 +205,7 @@ module dgn_loop_control #(
     endcase
   end
 
-  // The step register loads every clock from the table, so it needs no hold multiplexer. The
+  // the step register loads every clock from the table, so it needs no hold multiplexer. The
   // grant picks the step number in front of the table instead.
   wire [PC_W-1:0] pc_fetch = !rst_n ? `DGN_LOOP_PC_IDLE : proceed ? pc_next : pc_reg;
   wire [`DGN_LOOP_STEP_W-1:0] step_next;

@@ -57,7 +57,7 @@ module dgn_seq_dump #(
   `include "dgn_seq_steps.vh"
   `include "dgn_seq_fields.vh"
 
-  // An NH sync dump keeps its best and second energies in the rate temporaries, because no
+  // an NH sync dump keeps its best and second energies in the rate temporaries, because no
   // dump event uses the rates.
   wire [31:0] best_reg = rate_carrier_reg;
   wire [31:0] second_reg = rate_code_reg;

@@ -338,8 +338,8 @@ module dgn_seq_host #(
   wire [`DGN_CHANNEL_W-1:0] access_channel = handing ? hand_channel : cfg_channel;
   wire status_row = (state_reg == H_ACCESS) && is_status;
 
-  // A write goes in a clock without a processor write, because both pass one write stage.
-  // A read waits while a write of its row lands. The written flags of a channel are one
+  // a write goes in a clock without a processor write, because both pass one write stage.
+  // a read waits while a write of its row lands. The written flags of a channel are one
   // row, so a landing write is withdrawn when the processor reads any host row of that
   // channel in its clock. A COMMAND write to a channel with two commands pending waits for a
   // free slot.
