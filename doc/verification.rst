@@ -1063,14 +1063,14 @@ the RAM macros are excluded, because synthesis keeps the macros as black
 boxes.
 
 A run of make ci in a fresh clone of this revision's RTL and cases gave
-the figures below, over all 89 cases of the coverage run, every one
+the figures below, over all 109 cases of the coverage run, every one
 passing, with no known failure listed.
 
 ==========  ===================  =========
 Kind        Hit of counted       Coverage
 ==========  ===================  =========
-line        1,392 of 1,408       98.9%
-branch      1,467 of 1,522       96.4%
+line        1,401 of 1,417       98.9%
+branch      1,457 of 1,512       96.4%
 ==========  ===================  =========
 
 The misses below were read from an earlier run on the sequencer as first
