@@ -63,6 +63,7 @@ class Channel:
         self.init_code = 0
         self.status_rates = (0, 0)
         self.reacquire_carrier = 0
+        self.coast_jobs = 0
         self.job_samples = None
         self.clear_sync()
         self.clear_interval()
@@ -310,6 +311,7 @@ class Channel:
         if not self.engine_built:
             raise NotBuiltError("aided reacquisition through the engine is not built")
         self.requested = False
+        self.coast_jobs = 0
         emitted = self._enter(REACQUIRE, period, *rates, irq)
         self.reacquire_carrier = self.status_rates[0]
         return emitted
@@ -341,6 +343,7 @@ class Channel:
                 [0] * 12, self.coefficients(), code_nominal, self.config,
                 track_mode=TRACK_CODE_ONLY)
             self.lane.set_pending(carrier_rate, code_rate)
+            self.coast_jobs += 1
             if not self.requested:
                 self._request(dump)
             return []

@@ -6,8 +6,8 @@ import numpy as np
 from dgnmodel import Dgn, regs
 from dgnmodel import engine as eng
 from dgnmodel.lane import CodeSetup
-from dgnmodel.regs import (make_config, make_lock_config, make_pullin_config,
-                           make_sync_config)
+from dgnmodel.regs import (make_cn0_config, make_config, make_lock_config,
+                           make_pullin_config, make_sync_config)
 from dgnmodel.signal import SAMPLE_RATE, Signal, generate, global_writes, handoff
 
 TWO32 = 1 << 32
@@ -692,6 +692,54 @@ def test_rate_write_in_reacquire_holds_until_the_next_coast_job():
     scene.run(1)
     assert (channel.lane.carrier_rate, channel.lane.code_rate) == (77, 0x4000_1000)
     assert (channel.lane.pending_carrier, channel.lane.pending_code) == coast
+
+
+def test_coast_jobs_leave_the_estimate_until_the_new_run_closes_one():
+    scene = Scene(threshold=0xFFFF_FFFF, config=eng.reacq_config(coherent=40))
+    dgn = scene.dgn
+    intervals = 4
+    assert not scene.write(regs.CN0_CONFIG, make_cn0_config(intervals, 4, 0))
+    scene.hand_off()
+    scene.lock()
+    channel = dgn.channels[scene.channel]
+    for _ in range(2 * intervals):
+        if channel.cn0.estimate:
+            break
+        scene.run(1)
+    scene.run(1)
+    scene.turned = True
+    scene.run(2)
+    assert channel.state == regs.REACQUIRE
+    kept = channel.cn0.estimate
+    assert kept
+    reacquire = scene.records(regs.RECORD_STATUS, scene.channel)[-1]
+    assert state_of(reacquire) == regs.REACQUIRE and reacquire.words[3] == kept
+
+    # three estimates' worth of coast jobs add nothing and write no record
+    scene.turned = False
+    for _ in range(3 * intervals + 1):
+        scene.run(1)
+        assert (channel.cn0.estimate, channel.cn0.s2, channel.cn0.s4,
+                channel.cn0.count) == (kept, 0, 0, 0)
+        assert not channel.lock.locked and not channel.lock.hits and not channel.lock.misses
+    assert channel.coast_jobs >= 3 * intervals
+    assert not scene.records(regs.RECORD_STATUS, scene.channel)
+
+    # a mode change to Track keeps the estimate until its own N TRACK jobs close one
+    assert not scene.write(regs.CONFIG, make_config(tp=1, loop=True, records=True))
+    assert not scene.write(regs.COMMAND, regs.COMMAND_MODE)
+    counts = []
+    shown = []
+    for _ in range(intervals + 1):
+        scene.run(1)
+        counts.append(channel.cn0.count)
+        shown.append([r.words[3] for r in scene.records(regs.RECORD_STATUS, scene.channel)])
+    assert channel.state == regs.TRACK and channel.cn0.estimate != kept
+    # the period under way at the change is dropped, then one TRACK job a period
+    assert counts == [0, 1, 2, 3, 0]
+    assert shown[0] == [kept] and all(shown)
+    assert set(sum(shown[:-1], [])) == {kept}
+    assert set(shown[-1]) == {channel.cn0.estimate}
 
 
 def test_a_taken_request_slot_leaves_the_request_to_a_later_dump():
