@@ -480,6 +480,17 @@ reacquire_coast                 a channel held in Reacquire by a long host job,
                                 the aiding, on a commit made in Reacquire from the
                                 next coast job, and on a RATE_CODE write for one
                                 period until the next coast job
+coast_keeps_cn0                 a locked channel with fallback 2 on a 64- to
+                                100-chip code loses lock to a LOCK_CONFIG that no
+                                job meets, makes twelve coast jobs behind a long
+                                host job and returns to Track by a mode change.
+                                Every status record carries the kept C/N0 estimate
+                                until four TRACK jobs close a new one
+coast_keeps_cn0_minimum         as coast_keeps_cn0 with a C/N0 minimum equal to the
+                                kept estimate, so the lock after the mode change
+                                rests on the kept estimate
+coast_keeps_cn0_periodic        as coast_keeps_cn0 after six coast jobs, with a
+                                status record from every job
 reacquire_refused_at_take       CODE_LENGTH cut to 32 chips while a channel's
                                 request of R = 9 waits, then JOB_CANCEL; the job is
                                 refused at the take with JOB_REFUSED and without

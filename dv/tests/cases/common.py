@@ -958,6 +958,130 @@ def settle(case, channel, start, signals, cn0):
     pull_in(case, channel)
 
 
+
+# C/N0 estimate kept through Reacquire
+COAST_CHANNEL = 3
+COAST_INTERVALS = 4
+COAST_CN0 = 66.0
+# the carrier NCO's wipe at phase 0 lies at 26.6 degrees
+COAST_PHASE = 0.074
+
+
+def coast_then_track(case, coasts, status_interval=0, cn0_minimum=False):
+    """A channel on a strong signal with its true carrier aiding locks in Track and closes
+    an estimate, loses lock to a LOCK_CONFIG that no job meets, and falls back to
+    Reacquire, where a host job holds the engine so its request waits. After the given
+    number of coast jobs a mode change returns it to Track. Checks that the kept estimate
+    shows in every status record until N TRACK jobs of the new run close one, and that
+    coast jobs change neither the moments nor the lock. With cn0_minimum the lock needs
+    the kept estimate's whole dB-Hz."""
+    from math import log10
+
+    from dgnmodel import engine
+    from dgnmodel.signal import carrier_rate_word, handoff
+    channel = COAST_CHANNEL
+    model = case.model.channels[channel]
+    length = case.rng.randint(64, 100)
+    satellite = short_code_signal(case, length, length)
+    signals = [satellite]
+    samples = 4 * length
+    offset = round(-160 * log10(samples / SAMPLE_RATE))
+    start = handoff(satellite, samples + 500)
+    satellite.carrier_phase0 += COAST_PHASE - float(satellite.carrier_phase(start.arm_sample))
+
+    case.write_channel(channel, CARRIER_AIDING, carrier_rate_word(satellite.doppler),
+                       expect_error=False)
+    case.write_channel(channel, AIDING_COMMIT, 0, expect_error=False)
+    setup = loop_gains(samples, tp=1, pll_hz=50.0) + (
+        (PULLIN_CONFIG, pullin_value(0, 0, fallback=FALLBACK_REACQUIRE)),
+        (LOCK_CONFIG, lock_value(64, 2, 3)),
+        (CN0_CONFIG, cn0_value(COAST_INTERVALS, 4, offset)),
+    )
+    config = config_value(spacing=8, tp=1, records=0, loop=1, carrier_aided=1)
+    hand_off(case, channel, satellite, start.arm_sample, config,
+             status_interval=status_interval, coefficients=setup)
+
+    # locked, with an estimate just closed
+    for _ in range(200):
+        case.quiet_point(channel, signals, COAST_CN0)
+        case.sync()
+        if (case.state(channel) == TRACK and model.lock.locked and not model.cn0.count
+                and 0 < model.cn0.estimate < 0xFFFF):
+            break
+    else:
+        raise AssertionError("the channel never locked with an estimate")
+
+    # the host job outlasts the coast jobs, so the request never reaches the engine
+    for address, data in engine.job_writes(bin_count=1, block_count=2, replays=2,
+                                           terms=coasts + 40, threshold=MASK32,
+                                           reference=case.model.last_period + 1):
+        case.write(address, data, expect_error=False)
+    case.write(engine.JOB_PUSH, 0, expect_error=False)
+
+    # lost lock, fallback 2
+    case.write_channel(channel, LOCK_CONFIG, lock_value(0xFFF, 2, 2), expect_error=False)
+    for _ in range(20):
+        case.quiet_point(channel, signals, COAST_CN0)
+        if case.state(channel) == REACQUIRE:
+            break
+    assert case.state(channel) == REACQUIRE, "the channel kept its lock"
+    kept = model.cn0.estimate
+    assert 0 < kept < 0xFFFF, "the kept estimate %04x cannot show a loss" % kept
+    reacquire = len(case.expected_records(STATUS, channel)) - 1
+    record = case.expected_records(STATUS, channel)[reacquire]
+    assert record[2][0] & 7 == REACQUIRE and record[2][3] == kept
+    minimum = kept >> 4 if cn0_minimum else 0
+    assert minimum or not cn0_minimum
+    case.write_channel(channel, LOCK_CONFIG, lock_value(0x100, 2, 2, minimum),
+                       expect_error=False)
+
+    # coast jobs add nothing to the estimate or the lock
+    for _ in range(coasts + 4):
+        if model.coast_jobs >= coasts:
+            break
+        case.quiet_point(channel, signals, COAST_CN0)
+        assert (model.cn0.estimate, model.cn0.s2, model.cn0.s4, model.cn0.count) == (
+            kept, 0, 0, 0)
+        assert not (model.lock.locked or model.lock.hits or model.lock.misses)
+    assert model.coast_jobs == coasts and case.state(channel) == REACQUIRE
+    assert case.model.engine.run.job.source == HOST and model.requested
+    assert len(case.expected_records(STATUS, channel)) == reacquire + 1
+
+    # back to Track, the new run's TRACK jobs counted period by period
+    before = len(case.expected_records(STATUS, channel))
+    command(case, channel, MODE_CHANGE, outcome=True)
+    assert case.state(channel) == TRACK
+    counts = []
+    shown = []
+    locked_at = None
+    for _ in range(COAST_INTERVALS + 1):
+        case.quiet_point(channel, signals, COAST_CN0)
+        case.sync()
+        counts.append(model.cn0.count)
+        shown.append([record[2] for record in case.expected_records(STATUS, channel)[before:]])
+        before += len(shown[-1])
+        if model.lock.locked and locked_at is None:
+            locked_at = model.cn0.count
+        if model.cn0.count == COAST_INTERVALS - 1 and not status_interval:
+            # the closing job then reports
+            case.write_channel(channel, STATUS_INTERVAL, 1, expect_error=False)
+    assert counts == [0] + list(range(1, COAST_INTERVALS)) + [0], counts
+    fresh = model.cn0.estimate
+    assert fresh != kept, "the new run closed the kept value again"
+    assert shown[-1] and {words[3] for words in shown[-1]} == {fresh}
+    earlier = sum(shown[:-1], [])
+    assert len(earlier) >= 2, "no status record between the mode change and the close"
+    assert earlier[0][0] & 7 == TRACK and not earlier[0][0] >> 8 & 1
+    assert {words[3] for words in earlier} == {kept}
+    assert locked_at is not None and 0 < locked_at < COAST_INTERVALS, locked_at
+
+    case.read_channel(channel, CHANNEL_STATUS, mask=0x3FF7)
+    command(case, channel, STOP, outcome=True)
+    case.write(engine.JOB_CANCEL, 0, expect_error=False)
+    case.run_periods(2, signals, COAST_CN0)
+    case.read(engine.JOB_STATUS)
+    return kept, fresh
+
 # resets of both domains
 LINE_CLOCKS = 10
 CORE_OPEN_EDGES = 4
