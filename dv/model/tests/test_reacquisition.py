@@ -566,6 +566,40 @@ def test_channels_in_rotation_and_the_queue_head_after_one_channel_job():
     assert [next_job(), next_job(), next_job(), next_job()] == [2, "c12", 3, "c3"]
 
 
+def test_request_that_waits_past_a_16_bit_wrap_keeps_its_reference():
+    engine = eng.Engine()
+    code = CodeSetup(0, 0, 16, 16, 0, 1, 0b0110, 4)
+    carrier = 419_838
+    # the dump is the last sample of its period, so Q is the next period
+    request = eng.Reacquisition(3, 1, 63, 0x1_FFFF, 2, 4, 16, carrier, (1, 1), (1, 1), 0)
+    assert (request.reference, request.offset, request.nh_phase) == (0x2_0000, 0, 3)
+    engine.run = "host job"
+    engine.request(request, 0x1_FFFF, code)
+    assert engine.requests
+
+    # taken 70,000 periods later, past a wrap of the low 16 bits
+    taken = 0x2_0000 + 70_000
+    engine.run = None
+    engine._start_next(taken, code, [])
+    run = engine.run
+    assert run.job.source == 3 and run.job.reference == 0x2_0000
+    assert run.first_period == taken + 1
+    t = run.first_period - 0x2_0000
+    doppler = signed(floor(Fraction(2 * carrier * 2 * 16 * 37347542, 1 << 31)))
+    start = floor(Fraction(1, 2) - Fraction(t * doppler, TWO32))
+    first = eng.Request(None, t, 16, 0, 3, 4, rate=2 * carrier)
+    assert first.start == start < -6
+    assert first.nh_index == (3 + t - floor(Fraction(start, 32))) % 4
+
+    # the handoff projects the peak from Q, not from a reference 65,536 periods later
+    run.peaks = [(1000, 0, 5)]
+    run.last_group_first_period = run.first_period
+    last = run.first_period + run.group_periods - 1
+    handoff_made = run.outcome()
+    assert handoff_made.arm_time == expected_arm(5, 2 * carrier, last, 0x2_0000, 16)
+    assert handoff_made.arm_time != expected_arm(5, 2 * carrier, last, 0x3_0000, 16)
+
+
 # automatic handoff of a host job
 
 def host_scene(auto=True, threshold=1_000_000, stops=0):
