@@ -455,6 +455,11 @@ reacquire_stop_restart          a stop while the channel's job runs gives no rec
 reacquire_behind_host           a channel's request while a host job runs and
                                 fifteen wait starts right after the running job, and
                                 JOB_CANCEL leaves it running
+reacq_long_wait                 on a 16-chip code, a channel's request waits more
+                                than 65,536 periods behind a host job of 258 groups
+                                at M = 255; the job's peak list holds the offsets at
+                                its reference Q, and the handoff registers read back
+                                are those projected from Q
 nh_fail_fallback2               a channel with fallback 2 whose NH sync fails its
                                 one try takes pull-in again, twice, and no engine
                                 job is formed
