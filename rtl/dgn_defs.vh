@@ -237,6 +237,7 @@
 `define DGN_JOB_FLL            3'd3
 `define DGN_JOB_COSTAS         3'd4
 `define DGN_JOB_RESUME         3'd5
+`define DGN_JOB_COAST          3'd6
 
 // first-half prompt sums of a FLL job, lowest slice first
 `define DGN_HALF_SUMS_W        128

@@ -329,7 +329,7 @@ module dgn_loop_tb;
     for (int k = 0; k < `DGN_SUMS; k++) words[1+k] = field[FieldSums+k];
     for (int k = 0; k < 4; k++) words[1+`DGN_SUMS+k] = field[FieldHalf+k];
     case (job_type)
-      `DGN_JOB_TRACK, `DGN_JOB_COSTAS: count = `DGN_JOB_SUM_WORDS;
+      `DGN_JOB_TRACK, `DGN_JOB_COSTAS, `DGN_JOB_COAST: count = `DGN_JOB_SUM_WORDS;
       `DGN_JOB_FLL: count = `DGN_JOB_FLL_WORDS;
       `DGN_JOB_INIT: begin
         count = `DGN_JOB_INIT_WORDS;
@@ -508,9 +508,10 @@ module dgn_loop_tb;
     if (jobs == 0) fail("no jobs in the case");
     if (moves == 0) fail("no generation moves in the case");
     $display(
-        "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, INIT %0d, RESUME %0d, STOP %0d",
+        "loop: longest jobs in clocks: TRACK %0d, FLL %0d, COSTAS %0d, coast %0d, INIT %0d, RESUME %0d, STOP %0d",
         longest[`DGN_JOB_TRACK], longest[`DGN_JOB_FLL], longest[`DGN_JOB_COSTAS],
-        longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME], longest[`DGN_JOB_STOP]);
+        longest[`DGN_JOB_COAST], longest[`DGN_JOB_INIT], longest[`DGN_JOB_RESUME],
+        longest[`DGN_JOB_STOP]);
     $display(
         "loop: %0d lines, %0d jobs, %0d moves, %0d checks, %0d reads and %0d writes during jobs, %0d errors",
         line_number, jobs, moves, checks, busy_reads, busy_writes, errors);

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gains  # noqa: E402
 import loopref  # noqa: E402
 from dumps import CorrelatorSource, SampleSource, s32  # noqa: E402
-from loopref import COSTAS, FLL, INIT, RESUME, STOP, TRACK  # noqa: E402
+from loopref import COAST, COSTAS, FLL, INIT, RESUME, STOP, TRACK  # noqa: E402
 
 from dgnmodel.signal import CHIP_RATE, SAMPLE_RATE, Signal, handoff  # noqa: E402
 
@@ -23,6 +23,8 @@ ALL_CHECKS = 7
 
 # op kinds of ops.txt
 WRITE, READ, NOMINAL_OP, JOB, IDLE, MOVE = range(6)
+
+LOOP_JOBS = (TRACK, FLL, COSTAS, COAST)
 
 # clocks into a job at which a move may land, all before the job's commit step
 MOVE_CLOCKS = 140
@@ -288,16 +290,18 @@ def random_channel(channel, rng, jobs):
             kind = FLL
         elif roll < 0.32:
             kind = COSTAS
+        elif roll < 0.38:
+            kind = COAST
         else:
             kind = TRACK
         job_generation = generation
-        if kind in (TRACK, FLL, COSTAS) and rng.random() < 0.08:
+        if kind in LOOP_JOBS and rng.random() < 0.08:
             job_generation = (generation + rng.randrange(1, 16)) % 16
         sums = random_sums(rng, 31 if kind == FLL else 32)
         half = [random_value(rng, 31) for _ in range(4)]
         job = Job(kind, channel, job_generation, random_flags(rng), period, sums, half,
                   rng.randrange(1 << 32), rng.randrange(1 << 32))
-        if kind in (TRACK, FLL, COSTAS) and rng.random() < 0.05:
+        if kind in LOOP_JOBS and rng.random() < 0.05:
             generation = (generation + 1) % 16
             stream.moved_job(job, generation, rng.randrange(MOVE_CLOCKS))
         else:
@@ -377,6 +381,61 @@ def rules_channel(channel, rng):
     outcomes = [track(1 << 20, rng.randrange(-(1 << 20), 1 << 20), 1 << 16, mode=1)
                 for _ in range(3)]
     require(outcomes[0].cn0 == 0 and outcomes[0].lock == 0, "INIT kept the estimate")
+    return stream
+
+
+def coast_channel(channel, rng):
+    """Coast jobs between a closed estimate and the TRACK jobs of the next run."""
+    stream = Stream(channel)
+    stream.coefficients(*(rng.randrange(-(1 << 20), 1 << 20) for _ in range(6)))
+    stream.write(loopref.CARRIER_AIDING, rng.randrange(-(1 << 24), 1 << 24))
+    stream.write(loopref.CODE_AIDING, rng.randrange(-2000, 2000))
+    stream.write(loopref.AIDING_COMMIT, 0)
+    generation = rng.randrange(16)
+    period = rng.randrange(1 << 16)
+
+    def track(spread, mode=0, i=1 << 20, q=1 << 14):
+        nonlocal period
+        period += 10
+        sums = [rng.randrange(-(1 << 12), 1 << 12) for _ in range(12)]
+        sums[2] = i + rng.randrange(-spread, spread + 1)
+        sums[3] = q + rng.randrange(-spread, spread + 1)
+        return stream.job(Job(TRACK, channel, generation, flags(mode, order2=True), period,
+                              sums))
+
+    def coast():
+        nonlocal period
+        period += 1
+        return stream.job(Job(COAST, channel, generation, flags(2, order2=True), period))
+
+    # a Track run that locks and closes its estimate twice
+    stream.write(loopref.CN0_CONFIG, cn0_word(4, 10, 0.01))
+    stream.write(loopref.LOCK_CONFIG, lock_word(2048, 2, 2, 0))
+    stream.job(Job(INIT, channel, generation, flags(), period,
+                   init_carrier=rng.randrange(1 << 20), init_code=NOMINAL))
+    outcomes = [track(1 << 16) for _ in range(8)]
+    require(outcomes[1].lock_change == 1 and outcomes[7].cn0 >> 4 > 0,
+            "no lock or estimate before the coast jobs")
+
+    # loss of lock, then the fallback to Reacquire and its coast jobs
+    stream.write(loopref.LOCK_CONFIG, lock_word(0xFFF, 2, 2, 0))
+    outcomes = [track(1 << 12, i=1 << 14, q=1 << 20) for _ in range(2)]
+    require(outcomes[1].lock_change == 1 and outcomes[1].lock == 0, "lock not lost")
+    estimate = outcomes[1].cn0
+    generation = (generation + 1) % 16
+    stream.job(Job(RESUME, channel, generation, flags(), period))
+    stream.write(loopref.LOCK_CONFIG, lock_word(0x100, 2, 2, estimate >> 4))
+    outcomes = [coast() for _ in range(12)]
+    require(all(o.outputs and o.cn0 == estimate and o.lock == 0 and o.lock_change == 0
+                for o in outcomes), "a coast job changed the estimate or the lock")
+
+    # a mode change to TRACK_MODE 2, whose lock test sees the kept estimate
+    generation = (generation + 1) % 16
+    stream.job(Job(RESUME, channel, generation, flags(), period))
+    outcomes = [track(1 << 18, mode=2) for _ in range(6)]
+    require(all(o.cn0 == estimate for o in outcomes[:3]) and outcomes[3].cn0 != estimate,
+            "the new run did not keep the estimate until its own closed")
+    require([o.lock_change for o in outcomes[:2]] == [0, 1], "lock did not see the estimate")
     return stream
 
 
@@ -466,7 +525,7 @@ def nominal_phase(rng, channels, jobs):
             ops.append((NOMINAL_OP, rng.choice((NOMINAL, rng.randrange(1 << 32)))))
         stream = rng.choice(streams)
         stream.ops = []
-        kind = rng.choice((TRACK, TRACK, FLL, COSTAS))
+        kind = rng.choice((TRACK, TRACK, FLL, COSTAS, COAST))
         sums = random_sums(rng, 31 if kind == FLL else 32)
         half = [random_value(rng, 31) for _ in range(4)]
         generation = stream.reference.channels[stream.channel].generation
@@ -485,6 +544,7 @@ def build(folder, seed, quick=False):
                correlator_channel(channels[1], seed, rng, jobs=60 if quick else 150)]
     streams += [random_channel(c, rng, 40 if quick else 120) for c in channels[2:8]]
     streams.append(rules_channel(channels[12], rng))
+    streams.append(coast_channel(channels[13], rng))
     ops += merge(streams, rng)
     ops += nominal_phase(rng, channels[8:12], 60 if quick else 200)
     return check_and_write(ops, folder)

@@ -1,7 +1,7 @@
 """Loop processor of one channel at its job and configuration ports.
 
 Every job type runs the reference model's own functions (dgnmodel.loop):
-LoopState for the filters of TRACK, FLL and Costas jobs, Cusum for
+LoopState for the filters of TRACK, FLL, Costas and coast jobs, Cusum for
 TRACK_MODE 1, Cn0, lock_hit and LockDetector for lock and C/N0.  What is
 written here is what the model keeps in its sequencer or does not have at
 this port: the loop registers, the job generation, the C/N0 minimum of the
@@ -15,10 +15,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from dgnmodel.loop import (DPI, DPQ, PPI, PPQ, Cn0, Cusum, LockDetector,  # noqa: E402
                            LoopState, lock_hit)
-from dgnmodel.regs import MASK32, Cn0Config, LockConfig, s32  # noqa: E402
+from dgnmodel.regs import MASK32, TRACK_CODE_ONLY, Cn0Config, LockConfig, s32  # noqa: E402
 
 # job types and flags
-TRACK, INIT, STOP, FLL, COSTAS, RESUME = range(6)
+TRACK, INIT, STOP, FLL, COSTAS, RESUME, COAST = range(7)
 FLAG_CARRIER_AIDED = 1 << 0
 FLAG_CARRIER_ORDER3 = 1 << 1
 FLAG_CODE_ORDER2 = 1 << 2
@@ -157,9 +157,13 @@ class ChannelLoop:
             carrier_rate, code_rate, _, _ = self.loop.costas_job(
                 sums, self.signed(PULLIN_COEF0), self.signed(PULLIN_COEF1),
                 self.coefficients(), code_nominal, config)
+        elif kind == COAST:
+            # code-only whatever the flags say, and lock and C/N0 as the fallback left them
+            carrier_rate, code_rate, _, _ = self.loop.job(
+                sums, self.coefficients(), code_nominal, config, track_mode=TRACK_CODE_ONLY)
         else:
             raise ValueError("job type %d" % kind)
-        # lock comes from Track only, so a pull-in result reports none
+        # lock comes from Track only, so a pull-in or coast result reports none
         return Outcome(carrier_rate, code_rate, 0, 0, self.cn0.estimate, outputs=True)
 
     def track(self, sums, config, code_nominal):
@@ -207,4 +211,4 @@ class LoopProcessor:
 
 
 __all__ = ["ChannelLoop", "LoopProcessor", "Outcome", "TRACK", "INIT", "STOP", "FLL",
-           "COSTAS", "RESUME"]
+           "COSTAS", "RESUME", "COAST"]
