@@ -98,7 +98,8 @@ module dgn_loop_control #(
   wire is_track = type_reg == `DGN_JOB_TRACK;
   wire is_fll = type_reg == `DGN_JOB_FLL;
   wire is_costas = type_reg == `DGN_JOB_COSTAS;
-  wire is_loop = is_track || is_fll || is_costas;
+  wire is_coast = type_reg == `DGN_JOB_COAST;
+  wire is_loop = is_track || is_fll || is_costas || is_coast;
   wire [1:0] track_mode = flags_reg[`DGN_JOB_TRACK_MODE];
 
   // channel state in flops
@@ -156,7 +157,7 @@ module dgn_loop_control #(
       `DGN_LOOP_COND_FLL: cond = is_fll;
       `DGN_LOOP_COND_TRACK: cond = is_track;
       `DGN_LOOP_COND_DUAL: cond = is_track && track_mode == `DGN_TRACK_DUAL_CUSUM;
-      `DGN_LOOP_COND_CODE_ONLY: cond = is_track && track_mode == `DGN_TRACK_CODE_ONLY;
+      `DGN_LOOP_COND_CODE_ONLY: cond = is_coast || (is_track && track_mode == `DGN_TRACK_CODE_ONLY);
       `DGN_LOOP_COND_ORDER3: cond = is_track && flags_reg[`DGN_JOB_CARRIER_ORDER3];
       `DGN_LOOP_COND_CODE_ORDER2: cond = flags_reg[`DGN_JOB_CODE_ORDER2];
       `DGN_LOOP_COND_AIDED: cond = flags_reg[`DGN_JOB_CARRIER_AIDED];
@@ -186,7 +187,7 @@ module dgn_loop_control #(
 
   always @(*) begin
     case (type_reg)
-      `DGN_JOB_TRACK, `DGN_JOB_FLL, `DGN_JOB_COSTAS: entry = `DGN_LOOP_PC_LOOP;
+      `DGN_JOB_TRACK, `DGN_JOB_FLL, `DGN_JOB_COSTAS, `DGN_JOB_COAST: entry = `DGN_LOOP_PC_LOOP;
       `DGN_JOB_INIT: entry = `DGN_LOOP_PC_INIT;
       `DGN_JOB_STOP: entry = `DGN_LOOP_PC_STOP;
       `DGN_JOB_RESUME: entry = `DGN_LOOP_PC_RESUME;

@@ -188,7 +188,7 @@ def build():
     p.step(misc="HEADER")
     p.step(flow="DISPATCH")
 
-    # TRACK, FLL and COSTAS: generation, aiding pair, lock row
+    # TRACK, FLL, COSTAS and coast: generation, aiding pair, lock row
     p.label("loop")
     p.step(read=row("GENERATION"))
     p.step(read=row("ACTIVE_CARRIER"), misc="TEST_STALE")
@@ -381,6 +381,8 @@ def build():
     p.label("code_sum")
     p.step(read=temp("OUT_D"), op=("ADD", "NOMINAL"))
     p.step(read=temp("CR"), op=("ADD", "READ"))
+    # A coast job takes the code-only path but is no TRACK job, so it skips the lock test, the
+    # moments and the lock row write, and the fallback's estimate and lock runs stay.
     p.step(write=(temp("CODE"), "ACC_CLAMP"), flow="UNLESS", cond="TRACK", to="commit")
 
     # phase lock test: (i^2 (4096 - T) - q^2 (4096 + T)) >= 0

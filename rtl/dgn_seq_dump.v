@@ -614,7 +614,7 @@ module dgn_seq_dump #(
         if (job_room) begin
           stream(`SEQ_STREAM_JOB_ZERO, job_header(
                  event_channel,
-                 `DGN_JOB_TRACK,
+                 `DGN_JOB_COAST,
                  current_generation,
                  {
                    `DGN_TRACK_CODE_ONLY, job_flags[2:0]

@@ -356,7 +356,7 @@ module dgn_seq_result #(
           if (state == `DGN_STATE_REACQUIRE) begin
             stream(`SEQ_STREAM_JOB_ZERO, job_header(
                    event_channel,
-                   `DGN_JOB_TRACK,
+                   `DGN_JOB_COAST,
                    current_generation,
                    {
                      `DGN_TRACK_CODE_ONLY, job_flags[2:0]

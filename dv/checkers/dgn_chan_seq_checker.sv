@@ -231,7 +231,7 @@ module dgn_chan_seq_checker #(
 
   function automatic int job_words(input logic [`DGN_JOB_TYPE_W-1:0] kind);
     case (kind)
-      `DGN_JOB_TRACK, `DGN_JOB_COSTAS: return `DGN_JOB_SUM_WORDS;
+      `DGN_JOB_TRACK, `DGN_JOB_COSTAS, `DGN_JOB_COAST: return `DGN_JOB_SUM_WORDS;
       `DGN_JOB_FLL: return `DGN_JOB_FLL_WORDS;
       `DGN_JOB_INIT: return `DGN_JOB_INIT_WORDS;
       default: return 1;
@@ -299,7 +299,7 @@ module dgn_chan_seq_checker #(
   a_ctl_op_known :
   assert property (ctl_valid && (ctl_word == 0) |-> ctl_op <= `DGN_LANE_OP_SPACING);
   a_job_type_known :
-  assert property (m_job_valid && (job_word == 0) |-> job_type <= `DGN_JOB_RESUME);
+  assert property (m_job_valid && (job_word == 0) |-> job_type <= `DGN_JOB_COAST);
   a_secondary_mask :
   assert property (ctl_valid && (ctl_word == 0) && (ctl_op == `DGN_LANE_OP_SECONDARY) |->
                    m_ctl_data[`DGN_CTL_SECONDARY_MASK] != 2'b00);
@@ -324,7 +324,7 @@ module dgn_chan_seq_checker #(
   // one loop job of a channel for each full dump taken, whatever the job length
   logic [1:0] job_credit[CHANNELS];
   wire track_class = (job_type == `DGN_JOB_TRACK) || (job_type == `DGN_JOB_FLL) ||
-      (job_type == `DGN_JOB_COSTAS);
+      (job_type == `DGN_JOB_COSTAS) || (job_type == `DGN_JOB_COAST);
   wire interval_job = job_transfer && (job_word == 0) && track_class;
   wire dump_taken = take && (take_kind == KIND_DUMP) && !take_half;
 

@@ -81,7 +81,8 @@ module dgn_loop_proc_checker #(
   logic [1:0] ready_low;
   wire [`DGN_JOB_TYPE_W-1:0] header_type = s_job_data[`DGN_JOB_HDR_TYPE];
   wire [4:0] header_words = (header_type == `DGN_JOB_FLL) ? `DGN_JOB_FLL_WORDS :
-      (header_type == `DGN_JOB_TRACK || header_type == `DGN_JOB_COSTAS) ? `DGN_JOB_SUM_WORDS :
+      (header_type == `DGN_JOB_TRACK || header_type == `DGN_JOB_COSTAS ||
+       header_type == `DGN_JOB_COAST) ? `DGN_JOB_SUM_WORDS :
       (header_type == `DGN_JOB_INIT) ? `DGN_JOB_INIT_WORDS : 5'd1;
   wire [4:0] words_now = in_job ? job_words : header_words;
   wire [4:0] index_now = in_job ? word_index : 5'd0;
@@ -115,7 +116,7 @@ module dgn_loop_proc_checker #(
   assert property (word_fire |-> s_job_last == (index_now == words_now - 1'b1));
 
   job_type_known :
-  assert property (word_fire && !in_job |-> header_type <= `DGN_JOB_RESUME);
+  assert property (word_fire && !in_job |-> header_type <= `DGN_JOB_COAST);
 
   job_ready_low_short :
   assert property (ready_low < 2'd3);
@@ -183,7 +184,7 @@ module dgn_loop_proc_checker #(
   wire [`DGN_GEN_W-1:0] header_generation = s_job_data[`DGN_JOB_HDR_GENERATION];
   wire header_fire = word_fire && !in_job;
   wire header_loop = header_type == `DGN_JOB_TRACK || header_type == `DGN_JOB_FLL ||
-      header_type == `DGN_JOB_COSTAS;
+      header_type == `DGN_JOB_COSTAS || header_type == `DGN_JOB_COAST;
   wire header_sets = header_type == `DGN_JOB_INIT || header_type == `DGN_JOB_STOP ||
       header_type == `DGN_JOB_RESUME;
   wire header_clears = header_type == `DGN_JOB_INIT || header_type == `DGN_JOB_RESUME;
@@ -288,7 +289,7 @@ module dgn_loop_proc_checker #(
   assert property (result_fire |-> m_result_carrier_rate == rate_carrier_seen &&
       m_result_code_rate == rate_code_seen);
 
-  // lock belongs to TRACK results, and a change is a change against the last one
+  // lock belongs to TRACK results only, and a change is a change against the last one
   pullin_unlocked :
   assert property (result_fire && !head_track |-> !m_result_lock && !m_result_lock_change);
 

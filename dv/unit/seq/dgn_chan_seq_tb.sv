@@ -574,9 +574,9 @@ module dgn_chan_seq_tb;
         result_code <= 32'h4000_0000;
         result_period <= header[`DGN_JOB_HDR_PERIOD];
       end
-      if ((header[`DGN_JOB_HDR_TYPE] == `DGN_JOB_TRACK) &&
-          (header[`DGN_JOB_HDR_FLAGS] >> 3 == `DGN_TRACK_CODE_ONLY) && (job[3] == 32'd0) &&
-          (job[9] == 32'd0)) begin
+      if (header[`DGN_JOB_HDR_TYPE] == `DGN_JOB_COAST) begin
+        for (int s = 0; s < 12; s++)
+        if (job[1+s] !== 32'd0) fail($sformatf("coast job of channel %0d sum %0d", channel, s));
         coast_jobs++;
         expected[channel].delete();
         header[`DGN_JOB_HDR_TYPE] = `DGN_JOB_STOP;
