@@ -182,6 +182,7 @@ Type     Words  Words after the header
 =======  =====  ===================================================
 TRACK    13     the twelve coherent sums, DGN_SUM_* order
 COSTAS   13     as TRACK
+COAST    13     twelve zero sums
 FLL      17     the twelve full-period sums, then the first-half
                 prompts PI, PQ, DI, DQ (DGN_HALF_* order)
 INIT     3      start carrier rate, start code rate
@@ -192,8 +193,9 @@ RESUME   1
 INIT jobs reset the channel's loop state and set its generation. STOP
 jobs set the generation only. RESUME follows a fallback or mode change:
 it sets the generation and clears the CUSUM, lock and C/N0 sums but
-keeps the integrators. FLL and COSTAS jobs end like TRACK jobs, and INIT,
-STOP and RESUME write nothing. The full-period sums of an FLL job are
+keeps the integrators. FLL, COSTAS and COAST jobs end like TRACK jobs, and
+INIT, STOP and RESUME write nothing. TRACK, FLL, COSTAS and COAST jobs
+are the TRACK-class jobs. The full-period sums of an FLL job are
 first half plus second half. A TRACK-class job whose generation differs
 from the channel's GENERATION row when it starts ends at once with no
 outputs. The job also compares its generation with the sequencer's
@@ -1026,11 +1028,16 @@ rotation, and it drops a record that does not fit rather than holding it,
 so a record's header waits at most for one observables record (7 words)
 and one peak list (13 words), 24 clocks with arbitration.
 
-In Reacquire every full dump sends a coast job, a TRACK job with
-TRACK_MODE 2 and twelve zero sums. Its discriminators are zero, so the
-loop processor writes the rates of the aiding and the code integrator to
-the lane, and an aiding committed in Reacquire takes effect from the job
-after the commit.
+In Reacquire every full dump sends a coast job, a COAST job with twelve
+zero sums. The loop processor runs it as a TRACK job in TRACK_MODE 2
+without the lock test and the C/N0 moments. Its discriminators are zero,
+so it writes the rates of the aiding and the code integrator to the lane,
+and an aiding committed in Reacquire takes effect from the job after the
+commit. The lock runs and the C/N0 estimate stay as the fallback left
+them, so the records after a mode change back to Track carry that
+estimate until N TRACK jobs close a new one. A coast job left pending is
+marked with the TRACK type in the positions word and goes out as a COAST
+job while the channel is in Reacquire.
 
 Worst load
 ~~~~~~~~~~
@@ -1260,7 +1267,7 @@ command has been carried out.
 ==========  ================================================================  ======
 Job         Steps                                                             Clocks
 ==========  ================================================================  ======
-TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   487
+TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   488
             mode the data atan and the CUSUM, carrier filter (two or three
             long products), code discriminator (spread, den, num, linear
             CORDIC), code filter, code aiding product, code rate, lock
@@ -1268,7 +1275,9 @@ TRACK       header, generation, aiding pair, lock row, pilot atan2, in dual   48
             two logarithms), commit (waiting out a command of the
             channel), lock row and integrators, rates reloaded, rate
             write, result
-FLL         as TRACK with the two half-period prompt sets, their dot and      231
+COAST       as TRACK in TRACK_MODE 2 without the lock test, the moments,      142
+            the C/N0 estimate and the lock row write
+FLL         as TRACK with the two half-period prompt sets, their dot and      232
             cross products and a second atan2 in place of the pilot atan2,
             first-order filter, no lock test
 COSTAS      as TRACK with the folded pilot atan and the pull-in               193

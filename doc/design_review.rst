@@ -621,10 +621,13 @@ NH sync dump, 3,392 clocks for the heaviest period, the 128-chip and
      - A coast job is an ordinary TRACK job, so the loop processor runs its
        lock test and C/N0 estimate on zero sums.
      - medium
-     - The sequencer writes only the latest rates from a result in
-       Reacquire, so no record, lock change or fallback follows. The loop
-       processor's own lock runs and C/N0 estimate still change.
-     - sequencer unit testbench (Reacquire with coast jobs)
+     - Coast jobs have a job type of their own (COAST). The loop processor
+       runs them in TRACK_MODE 2 without the lock test, the moments, the
+       estimate and the lock row write, and the sequencer writes only the
+       latest rates from their results, so no record, lock change or
+       fallback follows.
+     - loop_seed1 and loop_seed2 (coast channel), sequencer unit testbench
+       (Reacquire with coast jobs)
    * - R11
      - With every channel given a stop and a handoff at once and the output
        FIFO full, the last command's outcome shows after more than 1,000
